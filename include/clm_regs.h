@@ -1,0 +1,86 @@
+/* Clematis-dToF register map */
+#ifndef CLM_REGS_H
+#define CLM_REGS_H
+
+#define CLM_ID                0x000u
+#define CLM_BUILD             0x004u
+#define CLM_CTRL              0x008u
+#define CLM_STATUS            0x00Cu
+#define CLM_IRQ_STATUS        0x010u
+#define CLM_IRQ_ENABLE        0x014u
+#define CLM_LINE              0x020u
+#define CLM_PERIOD            0x024u
+#define CLM_LINE_COUNT        0x028u
+#define CLM_DITHER            0x02Cu
+#define CLM_COINC             0x030u
+#define CLM_BLANK             0x034u
+#define CLM_PEAK              0x038u
+#define CLM_WALK(i)           (0x080u + 4u * (i))
+#define CLM_WALK_ENTRIES      32u
+
+#define CLM_CH_BASE           0x400u
+#define CLM_CH_STRIDE         0x20u
+#define CLM_CH_MASK(c)        (CLM_CH_BASE + CLM_CH_STRIDE * (c) + 0x00u)
+#define CLM_CH_T0(c)          (CLM_CH_BASE + CLM_CH_STRIDE * (c) + 0x04u)
+#define CLM_CH_CAL(c)         (CLM_CH_BASE + CLM_CH_STRIDE * (c) + 0x08u)
+#define CLM_CH_SINGLES(c)     (CLM_CH_BASE + CLM_CH_STRIDE * (c) + 0x10u)
+#define CLM_CH_ACCEPTS(c)     (CLM_CH_BASE + CLM_CH_STRIDE * (c) + 0x14u)
+
+#define CLM_ID_VALUE          0x434C4D01u
+
+/* BUILD */
+#define CLM_BUILD_NUM_CH_SHIFT    0
+#define CLM_BUILD_SPADS_SHIFT     8
+#define CLM_BUILD_WIN_MAX_SHIFT   16
+#define CLM_BUILD_ZONES_SHIFT     24
+
+/* CTRL */
+#define CLM_CTRL_EN               (1u << 0)
+#define CLM_CTRL_UPDATE           (1u << 1)
+#define CLM_CTRL_CNT_CLR          (1u << 2)
+
+/* STATUS */
+#define CLM_STATUS_BUSY           (1u << 0)
+#define CLM_STATUS_UPD_PENDING    (1u << 1)
+#define CLM_STATUS_LINES_SHIFT    16
+#define CLM_STATUS_LINES_MASK     0xFFFFu
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define CLM_IRQ_LINE              (1u << 0)
+#define CLM_IRQ_DONE              (1u << 1)
+#define CLM_IRQ_DMA               (1u << 2)
+#define CLM_IRQ_STAT              (1u << 3)
+
+/* LINE */
+#define CLM_LINE_KC_SHIFT         0
+#define CLM_LINE_KF_SHIFT         8
+
+/* DITHER */
+#define CLM_DITHER_SEED_SHIFT     0
+#define CLM_DITHER_EN             (1u << 16)
+
+/* COINC */
+#define CLM_COINC_N_SHIFT         0
+#define CLM_COINC_WINDOW_SHIFT    8
+#define CLM_COINC_HOLDOFF_SHIFT   16
+
+/* PEAK */
+#define CLM_PEAK_BOXCAR_SHIFT     0
+#define CLM_PEAK_CFAR_K_SHIFT     8
+#define CLM_PEAK_MIN_SEP_SHIFT    16
+
+/* Record beat */
+#define CLM_REC_CHAN_SHIFT        59
+#define CLM_REC_ECHO_SHIFT        57
+#define CLM_REC_VALID_SHIFT       56
+#define CLM_REC_SAT_SHIFT         55
+#define CLM_REC_RANGE_SHIFT       32
+#define CLM_REC_RANGE_BITS        22
+#define CLM_REC_INTEN_SHIFT       15
+#define CLM_REC_INTEN_BITS        17
+#define CLM_REC_WIDTH_SHIFT       8
+#define CLM_REC_WIDTH_BITS        7
+#define CLM_REC_CONF_SHIFT        0
+#define CLM_REC_CONF_BITS         8
+
+#endif

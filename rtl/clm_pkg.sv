@@ -1,0 +1,246 @@
+// Build parameters, widths and the structs passed between units
+
+`ifndef CLM_NUM_CH
+`define CLM_NUM_CH 16
+`endif
+`ifndef CLM_SPADS
+`define CLM_SPADS 16
+`endif
+`ifndef CLM_WIN_MAX
+`define CLM_WIN_MAX 32
+`endif
+`ifndef CLM_ZONES
+`define CLM_ZONES 2
+`endif
+
+package clm_pkg;
+
+  // Build
+  localparam int unsigned NUM_CH = `CLM_NUM_CH;
+  localparam int unsigned SPADS = `CLM_SPADS;
+  localparam int unsigned WIN_MAX = `CLM_WIN_MAX;
+  localparam int unsigned ZONES = `CLM_ZONES;
+
+  // Time base
+  localparam int unsigned SUB = 8;
+  localparam int unsigned SUB_W = 3;
+  localparam int unsigned GATE_CYCLES = 768;
+  localparam int unsigned GATE_BINS = GATE_CYCLES * SUB;
+  localparam int unsigned COARSE_W = 10;
+  localparam int unsigned FINE_W = 13;
+  localparam int unsigned HOLDOFF_MIN = 8;
+  localparam int unsigned HOLDOFF_MAX = 32;
+  localparam int unsigned T0_W = 10;
+  localparam int unsigned DITHER_W = 8;
+  localparam int unsigned PERIOD_MIN = 960;
+
+  // Widths derived from the build
+  localparam int unsigned CH_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam int unsigned SPAD_CNT_W = $clog2(SPADS + 1);
+  localparam int unsigned WIN_W = $clog2(WIN_MAX + 1);
+  localparam int unsigned ZONE_W = (ZONES > 1) ? $clog2(ZONES) : 1;
+  localparam int unsigned SINGLES_W = $clog2(SPADS * SUB + 1);
+
+  // Coarse histogram
+  localparam int unsigned BIN_W = 8;
+  localparam int unsigned WORD_BINS = 8;
+  localparam int unsigned WORD_W = WORD_BINS * BIN_W;
+  localparam int unsigned CH_WORDS = GATE_CYCLES / WORD_BINS;
+  localparam int unsigned CH_ADDR_W = 7;
+  localparam int unsigned WORD_SUM_W = 11;
+  localparam int unsigned TOTAL_W = 18;
+
+  // Zones and fine histogram
+  localparam int unsigned ZONE_BINS = 96;
+  localparam int unsigned GUARD_BINS = 32;
+  localparam int unsigned DATA_BINS = 64;
+  localparam int unsigned ZONE_IDX_W = 7;
+  localparam int unsigned BASE_W = 14;
+  localparam int unsigned AMB_W = 24;
+  localparam int unsigned LANES = 2;
+  localparam int unsigned LANE_BINS = 4;
+
+  // Ranging arithmetic
+  localparam int unsigned LN_FRAC = 12;
+  localparam int unsigned R_W = 16;
+  localparam int unsigned INTENSITY_W = 17;
+  localparam int unsigned RANGE_W = 22;
+  localparam int unsigned RANGE_FRAC = 8;
+  localparam int unsigned WIDTH_W = 7;
+  localparam int unsigned CONF_W = 8;
+  localparam int unsigned WALK_ENTRIES = 32;
+  localparam int unsigned WALK_W = 16;
+  localparam int unsigned CAL_W = 16;
+
+  // Output
+  localparam int unsigned BEAT_W = 64;
+  localparam int unsigned LINE_BEATS = NUM_CH * ZONES;
+  localparam int unsigned FIFO_BEATS = 2 * LINE_BEATS;
+  localparam int unsigned CREDIT_W = $clog2(2 * NUM_CH + 1);
+
+  // Register interface
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // AXI4 histogram master
+  localparam int unsigned AXI_ADDR_W = 32;
+  localparam int unsigned AXI_DATA_W = 128;
+
+  // Reset distribution depth
+  localparam int unsigned RST_STAGES = 2;
+
+  // Phase of the line a shot or gate belongs to
+  typedef struct packed {
+    logic coarse;
+    logic first;
+    logic last;
+    logic parity;
+  } phase_t;
+
+  // Sequencer to every front end, valid in the fire cycle
+  typedef struct packed {
+    logic fire;
+    logic [SUB_W-1:0] sub;
+    phase_t phase;
+  } shot_t;
+
+  // Front end to coincidence, one beat per aligned gate cycle
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic [COARSE_W-1:0] coarse;
+    logic [SPADS-1:0][SUB-1:0] hits;
+    phase_t phase;
+  } gate_t;
+
+  // Coincidence to the accumulators, fixed latency after gate_t
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic [COARSE_W-1:0] coarse;
+    logic hit;
+    logic [SUB_W-1:0] sub;
+    phase_t phase;
+  } event_t;
+
+  // Zone decision of one channel, zones in range order
+  typedef struct packed {
+    logic [ZONES-1:0] valid;
+    logic [ZONES-1:0][BASE_W-1:0] base;
+  } zone_set_t;
+
+  // Ranged buffer of one channel as handed to a lane
+  typedef struct packed {
+    logic parity;
+    zone_set_t zones;
+    logic [ZONES-1:0][BIN_W-1:0] guard_sum;
+  } fine_info_t;
+
+  // One lane result, one per zone
+  typedef struct packed {
+    logic [CH_W-1:0] chan;
+    logic [1:0] echo;
+    logic parity;
+    logic valid;
+    logic saturated;
+    logic [RANGE_W-1:0] range;
+    logic [INTENSITY_W-1:0] intensity;
+    logic [WIDTH_W-1:0] width;
+    logic [CONF_W-1:0] conf;
+  } lane_res_t;
+
+  // Record beat on the stream, one per zone and channel
+  typedef struct packed {
+    logic [4:0] chan;
+    logic [1:0] echo;
+    logic valid;
+    logic saturated;
+    logic reserved;
+    logic [RANGE_W-1:0] range;
+    logic [INTENSITY_W-1:0] intensity;
+    logic [WIDTH_W-1:0] width;
+    logic [CONF_W-1:0] conf;
+  } beat_t;
+
+  // Active ranging configuration, changed only by an apply
+  typedef struct packed {
+    logic [7:0] kc;
+    logic [7:0] kf;
+    logic [15:0] period;
+    logic [15:0] line_count;
+    logic [15:0] seed;
+    logic dither_en;
+    logic [4:0] coinc_n;
+    logic [5:0] window;
+    logic [5:0] holdoff;
+    logic [FINE_W-1:0] blank;
+    logic [2:0] boxcar;
+    logic [7:0] cfar_k;
+    logic [5:0] min_sep;
+  } cfg_t;
+
+  // Active per-channel configuration
+  typedef struct packed {
+    logic [SPADS-1:0] mask;
+    logic [T0_W-1:0] t0;
+    logic [CAL_W-1:0] cal;
+  } ch_cfg_t;
+
+  typedef logic [WALK_ENTRIES-1:0][WALK_W-1:0] walk_t;
+
+  // Interrupt sources
+  typedef enum int unsigned {
+    IRQ_LINE = 0,
+    IRQ_DONE = 1,
+    IRQ_DMA  = 2,
+    IRQ_STAT = 3
+  } irq_bit_e;
+  localparam int unsigned IRQ_W = 4;
+
+  // Register map, byte offsets
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_BUILD = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_LINE = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_PERIOD = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_LINE_COUNT = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_DITHER = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_COINC = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_BLANK = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_PEAK = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_WALK = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_CH = 12'h400;
+  localparam int unsigned REG_CH_STRIDE = 32;
+  localparam logic [4:0] REG_CH_MASK = 5'h00;
+  localparam logic [4:0] REG_CH_T0 = 5'h04;
+  localparam logic [4:0] REG_CH_CAL = 5'h08;
+  localparam logic [4:0] REG_CH_SINGLES = 5'h10;
+  localparam logic [4:0] REG_CH_ACCEPTS = 5'h14;
+
+  localparam logic [31:0] ID_VALUE = 32'h434C_4D01;
+
+  // Reset values of the staged settings
+  localparam logic [7:0] RST_KC = 8'd8;
+  localparam logic [7:0] RST_KF = 8'd32;
+  localparam logic [15:0] RST_PERIOD = 16'd960;
+  localparam logic [15:0] RST_SEED = 16'hACE1;
+  localparam logic [4:0] RST_COINC_N = 5'd2;
+  localparam logic [5:0] RST_WINDOW = 6'd8;
+  localparam logic [5:0] RST_HOLDOFF = 6'd8;
+  localparam logic [2:0] RST_BOXCAR = 3'd2;
+  localparam logic [7:0] RST_CFAR_K = 8'h30;
+  localparam logic [5:0] RST_MIN_SEP = 6'd16;
+
+  // Dither generator, x^16 + x^14 + x^13 + x^11 + 1 in Galois form
+  localparam logic [15:0] LFSR_TAPS = 16'hB400;
+
+  // Ambient reciprocal, round(2^24 / (768 - 16 * ZONES))
+  localparam int unsigned AMB_RECIP = (ZONES == 1) ? 22310 : (ZONES == 2) ? 22795 : 23302;
+  localparam int unsigned AMB_SHIFT = 16;
+
+endpackage

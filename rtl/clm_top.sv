@@ -1,0 +1,255 @@
+// Clematis-dToF ranging processor. NUM_CH channel slices feed two shared
+// ranging lanes, and the records leave in channel order on the stream.
+module clm_top
+  import clm_pkg::*;
+(
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+
+    // SPAD sampler
+    input  logic [NUM_CH-1:0][SPADS-1:0][SUB-1:0] i_spad_hit,
+
+    // Laser driver
+    output logic                                 o_laser_fire,
+    output logic [SUB_W-1:0]                     o_laser_phase,
+
+    // APB4 registers
+    input  logic                                 i_psel,
+    input  logic                                 i_penable,
+    input  logic                                 i_pwrite,
+    input  logic [APB_ADDR_W-1:0]                i_paddr,
+    input  logic [APB_DATA_W-1:0]                i_pwdata,
+    input  logic [APB_DATA_W/8-1:0]              i_pstrb,
+    input  logic [2:0]                           i_pprot,
+    output logic [APB_DATA_W-1:0]                o_prdata,
+    output logic                                 o_pready,
+    output logic                                 o_pslverr,
+
+    // AXI4-Stream records
+    output logic                                 o_tvalid,
+    input  logic                                 i_tready,
+    output logic [BEAT_W-1:0]                    o_tdata,
+    output logic                                 o_tlast,
+
+    // AXI4 histogram write master
+    output logic                                 o_awvalid,
+    input  logic                                 i_awready,
+    output logic [AXI_ADDR_W-1:0]                o_awaddr,
+    output logic [7:0]                           o_awlen,
+    output logic [2:0]                           o_awsize,
+    output logic [1:0]                           o_awburst,
+    output logic [3:0]                           o_awcache,
+    output logic [2:0]                           o_awprot,
+    output logic                                 o_wvalid,
+    input  logic                                 i_wready,
+    output logic [AXI_DATA_W-1:0]                o_wdata,
+    output logic [AXI_DATA_W/8-1:0]              o_wstrb,
+    output logic                                 o_wlast,
+    input  logic                                 i_bvalid,
+    output logic                                 o_bready,
+    input  logic [1:0]                           i_bresp,
+
+    output logic                                 o_irq
+);
+
+  // Reset distribution
+  // Internal logic leaves reset RST_STAGES cycles after the pin. The port
+  // handshake flops also take the pin itself, so every port is closed from
+  // the first reset cycle until the last stage has left reset.
+  logic [RST_STAGES-1:0] rst_stage_r;
+  logic                  rst_n;
+  logic                  port_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rst_stage_r <= '0;
+    end else begin
+      rst_stage_r <= {rst_stage_r[RST_STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_n      = rst_stage_r[RST_STAGES-1];
+  assign port_rst_n = i_rst_n & rst_n;
+
+  // Configuration and control
+  cfg_t                                cfg;
+  walk_t                               walk;
+  ch_cfg_t   [NUM_CH-1:0]              ch_cfg;
+  logic                                cnt_clr;
+  logic                                upd_pending;
+  logic                                enable;
+  logic                                enable_clr;
+  logic                                apply;
+  logic                                busy;
+  logic                                run_done;
+  logic [IRQ_W-1:0]                    irq_event;
+  shot_t                               shot;
+
+  // Channel side
+  logic      [NUM_CH-1:0][31:0]        singles;
+  logic      [NUM_CH-1:0][31:0]        accepts;
+  logic      [NUM_CH-1:0]              zone_load;
+  zone_set_t [NUM_CH-1:0]              zones;
+  logic      [NUM_CH-1:0][AMB_W-1:0]   ambient;
+  logic      [NUM_CH-1:0]              fine_ready;
+  fine_info_t [NUM_CH-1:0]             fine_info;
+  logic      [NUM_CH-1:0]              fine_done;
+  logic      [NUM_CH-1:0][ZONE_W-1:0]  rd_zone;
+  logic      [NUM_CH-1:0][ZONE_IDX_W-1:0] rd_idx_a;
+  logic      [NUM_CH-1:0][ZONE_IDX_W-1:0] rd_idx_b;
+  logic      [NUM_CH-1:0][LANE_BINS-1:0][BIN_W-1:0] rd_bins_a;
+  logic      [NUM_CH-1:0][LANE_BINS-1:0][BIN_W-1:0] rd_bins_b;
+  logic      [NUM_CH-1:0]              dma_gnt;
+  logic      [NUM_CH-1:0]              dma_valid;
+  logic      [NUM_CH-1:0][WORD_W-1:0]  dma_data;
+  logic      [NUM_CH-1:0][1:0]         bank_readable;
+  logic      [NUM_CH-1:0][1:0]         bank_lost;
+
+  // Record side
+  logic      [LANES-1:0]               res_valid;
+  lane_res_t [LANES-1:0]               res;
+  logic                                rng_busy;
+  logic                                credit;
+  logic                                line_written;
+  logic                                line_sent;
+
+  clm_regs u_regs (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_port_rst_n (port_rst_n),
+      .i_psel       (i_psel),
+      .i_penable    (i_penable),
+      .i_pwrite     (i_pwrite),
+      .i_paddr      (i_paddr),
+      .i_pwdata     (i_pwdata),
+      .i_pstrb      (i_pstrb),
+      .o_prdata     (o_prdata),
+      .o_pready     (o_pready),
+      .o_pslverr    (o_pslverr),
+      .i_apply      (apply),
+      .o_upd_pending(upd_pending),
+      .o_enable     (enable),
+      .i_enable_clr (enable_clr),
+      .i_busy       (busy),
+      .i_irq_event  (irq_event),
+      .o_irq        (o_irq),
+      .o_cfg        (cfg),
+      .o_walk       (walk),
+      .o_ch_cfg     (ch_cfg),
+      .o_cnt_clr    (cnt_clr),
+      .i_singles    (singles),
+      .i_accepts    (accepts)
+  );
+
+  clm_seq u_seq (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_port_rst_n  (port_rst_n),
+      .i_cfg         (cfg),
+      .i_enable      (enable),
+      .i_upd_pending (upd_pending),
+      .o_apply       (apply),
+      .o_enable_clr  (enable_clr),
+      .i_credit      (credit),
+      .i_line_written(line_written),
+      .o_shot        (shot),
+      .o_laser_fire  (o_laser_fire),
+      .o_laser_phase (o_laser_phase),
+      .o_busy        (busy),
+      .o_done        (run_done)
+  );
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_chan
+    clm_chan u_chan (
+        .i_clk          (i_clk),
+        .i_rst_n        (rst_n),
+        .i_shot         (shot),
+        .i_cfg          (cfg),
+        .i_ch_cfg       (ch_cfg[ch]),
+        .i_hit          (i_spad_hit[ch]),
+        .i_cnt_clr      (cnt_clr),
+        .o_singles      (singles[ch]),
+        .o_accepts      (accepts[ch]),
+        .o_zone_load    (zone_load[ch]),
+        .o_zones        (zones[ch]),
+        .o_ambient      (ambient[ch]),
+        .o_ready        (fine_ready[ch]),
+        .o_info         (fine_info[ch]),
+        .i_done         (fine_done[ch]),
+        .i_rd_zone      (rd_zone[ch]),
+        .i_rd_idx_a     (rd_idx_a[ch]),
+        .i_rd_idx_b     (rd_idx_b[ch]),
+        .o_rd_bins_a    (rd_bins_a[ch]),
+        .o_rd_bins_b    (rd_bins_b[ch]),
+        .i_dma_req      (1'b0),
+        .i_dma_bank     (1'b0),
+        .i_dma_addr     ('0),
+        .o_dma_gnt      (dma_gnt[ch]),
+        .o_dma_valid    (dma_valid[ch]),
+        .o_dma_data     (dma_data[ch]),
+        .o_bank_readable(bank_readable[ch]),
+        .o_bank_lost    (bank_lost[ch])
+    );
+  end
+
+  clm_rng u_rng (
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_walk     (walk),
+      .i_ch_cfg   (ch_cfg),
+      .i_ready    (fine_ready),
+      .i_info     (fine_info),
+      .o_done     (fine_done),
+      .o_rd_zone  (rd_zone),
+      .o_rd_idx_a (rd_idx_a),
+      .o_rd_idx_b (rd_idx_b),
+      .i_rd_bins_a(rd_bins_a),
+      .i_rd_bins_b(rd_bins_b),
+      .o_res_valid(res_valid),
+      .o_res      (res),
+      .o_busy     (rng_busy)
+  );
+
+  clm_out u_out (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_port_rst_n  (port_rst_n),
+      .i_res_valid   (res_valid),
+      .i_res         (res),
+      .o_credit      (credit),
+      .o_line_written(line_written),
+      .o_line_sent   (line_sent),
+      .o_tvalid      (o_tvalid),
+      .i_tready      (i_tready),
+      .o_tdata       (o_tdata),
+      .o_tlast       (o_tlast)
+  );
+
+  // Interrupt events
+  always_comb begin
+    irq_event           = '0;
+    irq_event[IRQ_LINE] = line_sent;
+    irq_event[IRQ_DONE] = run_done;
+  end
+
+  // Histogram readout is not built yet, so its master stays idle
+  assign o_awvalid = 1'b0;
+  assign o_awaddr  = '0;
+  assign o_awlen   = '0;
+  assign o_awsize  = '0;
+  assign o_awburst = '0;
+  assign o_awcache = '0;
+  assign o_awprot  = '0;
+  assign o_wvalid  = 1'b0;
+  assign o_wdata   = '0;
+  assign o_wstrb   = '0;
+  assign o_wlast   = 1'b0;
+  assign o_bready  = 1'b0;
+
+  // Outputs kept for the readout and statistics units
+  logic unused_ok;
+  assign unused_ok = ^{i_pprot, i_awready, i_wready, i_bvalid, i_bresp, zone_load, zones, ambient,
+                       dma_gnt, dma_valid, dma_data, bank_readable, bank_lost, rng_busy};
+
+endmodule
