@@ -1,0 +1,134 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, and reviewed a second time
+against the requirements while the units were built. Each finding below came
+with a concrete failing case, and each changed the plan. The last column names
+the test or run that shows the fixed behaviour. Tests are named as they appear
+in ``dv/tests.txt`` and run under ``make test``.
+
+Findings of the first review
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - critical
+     - With N = 1, a 32-bin window and holdoff 8, one hit at bin 100 was
+       accepted again at 109, 118 and 127, because the window still held it
+       after the holdoff. A wide return produced ghost copies of the echo.
+     - A hit at or before the last blocked position is spent and never counts
+       again, so each accept marks the arrival of the Nth fresh SPAD.
+     - COVER_DR1
+   * - DR-2
+     - major
+     - With a minimum separation of 8 and peaks of 60, 50 and 45 at bins 14,
+       17 and 23, a pick of one candidate per word kept 17, which 14 then
+       suppressed, and 23 was lost.
+     - Greedy selection over local maxima. The strongest peak comes from the
+       final-shot tap, and one scan of the bank finds the others.
+     - COVER_DR2
+   * - DR-3
+     - major
+     - Holdoff 8 blocked nine positions, so a channel could not accept in
+       every cycle and the full-rate histogram target could not be run.
+     - The holdoff is the spacing between accepts. The dead time after an
+       accept is H = holdoff - 1 bins, which is what the pileup sum covers.
+     - COVER_DR3
+   * - DR-4
+     - minor
+     - Behind a return detected on every shot no shot is live (D = 0).
+       Treating that as saturation spread eight saturated bins and moved the
+       centroid one bin late.
+     - D = 0 gives r = 0 without a flag. Only D > 0 with every live shot
+       detected saturates.
+     - COVER_DR4
+   * - DR-5
+     - major
+     - With the reset distributed through registers, the stream and write
+       channel valids stayed high for two cycles after the reset pin fell.
+     - Port handshake flops and the laser pin take the reset pin directly and
+       stay closed until the last reset stage has ended.
+     - COVER_DR5
+   * - DR-6
+     - minor
+     - A reset 200 cycles after a shot, then an immediate enable, fired the
+       next shot 208 cycles after the previous one, and the old shot's return
+       showed as a false echo.
+     - The shot timer runs a full period after reset before the first slot.
+     - COVER_DR6
+   * - DR-7
+     - major
+     - The second ranging stage needed about 40 cycles a zone, which put the
+       last record of the default build at about 680 cycles, over the
+       640-cycle target.
+     - The peak is tracked in the first stage, the zone buffer is double, the
+       width is read eight bins a cycle, and every stage takes a zone every
+       16 cycles.
+     - COVER_DR7
+   * - DR-8
+     - major
+     - 32 channels needed 768 cycles of lane time, and the plan had excused
+       that build and three zones from the latency target.
+     - The lanes stream only the 64 data bins. The fine histogram counts the
+       guard's dead-time sum during the fine phase, and a second read port
+       supplies the bins leaving the dead-time window.
+     - COVER_DR8
+   * - DR-9
+     - major
+     - With 32 channels and one shot per phase, reading one coarse word a
+       cycle took 3,072 cycles, longer than the idle bank stays readable.
+     - The readout takes two channels' banks a cycle, 128 bits a cycle.
+     - COVER_DR9
+
+Findings of the second review
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-10
+     - major
+     - A strong echo detected on nearly every shot leaves a bin where every
+       live shot fired, often with one or two live shots. Its r was infinite,
+       so the peak search locked onto the last stray photon, several bins
+       late.
+     - A saturated bin takes r = ln(2D), and bins with fewer than Kf/16 live
+       shots are left out of the peak search. The saturation flag is kept.
+     - COVER_DR10
+   * - DR-11
+     - major
+     - In the dark, a single noise count gives zero ambient and a threshold of
+       zero, so a peak of one passed "at or above". The zone then ranged an
+       empty fine histogram as 0/0 and reported a valid echo.
+     - A zone needs a peak strictly above the threshold, and an echo whose
+       ambient-subtracted five-bin sum is zero is not valid.
+     - COVER_DR11
+   * - DR-12
+     - major
+     - When one end of a zone lies outside the gate, below the blanking limit
+       or behind a saturated return, its eight edge bins read zero and the
+       16-bin ambient mean was halved, which biased weak echoes.
+     - An edge group is used only when all its bins are inside the gate,
+       unblanked and live. With one usable group its own mean is taken.
+     - COVER_DR12
+   * - DR-13
+     - major
+     - A two-spanning field such as the shot period was clamped at each byte
+       write, so two byte writes from 960 to 1040 stored 1216 without error.
+     - Staging keeps bytes as written. Clamping happens at the apply, and the
+       clamped value is written back to staging.
+     - COVER_DR13

@@ -1,0 +1,578 @@
+#!/usr/bin/env python3
+"""Reference model of Clematis-dToF at transaction level."""
+
+import math
+import sys
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# Time base
+GATE_BINS = 6144
+COARSE_BINS = 768
+WORDS = 96
+WORD_BINS = 8
+
+# Zones
+ZONE_BINS = 96
+GUARD_BINS = 32
+DATA_BINS = 64
+
+# Ranging arithmetic
+LN2 = 2839
+LN = [0] + [int(math.floor(4096.0 * math.log(n) + 0.5)) for n in range(1, 256)]
+RANGE_BITS = 22
+INTEN_BITS = 17
+WALK_ENTRIES = 32
+
+AMB_RECIP = {1: 22310, 2: 22795, 3: 23302}
+AMB_SHIFT = 16
+
+LFSR_TAPS = 0xB400
+
+# Record beat
+CHAN_SHIFT = 59
+ECHO_SHIFT = 57
+VALID_SHIFT = 56
+SAT_SHIFT = 55
+RANGE_SHIFT = 32
+INTEN_SHIFT = 15
+WIDTH_SHIFT = 8
+CONF_SHIFT = 0
+
+
+@dataclass
+class ZoneResult:
+    valid: list
+    base: list
+    a8: int
+    t8: int
+    peaks: list
+    y: list = field(default_factory=list, repr=False)
+
+
+@dataclass
+class Echo:
+    valid: bool = False
+    sat: bool = False
+    range: int = 0
+    intensity: int = 0
+    width: int = 0
+    conf: int = 0
+    peak: int = -1
+    amb: int = 0
+    r: list = field(default_factory=list, repr=False)
+
+
+def wrap_signed(value, bits):
+    value &= (1 << bits) - 1
+    if value >> (bits - 1):
+        value -= 1 << bits
+    return value
+
+
+# Coincidence
+
+
+def coinc(hits, n, window, holdoff):
+    """Accept gate bins of one gate, in increasing order."""
+    hits = np.asarray(hits, dtype=bool)
+    if hits.ndim != 2:
+        raise ValueError("hits must be [SPADS, bins]")
+    if not hits.any() or n > hits.shape[0]:
+        return []
+    bins = hits.shape[1]
+    index = np.arange(bins, dtype=np.int32)
+    none = np.int32(bins)
+
+    # latest passed hit at or before each bin, and first at or after
+    latest = np.maximum.accumulate(np.where(hits, index, -1), axis=1)
+    following = np.minimum.accumulate(np.where(hits, index, none)[:, ::-1], axis=1)[:, ::-1]
+
+    # positions that pass with the window as the only limit
+    low = np.maximum(index - window + 1, 0)
+    free_accepts = np.flatnonzero((latest >= low).sum(axis=0) >= n)
+
+    accepts = []
+    position = 0
+    while True:
+        # Just after an accept the spent boundary, not the window, is the
+        # lower limit, up to position spent + window - 1. There the Nth
+        # fresh SPAD to arrive sets the accept.
+        if accepts:
+            spent = accepts[-1] + holdoff - 1
+            if spent + 1 >= bins:
+                break
+            nth = int(np.partition(following[:, spent + 1], n - 1)[n - 1])
+            if nth < min(spent + window, bins):
+                accepts.append(nth)
+                position = nth + holdoff
+                continue
+            position = spent + window
+        k = int(np.searchsorted(free_accepts, position))
+        if k >= free_accepts.size:
+            break
+        accepts.append(int(free_accepts[k]))
+        position = accepts[-1] + holdoff
+    return accepts
+
+
+def coinc_literal(hits, n, window, holdoff):
+    """Coincidence transcribed position by position, slow, for self-checks."""
+    hits = np.asarray(hits, dtype=bool)
+    spads, bins = hits.shape
+    accepts = []
+    last_accept = None
+    spent = -1
+    for g in range(bins):
+        if last_accept is not None and g < last_accept + holdoff:
+            continue
+        low = max(g - window + 1, spent + 1)
+        count = 0
+        for s in range(spads):
+            if hits[s, max(low, 0):g + 1].any():
+                count += 1
+        if count >= n:
+            accepts.append(g)
+            last_accept = g
+            spent = g + holdoff - 1
+    return accepts
+
+
+# Coarse histogram and zone decision
+
+
+def coarse_histogram(accept_bins_per_shot):
+    chist = np.zeros(COARSE_BINS, dtype=np.int64)
+    for accepts in accept_bins_per_shot:
+        for g in accepts:
+            chist[g >> 3] += 1
+    return chist
+
+
+def zone_decision(chist, zones, boxcar, cfar_k, min_sep):
+    c = [int(v) for v in np.asarray(chist).reshape(-1)]
+    if len(c) != COARSE_BINS:
+        raise ValueError("coarse histogram must have 768 bins")
+
+    # ambient from the word sums
+    word_sums = sorted(
+        (sum(c[WORD_BINS * w:WORD_BINS * w + WORD_BINS]) for w in range(WORDS)),
+        reverse=True)
+    rem = sum(word_sums[2 * zones:])
+    a8 = (rem * AMB_RECIP[zones]) >> AMB_SHIFT
+
+    # threshold
+    big_a8 = boxcar * a8
+    q4 = math.isqrt(big_a8)
+    t8 = big_a8 + cfar_k * q4
+
+    # boxcar and peaks
+    padded = c + [0] * boxcar
+    y = [sum(padded[j:j + boxcar]) for j in range(COARSE_BINS)]
+    yy = [0] + y + [0]
+    peaks = [j for j in range(COARSE_BINS) if yy[j + 1] > yy[j] and yy[j + 1] >= yy[j + 2]]
+
+    # greedy selection, lower j wins a tie
+    order = sorted(peaks, key=lambda j: (-y[j], j))
+    taken = []
+    for j in order:
+        if len(taken) >= zones:
+            break
+        if all(abs(j - t) >= min_sep for t in taken):
+            taken.append(j)
+
+    chosen = sorted(j for j in taken if 256 * y[j] > t8)
+    valid = [False] * zones
+    base = [0] * zones
+    for slot, j in enumerate(chosen):
+        valid[slot] = True
+        base[slot] = 8 * j + 4 * boxcar - 64
+    return ZoneResult(valid=valid, base=base, a8=a8, t8=t8, peaks=taken, y=y)
+
+
+# Fine histogram
+
+
+def fine_histogram(accept_bins_per_shot, zone_result, holdoff):
+    zones = len(zone_result.valid)
+    dead = holdoff - 1
+    h = np.zeros((zones, ZONE_BINS), dtype=np.int64)
+    guard_sum = [0] * zones
+    for accepts in accept_bins_per_shot:
+        for g in accepts:
+            for z in range(zones):
+                if not zone_result.valid[z]:
+                    continue
+                i = g - zone_result.base[z]
+                if 0 <= i < ZONE_BINS:
+                    h[z, i] += 1
+                    if GUARD_BINS - dead <= i < GUARD_BINS:
+                        guard_sum[z] += 1
+    return h, guard_sum
+
+
+# Ranging
+
+
+def _usable_group(base, blank, live, first):
+    for d in range(first, first + 8):
+        g = base + GUARD_BINS + d
+        if g < 0 or g > GATE_BINS - 1 or g < blank or live[d] <= 0:
+            return False
+    return True
+
+
+def _live_shots(h, kf, holdoff):
+    dead = holdoff - 1
+    live = []
+    for d in range(DATA_BINS):
+        i = GUARD_BINS + d
+        value = kf - sum(h[i - dead:i])
+        if value < h[i]:
+            raise ValueError("inconsistent histogram: D < h at data bin %d" % d)
+        live.append(value)
+    return live
+
+
+def pileup(h, kf, holdoff):
+    """Per data bin (D, r, saturated) in fixed point."""
+    h = [int(v) for v in h]
+    live = _live_shots(h, kf, holdoff)
+    r = []
+    sat = []
+    for d in range(DATA_BINS):
+        count = h[GUARD_BINS + d]
+        if live[d] == 0:
+            r.append(0)
+            sat.append(False)
+        elif count == live[d]:
+            r.append(LN[live[d]] + LN2)
+            sat.append(True)
+        else:
+            r.append(LN[live[d]] - LN[live[d] - count])
+            sat.append(False)
+    return live, r, sat
+
+
+def _peak_bin(r, live, kf):
+    best = None
+    for d in range(2, DATA_BINS - 2):
+        if 16 * live[d] >= kf and (best is None or r[d] > r[best]):
+            best = d
+    return best
+
+
+def walk_correction(intensity, walk):
+    t = intensity >> 12
+    if t >= WALK_ENTRIES - 1:
+        return walk[WALK_ENTRIES - 1]
+    step = walk[t + 1] - walk[t]
+    return walk[t] + ((step * ((intensity >> 4) & 255)) >> 8)
+
+
+def range_zone(h, kf, holdoff, base, blank, zone_valid, walk, cal):
+    if not zone_valid:
+        return Echo()
+    live, r, saturated = pileup(h, kf, holdoff)
+    echo = Echo(sat=any(saturated), r=r)
+
+    # ambient
+    first = _usable_group(base, blank, live, 0)
+    last = _usable_group(base, blank, live, DATA_BINS - 8)
+    if first and last:
+        amb = (sum(r[0:8]) + sum(r[56:64])) >> 4
+    elif first:
+        amb = sum(r[0:8]) >> 3
+    elif last:
+        amb = sum(r[56:64]) >> 3
+    else:
+        amb = 0
+    echo.amb = amb
+
+    p = _peak_bin(r, live, kf)
+    if p is None:
+        return echo
+    echo.peak = p
+    s = [max(v - amb, 0) for v in r]
+    den = sum(s[p - 2:p + 3])
+    num = -2 * s[p - 2] - s[p - 1] + s[p + 1] + 2 * s[p + 2]
+    if den <= 0:
+        return echo
+
+    # centroid, truncated toward zero
+    off = (abs(num) * 256) // den
+    if num < 0:
+        off = -off
+
+    intensity = den
+    width = sum(1 for d in range(DATA_BINS) if 2 * s[d] >= s[p])
+    conf = min(255, s[p] >> 8)
+
+    value = ((base + GUARD_BINS + p) << 8) + off + walk_correction(intensity, walk) + cal
+    echo.valid = True
+    echo.range = wrap_signed(value, RANGE_BITS)
+    echo.intensity = intensity
+    echo.width = width
+    echo.conf = conf
+    return echo
+
+
+def range_zone_float(h, kf, holdoff, base, blank, zone_valid, walk, cal):
+    if not zone_valid:
+        return math.nan
+    h = [int(v) for v in h]
+    live = _live_shots(h, kf, holdoff)
+    r = []
+    for d in range(DATA_BINS):
+        count = h[GUARD_BINS + d]
+        if live[d] == 0:
+            r.append(0.0)
+        elif count == live[d]:
+            r.append(math.log(2.0 * live[d]))
+        else:
+            r.append(-math.log1p(-count / live[d]))
+
+    groups = []
+    if _usable_group(base, blank, live, 0):
+        groups.extend(r[0:8])
+    if _usable_group(base, blank, live, DATA_BINS - 8):
+        groups.extend(r[56:64])
+    amb = sum(groups) / len(groups) if groups else 0.0
+
+    p = _peak_bin(r, live, kf)
+    if p is None:
+        return math.nan
+    s = [max(v - amb, 0.0) for v in r]
+    den = sum(s[p - 2:p + 3])
+    num = -2 * s[p - 2] - s[p - 1] + s[p + 1] + 2 * s[p + 2]
+    if not den > 0:
+        return math.nan
+
+    t = math.floor(den)
+    if t >= WALK_ENTRIES - 1:
+        walk_value = walk[WALK_ENTRIES - 1] / 256.0
+    else:
+        walk_value = (walk[t] + (walk[t + 1] - walk[t]) * (den - t)) / 256.0
+    return base + GUARD_BINS + p + num / den + walk_value + cal / 256.0
+
+
+# Laser dither
+
+
+def lfsr_dither(seed, count, enable):
+    state = seed & 0xFFFF
+    if state == 0:
+        state = 1
+    values = []
+    for _ in range(count):
+        values.append(state & 0xFF if enable else 0)
+        state = (state >> 1) ^ (LFSR_TAPS if state & 1 else 0)
+    return values
+
+
+# Records
+
+
+def pack_beat(chan, echo, echo_result):
+    e = echo_result
+    beat = (chan & 0x1F) << CHAN_SHIFT
+    beat |= (echo & 0x3) << ECHO_SHIFT
+    beat |= int(bool(e.sat)) << SAT_SHIFT
+    if e.valid:
+        beat |= 1 << VALID_SHIFT
+        beat |= (e.range & ((1 << RANGE_BITS) - 1)) << RANGE_SHIFT
+        beat |= (e.intensity & ((1 << INTEN_BITS) - 1)) << INTEN_SHIFT
+        beat |= (e.width & 0x7F) << WIDTH_SHIFT
+        beat |= (e.conf & 0xFF) << CONF_SHIFT
+    return beat
+
+
+# Whole line
+
+CFG_NAMES = ("num_ch", "spads", "win_max", "zones", "kc", "kf", "period", "n",
+             "window", "holdoff", "blank", "boxcar", "cfar_k", "min_sep")
+
+
+def _clamp(value, low, high):
+    return max(low, min(high, value))
+
+
+def clamp_config(cfg):
+    """Clamp as an apply does, so active values pass unchanged."""
+    out = dict(cfg)
+    out["kc"] = _clamp(cfg["kc"], 1, 255)
+    out["kf"] = _clamp(cfg["kf"], 1, 255)
+    out["period"] = _clamp(cfg["period"], 960, 65535)
+    out["n"] = _clamp(cfg["n"], 1, cfg["spads"])
+    out["window"] = _clamp(cfg["window"], 2, cfg["win_max"])
+    out["holdoff"] = _clamp(cfg["holdoff"], 8, 32)
+    out["blank"] = _clamp(cfg["blank"], 0, GATE_BINS - 1)
+    out["boxcar"] = _clamp(cfg["boxcar"], 1, 4)
+    out["cfar_k"] = cfg["cfar_k"] & 0xFF
+    out["min_sep"] = _clamp(cfg["min_sep"], 8, 63)
+    return out
+
+
+def read_events(path):
+    cfg = {}
+    channels = {}
+    walk = {}
+    shots = {}
+    current = None
+    with open(path) as f:
+        for number, raw in enumerate(f, 1):
+            line = raw.split("#", 1)[0].split()
+            if not line:
+                continue
+            where = "%s:%d" % (path, number)
+            try:
+                kind = line[0]
+                if kind == "hit" and len(line) == 4:
+                    if current is None:
+                        raise ValueError("hit before the first shot")
+                    shots[current].append((int(line[1]), int(line[2]), int(line[3])))
+                elif kind == "cfg" and len(line) == 3:
+                    if line[1] not in CFG_NAMES:
+                        raise ValueError("unknown setting")
+                    cfg[line[1]] = int(line[2], 10)
+                elif kind == "ch" and len(line) == 5:
+                    channels[int(line[1])] = (int(line[2], 16), int(line[3]), int(line[4]))
+                elif kind == "walk" and len(line) == 3:
+                    walk[int(line[1])] = int(line[2])
+                elif kind == "shot" and len(line) == 2:
+                    current = int(line[1])
+                    shots.setdefault(current, [])
+                else:
+                    raise ValueError("unknown line")
+            except ValueError as exc:
+                raise ValueError("%s: %s: %s" % (where, exc, raw.strip())) from None
+
+    missing = [name for name in CFG_NAMES if name not in cfg]
+    if missing:
+        raise ValueError("%s: missing cfg %s" % (path, " ".join(missing)))
+    cfg = clamp_config(cfg)
+    if cfg["zones"] not in AMB_RECIP:
+        raise ValueError("%s: zones must be 1 to 3" % path)
+    for c in range(cfg["num_ch"]):
+        if c not in channels:
+            raise ValueError("%s: missing ch %d" % (path, c))
+    if sorted(walk) != list(range(WALK_ENTRIES)):
+        raise ValueError("%s: walk needs entries 0 to 31" % path)
+    total = cfg["kc"] + cfg["kf"]
+    for k, hits in shots.items():
+        if not 0 <= k < total:
+            raise ValueError("%s: shot %d outside 0 to %d" % (path, k, total - 1))
+        for c, s, _ in hits:
+            if not (0 <= c < cfg["num_ch"] and 0 <= s < cfg["spads"]):
+                raise ValueError("%s: hit on channel %d SPAD %d" % (path, c, s))
+    return cfg, channels, [walk[i] for i in range(WALK_ENTRIES)], shots
+
+
+def shot_table(hits):
+    """Hits of one shot as an int array [count, 3] sorted by channel."""
+    table = np.array(hits, dtype=np.int64).reshape(-1, 3)
+    return table[np.argsort(table[:, 0], kind="stable")]
+
+
+def passed_hits(table, chan, mask, t0, blank, spads):
+    """Front end: bool [SPADS, 6144] of the passed hits of one channel."""
+    grid = np.zeros((spads, GATE_BINS), dtype=bool)
+    start, end = np.searchsorted(table[:, 0], [chan, chan + 1])
+    spad = table[start:end, 1]
+    g = table[start:end, 2] - t0
+    keep = ((mask >> spad) & 1).astype(bool) & (g >= 0) & (g < GATE_BINS) & (g >= blank)
+    grid[spad[keep], g[keep]] = True
+    return grid
+
+
+def simulate_line(cfg, channels, walk, shots):
+    """Every result of one line, per channel, as a dict."""
+    kc = cfg["kc"]
+    kf = cfg["kf"]
+    zones = cfg["zones"]
+    tables = [shot_table(shots.get(k, [])) for k in range(kc + kf)]
+    results = []
+    for chan in range(cfg["num_ch"]):
+        mask, t0, cal = channels[chan]
+        cal = wrap_signed(cal, 16)
+        accepts = []
+        singles = 0
+        for k in range(kc + kf):
+            grid = passed_hits(tables[k], chan, mask, t0, cfg["blank"], cfg["spads"])
+            singles += int(grid.sum())
+            accepts.append(coinc(grid, cfg["n"], cfg["window"], cfg["holdoff"]))
+        chist = coarse_histogram(accepts[:kc])
+        zone = zone_decision(chist, zones, cfg["boxcar"], cfg["cfar_k"], cfg["min_sep"])
+        h, guard = fine_histogram(accepts[kc:], zone, cfg["holdoff"])
+        echoes = []
+        floats = []
+        for z in range(zones):
+            args = (h[z], kf, cfg["holdoff"], zone.base[z], cfg["blank"], zone.valid[z], walk, cal)
+            echoes.append(range_zone(*args))
+            floats.append(range_zone_float(*args))
+        results.append({
+            "chist": chist,
+            "zone": zone,
+            "h": h,
+            "guard": guard,
+            "echoes": echoes,
+            "floats": floats,
+            "singles": singles,
+            "accepts": sum(len(a) for a in accepts),
+        })
+    return results
+
+
+def run_line(event_file_path, out_path):
+    cfg, channels, walk, shots = read_events(event_file_path)
+    results = simulate_line(cfg, channels, walk, shots)
+    zones = cfg["zones"]
+    out = []
+    for c, res in enumerate(results):
+        zone = res["zone"]
+        bits = sum(1 << z for z in range(zones) if zone.valid[z])
+        out.append("zone %d %x %s" % (c, bits, " ".join(str(b) for b in zone.base)))
+    for c, res in enumerate(results):
+        chist = res["chist"]
+        for w in range(WORDS):
+            word = 0
+            for k in range(WORD_BINS):
+                word |= int(chist[WORD_BINS * w + k]) << (8 * k)
+            out.append("chist %d %d %016x" % (c, w, word))
+    for c, res in enumerate(results):
+        for z in range(zones):
+            out.append("guard %d %d %d" % (c, z, res["guard"][z]))
+    for c, res in enumerate(results):
+        for z in range(zones):
+            if not res["zone"].valid[z]:
+                continue
+            for i in np.flatnonzero(res["h"][z]):
+                out.append("fhist %d %d %d %d" % (c, z, i, res["h"][z][i]))
+    for c, res in enumerate(results):
+        for z in range(zones):
+            out.append("beat %016x" % pack_beat(c, z, res["echoes"][z]))
+    for c, res in enumerate(results):
+        for z in range(zones):
+            value = res["floats"][z]
+            text = "nan" if math.isnan(value) else repr(value)
+            out.append("range_float %d %d %s" % (c, z, text))
+    with open(out_path, "w") as f:
+        f.write("\n".join(out) + "\n")
+    return results
+
+
+def main(argv):
+    if len(argv) != 3:
+        sys.stderr.write("usage: clm_model.py EVENT_FILE OUT_FILE\n")
+        return 2
+    try:
+        run_line(argv[1], argv[2])
+    except (OSError, ValueError) as exc:
+        sys.stderr.write("clm_model: %s\n" % exc)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

@@ -1,0 +1,524 @@
+#!/usr/bin/env python3
+"""Self-checks of the reference model against cases worked out by hand."""
+
+import contextlib
+import io
+import math
+import os
+import random
+import sys
+import tempfile
+import traceback
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import clm_model as m  # noqa: E402
+
+CHECKS = []
+
+
+def check(function):
+    CHECKS.append(function)
+    return function
+
+
+def hits_at(spads, points):
+    grid = np.zeros((spads, m.GATE_BINS), dtype=bool)
+    for s, g in points:
+        grid[s, g] = True
+    return grid
+
+
+def histogram(counts):
+    h = np.zeros(m.ZONE_BINS, dtype=np.int64)
+    for i, v in counts.items():
+        h[i] = v
+    return h
+
+
+ZERO_WALK = [0] * 32
+
+
+# Coincidence
+
+
+@check
+def dr1_single_hit_is_spent():
+    grid = hits_at(16, [(0, 100)])
+    assert m.coinc(grid, 1, 32, 8) == [100]
+
+
+@check
+def dr3_every_spad_every_bin():
+    grid = np.ones((16, m.GATE_BINS), dtype=bool)
+    assert m.coinc(grid, 1, 8, 8) == list(range(0, m.GATE_BINS, 8))
+
+
+@check
+def spent_hit_does_not_count_again():
+    # without the spent boundary the hit at 18 would give an accept at 21
+    grid = hits_at(4, [(0, 10), (1, 12), (0, 18), (1, 21), (2, 22)])
+    assert m.coinc(grid, 2, 8, 8) == [12, 22]
+
+
+@check
+def window_edge():
+    grid = hits_at(4, [(0, 10), (1, 14)])
+    assert m.coinc(grid, 2, 4, 8) == []
+    assert m.coinc(grid, 2, 5, 8) == [14]
+
+
+@check
+def same_spad_twice_counts_once():
+    grid = hits_at(4, [(0, 10), (0, 11)])
+    assert m.coinc(grid, 2, 8, 8) == []
+
+
+@check
+def first_bins_of_gate():
+    grid = hits_at(4, [(0, 0), (1, 1)])
+    assert m.coinc(grid, 2, 8, 8) == [1]
+    assert m.coinc(hits_at(4, [(3, 6143)]), 1, 8, 8) == [6143]
+
+
+@check
+def coinc_matches_literal_reading():
+    rng = random.Random(7)
+    for trial in range(60):
+        spads = rng.choice([1, 4, 12, 16])
+        bins = 400
+        density = rng.choice([0.01, 0.05, 0.2, 0.6])
+        grid = np.zeros((spads, m.GATE_BINS), dtype=bool)
+        grid[:, :bins] = np.random.default_rng(trial).random((spads, bins)) < density
+        n = rng.randint(1, spads)
+        window = rng.randint(2, 32)
+        holdoff = rng.randint(8, 32)
+        fast = m.coinc(grid, n, window, holdoff)
+        slow = m.coinc_literal(grid[:, :bins], n, window, holdoff)
+        assert fast == slow, (trial, n, window, holdoff)
+
+
+# Zone decision
+
+
+@check
+def dr2_separation_skips_near_peak():
+    c = np.zeros(768, dtype=np.int64)
+    c[14], c[17], c[23] = 60, 50, 45
+    z = m.zone_decision(c, 2, 1, 0, 8)
+    assert z.peaks == [14, 23]
+    assert z.valid == [True, True]
+    assert z.base == [8 * 14 + 4 - 64, 8 * 23 + 4 - 64] == [52, 124]
+
+
+@check
+def dr2_wide_separation_middle_highest():
+    # 115 is taken first and blocks both others, so one zone only
+    c = np.zeros(768, dtype=np.int64)
+    c[100], c[115], c[130] = 50, 60, 55
+    z = m.zone_decision(c, 2, 1, 0, 20)
+    assert z.peaks == [115]
+    assert z.valid == [True, False]
+    assert z.base[0] == 8 * 115 + 4 - 64
+
+
+@check
+def dr2_wide_separation_outer_highest():
+    c = np.zeros(768, dtype=np.int64)
+    c[100], c[115], c[130] = 60, 50, 55
+    z = m.zone_decision(c, 2, 1, 0, 20)
+    assert z.peaks == [100, 130]
+    assert z.valid == [True, True]
+    assert z.base == [804 - 64, 1044 - 64]
+
+
+@check
+def zones_numbered_by_position():
+    c = np.zeros(768, dtype=np.int64)
+    c[400], c[100], c[600] = 30, 20, 10
+    z = m.zone_decision(c, 3, 1, 0, 16)
+    assert z.peaks == [400, 100, 600]
+    assert z.base == [8 * 100 - 60, 8 * 400 - 60, 8 * 600 - 60]
+
+
+@check
+def flat_ambient_threshold():
+    # ws = 8 each, rem = 736, a8 = 736 * 22795 >> 16 = 255, A8 = 510,
+    # q4 = 22, T8 = 510 + 48 * 22 = 1566 and the only peak (j = 0, y = 2) fails
+    c = np.ones(768, dtype=np.int64)
+    z = m.zone_decision(c, 2, 2, 0x30, 16)
+    assert z.a8 == 255
+    assert z.t8 == 1566
+    assert z.peaks == [0]
+    assert z.valid == [False, False]
+
+
+@check
+def dark_channel_single_count():
+    # rem = 0 gives T8 = 0, so the lone count makes a zone (256 > 0), but
+    # an empty fine histogram leaves den = 0 and the echo invalid
+    c = np.zeros(768, dtype=np.int64)
+    c[300] = 1
+    z = m.zone_decision(c, 2, 2, 0x30, 16)
+    assert z.t8 == 0
+    assert z.peaks == [299]
+    assert z.valid == [True, False]
+    assert z.base[0] == 8 * 299 + 8 - 64
+    echo = m.range_zone(np.zeros(96, dtype=np.int64), 32, 8, z.base[0], 0, True, ZERO_WALK, 0)
+    assert not echo.valid and not echo.sat
+    assert m.pack_beat(0, 0, echo) == 0
+    empty = m.zone_decision(np.zeros(768, dtype=np.int64), 2, 2, 0x30, 16)
+    assert empty.peaks == [] and empty.valid == [False, False]
+
+
+@check
+def threshold_is_strict():
+    # ZONES 1 drops the two largest words, rem = 20 + 20 + 2 = 42,
+    # a8 = 42 * 22310 >> 16 = 14
+    c = np.zeros(768, dtype=np.int64)
+    for w in (10, 20, 30, 40):
+        c[8 * w] = 20
+    c[8 * 50] = 2
+    z = m.zone_decision(c, 1, 1, 0, 16)
+    assert z.a8 == (42 * 22310) >> 16 == 14
+    assert z.t8 == 14
+    assert z.valid == [True]
+    z = m.zone_decision(c, 1, 1, 16 * 2, 16)
+    # q4 = isqrt(14) = 3, T8 = 14 + 32 * 3 = 110, y = 20 gives 5120 > 110
+    assert z.t8 == 110
+    # ones in odd bins and 2 at bin 100: rem = 386 - 6 - 4 = 376, a8 = 127,
+    # q4 = 11, k = 35 gives T8 = 512 = 256 * y exactly, which fails
+    c1 = np.zeros(768, dtype=np.int64)
+    c1[1::2] = 1
+    c1[100] = 2
+    z = m.zone_decision(c1, 1, 1, 35, 16)
+    assert z.a8 == 127 and z.t8 == 512
+    assert z.peaks == [100] and z.valid == [False]
+    z = m.zone_decision(c1, 1, 1, 34, 16)
+    assert z.t8 == 501 and z.valid == [True]
+    c2 = np.zeros(768, dtype=np.int64)
+    c2[8] = 1
+    c2[16] = 1
+    c2[24] = 1
+    c2[32] = 1
+    # ZONES 1: rem = 2, a8 = 2 * 22310 >> 16 = 0, so T8 = 0
+    z = m.zone_decision(c2, 1, 1, 0, 8)
+    assert z.a8 == 0 and z.valid == [True] and z.base[0] == 8 * 8 - 60
+
+
+@check
+def boxcar_past_end_reads_zero():
+    c = np.zeros(768, dtype=np.int64)
+    c[767] = 9
+    z = m.zone_decision(c, 1, 4, 0, 16)
+    # y[764..767] = 9, the peak is the first of them
+    assert z.peaks == [764]
+    assert z.base == [8 * 764 + 16 - 64]
+
+
+# Fine histogram
+
+
+@check
+def fine_histogram_overlap_and_guard():
+    zone = m.ZoneResult(valid=[True, True], base=[100, 150], a8=0, t8=0, peaks=[])
+    shots = [[120, 150, 178], [178], [300]]
+    h, guard = m.fine_histogram(shots, zone, 8)
+    assert h[0, 20] == 1 and h[0, 50] == 1 and h[0, 78] == 2
+    assert h[1, 0] == 1 and h[1, 28] == 2
+    assert int(h.sum()) == 7
+    # guard bins 25 to 31 hold bin 28 of zone 1 only
+    assert guard == [0, 2]
+
+
+@check
+def fine_histogram_skips_invalid_zone():
+    zone = m.ZoneResult(valid=[True, False], base=[100, 100], a8=0, t8=0, peaks=[])
+    h, guard = m.fine_histogram([[131]], zone, 32)
+    assert h[0, 31] == 1 and h[1].sum() == 0
+    assert guard == [1, 0]
+
+
+# Ranging
+
+
+def wide_return():
+    counts = {i: 3 for i in range(1, 32)}
+    counts.update({32: 3, 33: 2, 34: 1, 35: 0, 36: 1})
+    return histogram(counts)
+
+
+@check
+def wide_return_behind_guard_load():
+    # D = 7, 7, 8, 10, 13 at data bins 0..4, r = 2292, 1378, 547, 0, 328;
+    # only bins 2.. may be the peak, so p = 2; amb = 4545 >> 4 = 284;
+    # den = 3409, num = -5022, off = -377
+    echo = m.range_zone(wide_return(), 100, 32, 1000, 0, True, ZERO_WALK, 0)
+    assert echo.valid and not echo.sat
+    assert echo.r[:6] == [2292, 1378, 547, 0, 328, 0]
+    assert echo.amb == 284
+    assert echo.peak == 2
+    assert echo.intensity == 3409
+    assert echo.width == 3
+    assert echo.conf == 1
+    assert echo.range == (1034 << 8) - 377 == 264327
+    # near zone bin 32, far from 36
+    assert abs(echo.range / 256 - 1032.5) < 0.1
+    value = m.range_zone_float(wide_return(), 100, 32, 1000, 0, True, ZERO_WALK, 0)
+    assert abs(value - echo.range / 256) < 0.05
+
+
+@check
+def walk_and_calibration():
+    walk = [100, -100] + [0] * 30
+    # t = 0, fraction 3409 >> 4 & 255 = 213, (-200 * 213) >>> 8 = -167
+    assert m.walk_correction(3409, walk) == -67
+    echo = m.range_zone(wide_return(), 100, 32, 1000, 0, True, walk, -5)
+    assert echo.range == 264327 - 67 - 5
+    table = list(range(0, 320, 10))
+    assert m.walk_correction(31 << 12, table) == 310
+    assert m.walk_correction(100000, table) == 240 + ((10 * ((100000 >> 4) & 255)) >> 8)
+    assert m.walk_correction(130000, table) == 310
+    value = m.range_zone_float(wide_return(), 100, 32, 1000, 0, True, walk, -5)
+    assert abs(value - echo.range / 256) < 0.05
+
+
+@check
+def one_group_below_blank():
+    # group 0 sits at gate 1032..1039, partly below BLANK 1035, so amb
+    # comes from the last group alone and is 0: den = 4545, off = -298
+    echo = m.range_zone(wide_return(), 100, 32, 1000, 1035, True, ZERO_WALK, 0)
+    assert echo.amb == 0
+    assert echo.intensity == 4545
+    assert echo.range == (1034 << 8) - 298
+
+
+@check
+def dr4_dead_bins_after_full_return():
+    h = histogram({40: 10})
+    live, r, sat = m.pileup(h, 10, 8)
+    assert live[8] == 10 and sat[8] and r[8] == 9431 + 2839
+    for d in range(9, 16):
+        assert live[d] == 0 and r[d] == 0 and not sat[d]
+    assert live[16] == 10
+    echo = m.range_zone(h, 10, 8, 500, 0, True, ZERO_WALK, 0)
+    assert echo.valid and echo.sat
+    assert echo.peak == 8 and echo.intensity == 12270
+    assert echo.width == 1 and echo.conf == 47
+    assert echo.range == (500 + 40) << 8
+
+
+@check
+def live_shot_floor_for_peak():
+    # Kf = 100: D = 7 is eligible (112), D = 6 is not (96)
+    h = histogram({25: 94, 52: 3})
+    live, r, _ = m.pileup(h, 100, 32)
+    assert live[20] == 6 and r[20] == m.LN[6] - m.LN[3]
+    echo = m.range_zone(h, 100, 32, 0, 0, True, ZERO_WALK, 0)
+    assert echo.peak != 20
+    h = histogram({25: 93, 52: 3})
+    echo = m.range_zone(h, 100, 32, 0, 0, True, ZERO_WALK, 0)
+    assert echo.peak == 20
+
+
+@check
+def peak_tie_takes_lower_bin():
+    h = histogram({42: 5, 62: 5})
+    echo = m.range_zone(h, 50, 8, 0, 0, True, ZERO_WALK, 0)
+    assert echo.peak == 10
+
+
+@check
+def centroid_limits():
+    # 95 shots taken in guard bin 28 leave data bins 0..3 with D <= 5,
+    # below the floor, so p = 4 with r = 0 and only p-2 carries signal:
+    # r[2] = LN5 - LN4 = 914, amb = 914 >> 4 = 57, den = 857, off = -512
+    h = histogram({28: 95, 34: 1})
+    echo = m.range_zone(h, 100, 8, 0, 0, True, ZERO_WALK, 0)
+    assert echo.peak == 4
+    assert echo.amb == 57 and echo.intensity == 857
+    assert echo.range == (36 << 8) - 512
+    # s[p] = 0 so every data bin meets the half-height rule
+    assert echo.width == 64 and echo.conf == 0
+
+
+@check
+def return_in_first_coarse_bin():
+    # L = 1, j = 0: base -60, data bins at gate -28..35, group 0 outside
+    c = np.zeros(768, dtype=np.int64)
+    c[0] = 50
+    z = m.zone_decision(c, 1, 1, 0, 8)
+    assert z.base == [-60]
+    counts = {64: 5}
+    counts.update({i: 1 for i in range(88, 96)})
+    h = histogram(counts)
+    echo = m.range_zone(h, 20, 8, -60, 0, True, ZERO_WALK, 0)
+    # group 1 telescopes to LN20 - LN12 = 2093, amb = 261
+    assert echo.amb == 261
+    assert echo.peak == 32
+    assert echo.intensity == 12271 - 11092 - 261 == 918
+    assert echo.width == 1 and echo.conf == 3
+    assert echo.range == 4 << 8
+
+
+@check
+def return_in_last_coarse_bin():
+    c = np.zeros(768, dtype=np.int64)
+    c[767] = 50
+    z = m.zone_decision(c, 1, 1, 0, 8)
+    assert z.base == [6076]
+    counts = {64: 5}
+    counts.update({i: 1 for i in range(32, 40)})
+    echo = m.range_zone(histogram(counts), 20, 8, 6076, 0, True, ZERO_WALK, 0)
+    assert echo.amb == 261
+    assert echo.intensity == 918
+    assert echo.range == 6140 << 8
+
+
+@check
+def invalid_zone_reports_nothing():
+    h = histogram({40: 10})
+    echo = m.range_zone(h, 10, 8, 500, 0, False, ZERO_WALK, 0)
+    assert not echo.valid and not echo.sat and echo.range == 0
+    assert math.isnan(m.range_zone_float(h, 10, 8, 500, 0, False, ZERO_WALK, 0))
+
+
+@check
+def float_range_by_hand():
+    # one bin of h = 5 of D = 20, no ambient: r = ln(4/3) at p, num = 0
+    h = histogram({50: 5})
+    value = m.range_zone_float(h, 20, 8, 100, 0, True, [256] * 32, 128)
+    assert abs(value - (100 + 50 + 1.0 + 0.5)) < 1e-12
+
+
+@check
+def wrap_to_22_bits():
+    assert m.wrap_signed(-1, 22) == -1
+    assert m.wrap_signed(1 << 21, 22) == -(1 << 21)
+    assert m.wrap_signed((1 << 21) - 1, 22) == (1 << 21) - 1
+
+
+# Dither and records
+
+
+@check
+def lfsr_first_values():
+    # 0xACE1 -> 0xE270 -> 0x7138 -> 0x389C
+    assert m.lfsr_dither(0xACE1, 4, True) == [0xE1, 0x70, 0x38, 0x9C]
+    assert m.lfsr_dither(0xACE1, 3, False) == [0, 0, 0]
+    assert m.lfsr_dither(0x0001, 2, True) == [0x01, 0x00]
+
+
+@check
+def beat_fields():
+    echo = m.Echo(valid=True, sat=True, range=-1, intensity=0x1ABCD, width=64, conf=0x7F)
+    assert m.pack_beat(5, 1, echo) == 0x2BBFFFFFD5E6C07F
+    echo = m.Echo(valid=False, sat=True, range=123, intensity=5, width=3, conf=9)
+    assert m.pack_beat(2, 0, echo) == 0x1080000000000000
+    echo = m.Echo(valid=True, range=1, intensity=1, width=1, conf=1)
+    assert m.pack_beat(31, 2, echo) == (31 << 59) | (2 << 57) | (1 << 56) | (1 << 32) | (1 << 15) | (1 << 8) | 1
+
+
+# Whole line
+
+
+LINE_EVENTS = """\
+cfg num_ch 1
+cfg spads 4
+cfg win_max 32
+cfg zones 1
+cfg kc 2
+cfg kf 4
+cfg period 960
+cfg n 2
+cfg window 8
+cfg holdoff 8
+cfg blank 0
+cfg boxcar 1
+cfg cfar_k 48
+cfg min_sep 16
+ch 0 7 100 0
+{walk}
+shot 0
+hit 0 0 900
+hit 0 1 900
+hit 0 0 50   # before the gate
+shot 1
+hit 0 1 900
+hit 0 0 903
+shot 2
+hit 0 0 905
+hit 0 1 905
+shot 3
+hit 0 1 905
+hit 0 0 906
+shot 4
+hit 0 2 905
+hit 0 3 905  # masked
+shot 5
+hit 0 0 905
+hit 0 2 905
+"""
+
+
+@check
+def small_line():
+    # coarse accepts at 800 and 803, both coarse bin 100, zone base 740;
+    # fine accepts at 805, 806, none, 805: zone bins 65, 66, 65
+    text = LINE_EVENTS.format(walk="\n".join("walk %d 0" % i for i in range(32)))
+    with tempfile.TemporaryDirectory() as tmp:
+        events = os.path.join(tmp, "line.txt")
+        expected = os.path.join(tmp, "expected.txt")
+        with open(events, "w") as f:
+            f.write(text)
+        assert m.main(["clm_model.py", events, expected]) == 0
+        lines = open(expected).read().split("\n")
+    assert lines[0] == "zone 0 1 740"
+    chist = [line for line in lines if line.startswith("chist ")]
+    assert len(chist) == 96
+    for w, line in enumerate(chist):
+        word = 0x0000000200000000 if w == 12 else 0
+        assert line == "chist 0 %d %016x" % (w, word)
+    assert "guard 0 0 0" in lines
+    assert [line for line in lines if line.startswith("fhist")] == ["fhist 0 0 65 2", "fhist 0 0 66 1"]
+    # data bin 33: D = 4, h = 2, r = LN4 - LN2 = 2839; data bin 34: D = 2,
+    # h = 1, r = 2839 as well, so p = 33 (lower bin); amb = 0;
+    # den = 5678, num = 2839, off = 2839 * 256 // 5678 = 128
+    # width 2, conf 2839 >> 8 = 11, range (805 << 8) + 128 = 206208
+    beat = (1 << 56) | (206208 << 32) | (5678 << 15) | (2 << 8) | 11
+    assert [line for line in lines if line.startswith("beat")] == ["beat %016x" % beat]
+    value = float([line for line in lines if line.startswith("range_float")][0].split()[3])
+    assert abs(value - 805.5) < 1e-9
+
+
+@check
+def bad_event_file_fails():
+    with tempfile.TemporaryDirectory() as tmp, contextlib.redirect_stderr(io.StringIO()) as err:
+        events = os.path.join(tmp, "line.txt")
+        with open(events, "w") as f:
+            f.write("cfg num_ch 1\nbogus 1\n")
+        assert m.main(["clm_model.py", events, os.path.join(tmp, "out")]) == 1
+        assert "unknown line" in err.getvalue()
+        with open(events, "w") as f:
+            f.write("cfg num_ch 1\n")
+        assert m.main(["clm_model.py", events, os.path.join(tmp, "out")]) == 1
+
+
+def main():
+    passed = 0
+    failed = 0
+    for function in CHECKS:
+        try:
+            function()
+            passed += 1
+        except Exception:
+            failed += 1
+            print("FAIL %s" % function.__name__)
+            traceback.print_exc()
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
