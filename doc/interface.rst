@@ -204,7 +204,7 @@ bits) and ``S`` is ``MIN_SEP``.
     invalid and come last.
 
 A zone's base is ``8j + 4L - 64``, a signed gate fine bin that is never
-clamped. Zone bin *i* (0 to 95) is gate fine bin ``base + i``. Bins 0 to 31
+clamped. The base and guard sum of an invalid slot carry no meaning. Zone bin *i* (0 to 95) is gate fine bin ``base + i``. Bins 0 to 31
 are the guard and bins 32 to 95 are data bins 0 to 63, centred on the middle
 of the boxcar window. Zone bins outside the gate read zero.
 

@@ -1,3 +1,11 @@
+// Coarse histogram of one channel in two single-port banks, one per line parity
+//
+// Each coarse shot streams through the bank of its parity as a read-modify-write
+// of one 64-bit word per eight gate cycles: the word is read in the fourth cycle
+// of its bins, the eight increments are gathered while its bins pass, and the sum
+// is written two cycles after the last bin. The first coarse shot of a line skips
+// the read, which clears the bank lazily. Outside those two accumulator slots
+// the bank port serves the zone scan and then the histogram readout.
 module clm_chist
   import clm_pkg::*;
 (
@@ -25,4 +33,317 @@ module clm_chist
     output logic [1:0]            o_bank_readable,
     output logic [1:0]            o_bank_lost
 );
+
+  localparam int unsigned BANKS = 2;
+  localparam logic [SUB_W-1:0] READ_SLOT = SUB_W'(3);
+  localparam logic [SUB_W-1:0] LAST_SLOT = SUB_W'(WORD_BINS - 1);
+  localparam logic [CH_ADDR_W-1:0] LAST_WORD = CH_ADDR_W'(CH_WORDS - 1);
+
+  // Input stage
+  event_t event_r;
+  logic   acc_beat;
+  logic [SUB_W-1:0] slot;
+  logic [CH_ADDR_W-1:0] word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_r <= '0;
+    end else begin
+      event_r <= i_event;
+    end
+  end
+
+  assign acc_beat = event_r.valid && event_r.phase.coarse;
+  assign slot     = event_r.coarse[SUB_W-1:0];
+  assign word     = event_r.coarse[COARSE_W-1:SUB_W];
+
+  // Increment gathering
+  logic [WORD_BINS-1:0] mask_r;
+  logic [WORD_BINS-1:0] mask_nxt;
+
+  always_comb begin
+    mask_nxt = (slot == '0) ? '0 : mask_r;
+    mask_nxt[slot] = event_r.hit;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_r <= '0;
+    end else if (acc_beat) begin
+      mask_r <= mask_nxt;
+    end
+  end
+
+  // Old word read
+  logic                 acc_rd;
+  logic                 rd_pend_r;
+  logic                 rd_zero_r;
+  logic                 rd_bank_r;
+  logic [WORD_W-1:0]    old_r;
+  logic [BANKS-1:0][WORD_W-1:0] rdata;
+
+  assign acc_rd = acc_beat && (slot == READ_SLOT) && !event_r.phase.first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_pend_r <= 1'b0;
+      rd_zero_r <= 1'b0;
+      rd_bank_r <= 1'b0;
+    end else begin
+      rd_pend_r <= acc_beat && (slot == READ_SLOT);
+      rd_zero_r <= event_r.phase.first;
+      rd_bank_r <= event_r.phase.parity;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_pend_r) begin
+      old_r <= rd_zero_r ? '0 : rdata[rd_bank_r];
+    end
+  end
+
+  // Word sum
+  logic                 sum_valid_r;
+  logic [CH_ADDR_W-1:0] sum_addr_r;
+  logic [WORD_BINS-1:0] sum_mask_r;
+  logic                 sum_bank_r;
+  logic                 sum_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_valid_r <= 1'b0;
+    end else begin
+      sum_valid_r <= acc_beat && (slot == LAST_SLOT);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acc_beat && (slot == LAST_SLOT)) begin
+      sum_addr_r <= word;
+      sum_mask_r <= mask_nxt;
+      sum_bank_r <= event_r.phase.parity;
+      sum_last_r <= event_r.phase.last;
+    end
+  end
+
+  // Word write
+  logic                 wr_valid_r;
+  logic [CH_ADDR_W-1:0] wr_addr_r;
+  logic [WORD_W-1:0]    wr_data_r;
+  logic                 wr_bank_r;
+  logic                 wr_last_r;
+  logic [WORD_W-1:0]    sum_data;
+
+  always_comb begin
+    for (int b = 0; b < WORD_BINS; b++) begin
+      sum_data[b*BIN_W+:BIN_W] = old_r[b*BIN_W+:BIN_W] + BIN_W'(sum_mask_r[b]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+    end else begin
+      wr_valid_r <= sum_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sum_valid_r) begin
+      wr_addr_r <= sum_addr_r;
+      wr_data_r <= sum_data;
+      wr_bank_r <= sum_bank_r;
+      wr_last_r <= sum_last_r;
+    end
+  end
+
+  // Final-shot tap
+  logic tap_last;
+  logic bank_done_r;
+  logic scan_bank_r;
+
+  assign o_tap_valid = wr_valid_r && wr_last_r;
+  assign o_tap_addr  = wr_addr_r;
+  assign o_tap_data  = wr_data_r;
+  assign tap_last    = o_tap_valid && (wr_addr_r == LAST_WORD);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_done_r <= 1'b0;
+      scan_bank_r <= 1'b0;
+    end else begin
+      bank_done_r <= tap_last;
+      if (tap_last) begin
+        scan_bank_r <= wr_bank_r;
+      end
+    end
+  end
+
+  assign o_bank_done = bank_done_r;
+
+  // Port arbitration, accumulator then scan then readout
+  logic [BANKS-1:0] acc_use;
+  logic [BANKS-1:0] scan_use;
+  logic [BANKS-1:0] dma_use;
+  logic [BANKS-1:0] ram_en;
+  logic [BANKS-1:0] ram_we;
+  logic [BANKS-1:0][CH_ADDR_W-1:0] ram_addr;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      acc_use[b]  = (wr_valid_r && (wr_bank_r == b)) || (acc_rd && (event_r.phase.parity == b));
+      scan_use[b] = i_scan_req && (scan_bank_r == b);
+    end
+  end
+
+  assign o_dma_gnt = i_dma_req && !acc_use[i_dma_bank] && !scan_use[i_dma_bank];
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      dma_use[b] = o_dma_gnt && (i_dma_bank == b);
+      ram_en[b]  = acc_use[b] || scan_use[b] || dma_use[b];
+      ram_we[b]  = wr_valid_r && (wr_bank_r == b);
+      if (ram_we[b]) begin
+        ram_addr[b] = wr_addr_r;
+      end else if (acc_rd && (event_r.phase.parity == b)) begin
+        ram_addr[b] = word;
+      end else if (scan_use[b]) begin
+        ram_addr[b] = i_scan_addr;
+      end else begin
+        ram_addr[b] = i_dma_addr;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    clm_ram_1rw #(
+        .DEPTH(CH_WORDS),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (ram_en[b]),
+        .i_we   (ram_we[b]),
+        .i_addr (ram_addr[b]),
+        .i_wdata(wr_data_r),
+        .o_rdata(rdata[b])
+    );
+  end
+
+  // Read data return, two cycles after the request
+  logic scan_rd_r;
+  logic scan_rd_bank_r;
+  logic dma_rd_r;
+  logic dma_rd_bank_r;
+  logic scan_valid_r;
+  logic dma_valid_r;
+  logic [WORD_W-1:0] scan_data_r;
+  logic [WORD_W-1:0] dma_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_rd_r    <= 1'b0;
+      dma_rd_r     <= 1'b0;
+      scan_valid_r <= 1'b0;
+      dma_valid_r  <= 1'b0;
+    end else begin
+      scan_rd_r    <= i_scan_req;
+      dma_rd_r     <= o_dma_gnt;
+      scan_valid_r <= scan_rd_r;
+      dma_valid_r  <= dma_rd_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    scan_rd_bank_r <= scan_bank_r;
+    dma_rd_bank_r  <= i_dma_bank;
+    if (scan_rd_r) begin
+      scan_data_r <= rdata[scan_rd_bank_r];
+    end
+    if (dma_rd_r) begin
+      dma_data_r <= rdata[dma_rd_bank_r];
+    end
+  end
+
+  assign o_scan_valid = scan_valid_r;
+  assign o_scan_data  = scan_data_r;
+  assign o_dma_valid  = dma_valid_r;
+  assign o_dma_data   = dma_data_r;
+
+  // Readable banks
+  logic [BANKS-1:0] readable_r;
+  logic [BANKS-1:0] lost_r;
+  logic [BANKS-1:0] reclaim;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      reclaim[b] = acc_beat && event_r.first && event_r.phase.first && (event_r.phase.parity == b);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      readable_r <= '0;
+      lost_r     <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        lost_r[b] <= reclaim[b] && readable_r[b];
+        if (reclaim[b]) begin
+          readable_r[b] <= 1'b0;
+        end else if (i_scan_done && (scan_bank_r == b)) begin
+          readable_r[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_bank_readable = readable_r;
+  assign o_bank_lost     = lost_r;
+
+  // Checks
+  logic [CH_ADDR_W-1:0] next_word_r;
+  logic                 shot_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_word_r <= '0;
+      shot_open_r <= 1'b0;
+    end else if (wr_valid_r) begin
+      next_word_r <= (wr_addr_r == LAST_WORD) ? '0 : wr_addr_r + 1'b1;
+      shot_open_r <= (wr_addr_r != LAST_WORD);
+    end
+  end
+
+  a_scan_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scan_req |-> !acc_use[scan_bank_r])
+  else $error("clm_chist: scan request collides with the accumulator");
+
+  a_dma_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_gnt |-> !acc_use[i_dma_bank] && !scan_use[i_dma_bank])
+  else $error("clm_chist: readout granted on a busy bank");
+
+  a_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wr_valid_r && acc_rd))
+  else $error("clm_chist: accumulator read and write in one cycle");
+
+  a_word_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid_r |-> (wr_addr_r == next_word_r))
+  else $error("clm_chist: word %0d written out of order", wr_addr_r);
+
+  a_tap_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tap_valid && (o_tap_addr != LAST_WORD) |=> !o_tap_valid [* 7] ##1 o_tap_valid && (o_tap_addr == $past(o_tap_addr, 8) + 1'b1))
+  else $error("clm_chist: tap out of order");
+
+  a_tap_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_valid && !shot_open_r |-> (o_tap_addr == '0))
+  else $error("clm_chist: tap does not start at word 0");
+
+  a_bank_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bank_done |-> $past(tap_last))
+  else $error("clm_chist: bank done without the last tap");
+
+  a_mask_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_beat && (slot != '0) |-> $past(acc_beat) && ($past(slot) == slot - 1'b1))
+  else $error("clm_chist: coarse beats not consecutive");
+
 endmodule

@@ -1,3 +1,4 @@
+// Ranging, two lanes: lane 0 takes the even channels and lane 1 the odd ones
 module clm_rng
   import clm_pkg::*;
 (
@@ -18,4 +19,63 @@ module clm_rng
     output lane_res_t  [LANES-1:0]                        o_res,
     output logic                                          o_busy
 );
+
+  logic [LANES-1:0] lane_busy;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    localparam int unsigned NCH = (NUM_CH + LANES - 1 - l) / LANES;
+
+    if (NCH == 0) begin : g_empty
+      assign o_res_valid[l] = 1'b0;
+      assign o_res[l]       = '0;
+      assign lane_busy[l]   = 1'b0;
+    end else begin : g_used
+      logic       [NCH-1:0][CAL_W-1:0]                 cal;
+      logic       [NCH-1:0]                            ready;
+      fine_info_t [NCH-1:0]                            info;
+      logic       [NCH-1:0]                            done;
+      logic       [NCH-1:0][LANE_BINS-1:0][BIN_W-1:0]  bins_a;
+      logic       [NCH-1:0][LANE_BINS-1:0][BIN_W-1:0]  bins_b;
+      logic       [ZONE_W-1:0]                         rd_zone;
+      logic       [ZONE_IDX_W-1:0]                     rd_idx_a;
+      logic       [ZONE_IDX_W-1:0]                     rd_idx_b;
+
+      for (genvar c = 0; c < NCH; c++) begin : g_ch
+        assign cal[c]    = i_ch_cfg[LANES*c+l].cal;
+        assign ready[c]  = i_ready[LANES*c+l];
+        assign info[c]   = i_info[LANES*c+l];
+        assign bins_a[c] = i_rd_bins_a[LANES*c+l];
+        assign bins_b[c] = i_rd_bins_b[LANES*c+l];
+        assign o_done[LANES*c+l]     = done[c];
+        assign o_rd_zone[LANES*c+l]  = rd_zone;
+        assign o_rd_idx_a[LANES*c+l] = rd_idx_a;
+        assign o_rd_idx_b[LANES*c+l] = rd_idx_b;
+      end
+
+      clm_rng_lane #(
+          .LANE(l),
+          .NCH (NCH)
+      ) u_lane (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_cfg      (i_cfg),
+          .i_walk     (i_walk),
+          .i_cal      (cal),
+          .i_ready    (ready),
+          .i_info     (info),
+          .o_done     (done),
+          .o_rd_zone  (rd_zone),
+          .o_rd_idx_a (rd_idx_a),
+          .o_rd_idx_b (rd_idx_b),
+          .i_rd_bins_a(bins_a),
+          .i_rd_bins_b(bins_b),
+          .o_res_valid(o_res_valid[l]),
+          .o_res      (o_res[l]),
+          .o_busy     (lane_busy[l])
+      );
+    end
+  end
+
+  assign o_busy = |lane_busy;
+
 endmodule
