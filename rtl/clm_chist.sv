@@ -9,29 +9,29 @@
 module clm_chist
   import clm_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  event_t                i_event,
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  event_t                 i_event,
     // final-shot word tap
-    output logic                  o_tap_valid,
-    output logic [CH_ADDR_W-1:0]  o_tap_addr,
-    output logic [WORD_W-1:0]     o_tap_data,
-    output logic                  o_bank_done,
+    output logic                   o_tap_valid,
+    output logic   [CH_ADDR_W-1:0] o_tap_addr,
+    output logic   [   WORD_W-1:0] o_tap_data,
+    output logic                   o_bank_done,
     // zone scan port
-    input  logic                  i_scan_req,
-    input  logic [CH_ADDR_W-1:0]  i_scan_addr,
-    input  logic                  i_scan_done,
-    output logic                  o_scan_valid,
-    output logic [WORD_W-1:0]     o_scan_data,
+    input  logic                   i_scan_req,
+    input  logic   [CH_ADDR_W-1:0] i_scan_addr,
+    input  logic                   i_scan_done,
+    output logic                   o_scan_valid,
+    output logic   [   WORD_W-1:0] o_scan_data,
     // histogram readout port
-    input  logic                  i_dma_req,
-    input  logic                  i_dma_bank,
-    input  logic [CH_ADDR_W-1:0]  i_dma_addr,
-    output logic                  o_dma_gnt,
-    output logic                  o_dma_valid,
-    output logic [WORD_W-1:0]     o_dma_data,
-    output logic [1:0]            o_bank_readable,
-    output logic [1:0]            o_bank_lost
+    input  logic                   i_dma_req,
+    input  logic                   i_dma_bank,
+    input  logic   [CH_ADDR_W-1:0] i_dma_addr,
+    output logic                   o_dma_gnt,
+    output logic                   o_dma_valid,
+    output logic   [   WORD_W-1:0] o_dma_data,
+    output logic   [          1:0] o_bank_readable,
+    output logic   [          1:0] o_bank_lost
 );
 
   localparam int unsigned BANKS = 2;
@@ -41,7 +41,7 @@ module clm_chist
 
   // Input stage
   event_t event_r;
-  logic   acc_beat;
+  logic acc_beat;
   logic [SUB_W-1:0] slot;
   logic [CH_ADDR_W-1:0] word;
 
@@ -75,12 +75,12 @@ module clm_chist
   end
 
   // Old word read
-  logic                 acc_rd;
-  logic                 rd_pend_r;
-  logic                 rd_zero_r;
-  logic                 rd_bank_r;
-  logic [WORD_W-1:0]    old_r;
-  logic [BANKS-1:0][WORD_W-1:0] rdata;
+  logic                          acc_rd;
+  logic                          rd_pend_r;
+  logic                          rd_zero_r;
+  logic                          rd_bank_r;
+  logic [WORD_W-1:0]             old_r;
+  logic [ BANKS-1:0][WORD_W-1:0] rdata;
 
   assign acc_rd = acc_beat && (slot == READ_SLOT) && !event_r.phase.first;
 
@@ -129,10 +129,10 @@ module clm_chist
   // Word write
   logic                 wr_valid_r;
   logic [CH_ADDR_W-1:0] wr_addr_r;
-  logic [WORD_W-1:0]    wr_data_r;
+  logic [   WORD_W-1:0] wr_data_r;
   logic                 wr_bank_r;
   logic                 wr_last_r;
-  logic [WORD_W-1:0]    sum_data;
+  logic [   WORD_W-1:0] sum_data;
 
   always_comb begin
     for (int b = 0; b < WORD_BINS; b++) begin
@@ -191,8 +191,8 @@ module clm_chist
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      acc_use[b]  = (wr_valid_r && (wr_bank_r == b)) || (acc_rd && (event_r.phase.parity == b));
-      scan_use[b] = i_scan_req && (scan_bank_r == b);
+      acc_use[b]  = (wr_valid_r && (wr_bank_r == 1'(b))) || (acc_rd && (event_r.phase.parity == 1'(b)));
+      scan_use[b] = i_scan_req && (scan_bank_r == 1'(b));
     end
   end
 
@@ -200,12 +200,12 @@ module clm_chist
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      dma_use[b] = o_dma_gnt && (i_dma_bank == b);
-      ram_en[b]  = acc_use[b] || scan_use[b] || dma_use[b];
-      ram_we[b]  = wr_valid_r && (wr_bank_r == b);
+      dma_use[b] = o_dma_gnt && (i_dma_bank == 1'(b));
+      ram_en[b]  = i_rst_n && (acc_use[b] || scan_use[b] || dma_use[b]);
+      ram_we[b]  = wr_valid_r && (wr_bank_r == 1'(b));
       if (ram_we[b]) begin
         ram_addr[b] = wr_addr_r;
-      end else if (acc_rd && (event_r.phase.parity == b)) begin
+      end else if (acc_rd && (event_r.phase.parity == 1'(b))) begin
         ram_addr[b] = word;
       end else if (scan_use[b]) begin
         ram_addr[b] = i_scan_addr;
@@ -276,7 +276,7 @@ module clm_chist
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      reclaim[b] = acc_beat && event_r.first && event_r.phase.first && (event_r.phase.parity == b);
+      reclaim[b] = acc_beat && event_r.first && event_r.phase.first && (event_r.phase.parity == 1'(b));
     end
   end
 
@@ -289,7 +289,7 @@ module clm_chist
         lost_r[b] <= reclaim[b] && readable_r[b];
         if (reclaim[b]) begin
           readable_r[b] <= 1'b0;
-        end else if (i_scan_done && (scan_bank_r == b)) begin
+        end else if (i_scan_done && (scan_bank_r == 1'(b))) begin
           readable_r[b] <= 1'b1;
         end
       end
@@ -331,7 +331,9 @@ module clm_chist
 
   a_tap_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tap_valid && (o_tap_addr != LAST_WORD) |=> !o_tap_valid [* 7] ##1 o_tap_valid && (o_tap_addr == $past(o_tap_addr, 8) + 1'b1))
+    o_tap_valid && (o_tap_addr != LAST_WORD) |=> !o_tap_valid [* 7] ##1 o_tap_valid && (o_tap_addr == $past(
+      o_tap_addr, 8
+  ) + 1'b1))
   else $error("clm_chist: tap out of order");
 
   a_tap_start :
@@ -343,7 +345,11 @@ module clm_chist
   else $error("clm_chist: bank done without the last tap");
 
   a_mask_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_beat && (slot != '0) |-> $past(acc_beat) && ($past(slot) == slot - 1'b1))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_beat && (slot != '0) |-> $past(
+      acc_beat
+  ) && ($past(
+      slot
+  ) == slot - 1'b1))
   else $error("clm_chist: coarse beats not consecutive");
 
 endmodule

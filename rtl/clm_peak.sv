@@ -12,21 +12,21 @@
 module clm_peak
   import clm_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  cfg_t                  i_cfg,
-    input  logic                  i_tap_valid,
-    input  logic [CH_ADDR_W-1:0]  i_tap_addr,
-    input  logic [WORD_W-1:0]     i_tap_data,
-    input  logic                  i_bank_done,
-    output logic                  o_scan_req,
-    output logic [CH_ADDR_W-1:0]  o_scan_addr,
-    output logic                  o_scan_done,
-    input  logic                  i_scan_valid,
-    input  logic [WORD_W-1:0]     i_scan_data,
-    output logic                  o_zone_load,
-    output zone_set_t             o_zones,
-    output logic [AMB_W-1:0]      o_ambient
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  cfg_t                      i_cfg,
+    input  logic                      i_tap_valid,
+    input  logic      [CH_ADDR_W-1:0] i_tap_addr,
+    input  logic      [   WORD_W-1:0] i_tap_data,
+    input  logic                      i_bank_done,
+    output logic                      o_scan_req,
+    output logic      [CH_ADDR_W-1:0] o_scan_addr,
+    output logic                      o_scan_done,
+    input  logic                      i_scan_valid,
+    input  logic      [   WORD_W-1:0] i_scan_data,
+    output logic                      o_zone_load,
+    output zone_set_t                 o_zones,
+    output logic      [    AMB_W-1:0] o_ambient
 );
 
   localparam int unsigned POS_W = COARSE_W;
@@ -64,17 +64,17 @@ module clm_peak
   assign sep     = i_cfg.min_sep;
 
   // Tap buffer and bin serialiser
-  logic                     restart;
-  logic                     pend_valid_r;
-  logic [WORD_W-1:0]        pend_data_r;
-  logic [WORD_W-1:0]        ser_data_r;
-  logic [3:0]               ser_left_r;
-  logic [STEP_W-1:0]        step_r;
-  logic                     ser_run_r;
-  logic                     emit;
-  logic                     emit_pad;
-  logic                     ser_load;
-  logic [BIN_W-1:0]         emit_bin;
+  logic              restart;
+  logic              pend_valid_r;
+  logic [WORD_W-1:0] pend_data_r;
+  logic [WORD_W-1:0] ser_data_r;
+  logic [       3:0] ser_left_r;
+  logic [STEP_W-1:0] step_r;
+  logic              ser_run_r;
+  logic              emit;
+  logic              emit_pad;
+  logic              ser_load;
+  logic [ BIN_W-1:0] emit_bin;
 
   assign restart  = i_tap_valid && (i_tap_addr == '0);
   assign emit_pad = ser_run_r && (ser_left_r == '0) && (step_r >= STEP_W'(GATE_CYCLES));
@@ -125,15 +125,15 @@ module clm_peak
   end
 
   // Boxcar sums
-  logic [BOX_MAX-1:0][BIN_W-1:0] win_r;
-  logic [BOX_MAX-1:0][BIN_W-1:0] win_nxt;
-  logic [Y_W-1:0]                box_nxt;
-  logic [Y_W-1:0]                box0_r;
-  logic [Y_W-1:0]                box1_r;
-  logic [Y_W-1:0]                box2_r;
-  logic                          box_valid_r;
-  logic                          box_last_r;
-  logic signed [REL_W-1:0]       box_pos_r;
+  logic        [BOX_MAX-1:0][BIN_W-1:0] win_r;
+  logic        [BOX_MAX-1:0][BIN_W-1:0] win_nxt;
+  logic        [    Y_W-1:0]            box_nxt;
+  logic        [    Y_W-1:0]            box0_r;
+  logic        [    Y_W-1:0]            box1_r;
+  logic        [    Y_W-1:0]            box2_r;
+  logic                                 box_valid_r;
+  logic                                 box_last_r;
+  logic signed [  REL_W-1:0]            box_pos_r;
 
   always_comb begin
     win_nxt = {win_r[BOX_MAX-2:0], emit_bin};
@@ -174,13 +174,13 @@ module clm_peak
 
   // Peak test, y[j] in box1 with its neighbours in box2 and box0
   logic                    pos_ok;
-  logic [Y_W-1:0]          y_left;
+  logic        [  Y_W-1:0] y_left;
   logic                    is_peak;
-  logic [POS_W-1:0]        peak_pos;
-  logic [Y_W-1:0]          peak_y;
+  logic        [POS_W-1:0] peak_pos;
+  logic        [  Y_W-1:0] peak_y;
   logic signed [REL_W-1:0] pos_b;
   logic signed [REL_W-1:0] pos_c;
-  logic [Y_W-1:0]          ring_r[RING];
+  logic        [  Y_W-1:0] ring_r    [RING];
   logic                    a_valid_r;
   logic                    a_last_r;
   cand_t                   a_r;
@@ -279,10 +279,10 @@ module clm_peak
     left_second_nxt = new_lead ? better(left_b_nxt, right_b_nxt) : left_second_r;
 
     // Suffix machine from the leader plus S on
-    lead_s_nxt  = lead_s_r;
-    left_s_nxt  = left_s_r;
-    right_s_nxt = right_s_r;
-    pre_s_nxt   = pre_s_r;
+    lead_s_nxt      = lead_s_r;
+    left_s_nxt      = left_s_r;
+    right_s_nxt     = right_s_r;
+    pre_s_nxt       = pre_s_r;
     if (new_lead) begin
       lead_s_nxt  = '0;
       left_s_nxt  = '0;
@@ -337,9 +337,12 @@ module clm_peak
   logic              second_left;
 
   assign second_left = left_r.y >= lead_s_r.y;
-  assign second      = second_left ? left_r : lead_s_r;
-  assign third = second_left ? better(left_second_r, lead_s_r)
-                             : better(left_r, better(left_s_r, right_s_r));
+  assign second = second_left ? left_r : lead_s_r;
+  assign third = second_left ? better(
+      left_second_r, lead_s_r
+  ) : better(
+      left_r, better(left_s_r, right_s_r)
+  );
 
   assign picks[0] = lead_r;
 
@@ -352,15 +355,15 @@ module clm_peak
   end
 
   // Word sums and the largest of them
-  logic [WORD_SUM_W-1:0]          wsum;
-  logic [WORD_SUM_W-1:0]          wsum_r;
-  logic                           wsum_valid_r;
-  logic                           wsum_first_r;
-  logic                           wsum_last_r;
-  logic [TOTAL_W-1:0]             total_r;
-  logic [TOP-1:0][WORD_SUM_W-1:0] top_r;
-  logic [TOP-1:0][WORD_SUM_W-1:0] top_base;
-  logic [TOP-1:0]                 above;
+  logic [WORD_SUM_W-1:0]                 wsum;
+  logic [WORD_SUM_W-1:0]                 wsum_r;
+  logic                                  wsum_valid_r;
+  logic                                  wsum_first_r;
+  logic                                  wsum_last_r;
+  logic [   TOTAL_W-1:0]                 total_r;
+  logic [       TOP-1:0][WORD_SUM_W-1:0] top_r;
+  logic [       TOP-1:0][WORD_SUM_W-1:0] top_base;
+  logic [       TOP-1:0]                 above;
 
   always_comb begin
     wsum = '0;
@@ -410,25 +413,25 @@ module clm_peak
   end
 
   // Ambient and threshold
-  logic                   amb_go_r;
-  logic                   rem_go_r;
-  logic                   a8_go_r;
-  logic                   box_go_r;
-  logic [TOTAL_W-1:0]     top_sum_r;
-  logic [TOTAL_W-1:0]     top_sum;
-  logic [TOTAL_W-1:0]     rem_r;
-  logic [PROD_W-1:0]      amb_prod;
-  logic [AMB_W-1:0]       a8_r;
-  logic [THR_W-1:0]       box_amb_r;
-  logic [THR_W-1:0]       root_op_r;
-  logic [THR_W-1:0]       root_res_r;
-  logic [THR_W-1:0]       root_one_r;
-  logic [THR_W-1:0]       root_try;
+  logic                            amb_go_r;
+  logic                            rem_go_r;
+  logic                            a8_go_r;
+  logic                            box_go_r;
+  logic [             TOTAL_W-1:0] top_sum_r;
+  logic [             TOTAL_W-1:0] top_sum;
+  logic [             TOTAL_W-1:0] rem_r;
+  logic [              PROD_W-1:0] amb_prod;
+  logic [               AMB_W-1:0] a8_r;
+  logic [               THR_W-1:0] box_amb_r;
+  logic [               THR_W-1:0] root_op_r;
+  logic [               THR_W-1:0] root_res_r;
+  logic [               THR_W-1:0] root_one_r;
+  logic [               THR_W-1:0] root_try;
   logic [$clog2(ROOT_STEPS+1)-1:0] root_left_r;
-  logic                   root_busy_r;
-  logic                   thr_go_r;
-  logic [THR_W-1:0]       thr_r;
-  logic                   thr_ready_r;
+  logic                            root_busy_r;
+  logic                            thr_go_r;
+  logic [               THR_W-1:0] thr_r;
+  logic                            thr_ready_r;
 
   always_comb begin
     top_sum = '0;
@@ -529,15 +532,15 @@ module clm_peak
   end
 
   // Threshold test and range order, odd-even transposition over ZONES passes
-  logic [ZONES-1:0]             sort_valid_r;
-  logic [ZONES-1:0][POS_W-1:0]  sort_pos_r;
-  logic [ZONES-1:0]             sort_valid_nxt;
-  logic [ZONES-1:0][POS_W-1:0]  sort_pos_nxt;
-  logic [SORT_W-1:0]            sort_pass_r;
-  logic                         sort_busy_r;
-  logic                         load_r;
-  zone_set_t                    zones_r;
-  logic [AMB_W-1:0]             ambient_r;
+  logic      [ ZONES-1:0]            sort_valid_r;
+  logic      [ ZONES-1:0][POS_W-1:0] sort_pos_r;
+  logic      [ ZONES-1:0]            sort_valid_nxt;
+  logic      [ ZONES-1:0][POS_W-1:0] sort_pos_nxt;
+  logic      [SORT_W-1:0]            sort_pass_r;
+  logic                              sort_busy_r;
+  logic                              load_r;
+  zone_set_t                         zones_r;
+  logic      [ AMB_W-1:0]            ambient_r;
 
   always_comb begin
     sort_valid_nxt = sort_valid_r;

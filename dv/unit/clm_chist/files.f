@@ -1,0 +1,1 @@
+dv/unit/clm_chist/tb_clm_chist.sv

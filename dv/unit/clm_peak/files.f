@@ -1,0 +1,1 @@
+dv/unit/clm_peak/tb_clm_peak.sv
