@@ -1,0 +1,92 @@
+// Testbench view of the ranging settings and the register offsets
+package clm_tb_cfg_pkg;
+  import clm_pkg::*;
+
+  import "DPI-C" function int clm_tb_reg(
+    input string name,
+    input int index
+  );
+
+  function automatic int clamp(int value, int low, int high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  class clm_tb_cfg;
+    int kc = 4;
+    int kf = 4;
+    int period = 960;
+    int line_count = 0;
+    int seed = 'hACE1;
+    bit dither_en = 0;
+    int coinc_n = 2;
+    int window = 8;
+    int holdoff = 8;
+    int blank = 0;
+    int boxcar = 2;
+    int cfar_k = 'h30;
+    int min_sep = 16;
+    int walk[WALK_ENTRIES];
+    int mask[NUM_CH];
+    int t0[NUM_CH];
+    int cal[NUM_CH];
+
+    function new();
+      foreach (mask[c]) begin
+        mask[c] = (1 << SPADS) - 1;
+        t0[c]   = 0;
+        cal[c]  = 0;
+      end
+      foreach (walk[i]) walk[i] = 0;
+    endfunction
+
+    function clm_tb_cfg copy();
+      copy = new();
+      copy.kc = kc;
+      copy.kf = kf;
+      copy.period = period;
+      copy.line_count = line_count;
+      copy.seed = seed;
+      copy.dither_en = dither_en;
+      copy.coinc_n = coinc_n;
+      copy.window = window;
+      copy.holdoff = holdoff;
+      copy.blank = blank;
+      copy.boxcar = boxcar;
+      copy.cfar_k = cfar_k;
+      copy.min_sep = min_sep;
+      copy.walk = walk;
+      copy.mask = mask;
+      copy.t0 = t0;
+      copy.cal = cal;
+    endfunction
+
+    // Same clamp as an apply, so the model always sees active values
+    function void clamp_all();
+      kc = clamp(kc, 1, 255);
+      kf = clamp(kf, 1, 255);
+      period = clamp(period, PERIOD_MIN, 65535);
+      seed = (seed & 'hFFFF) == 0 ? 1 : seed & 'hFFFF;
+      coinc_n = clamp(coinc_n, 1, SPADS);
+      window = clamp(window, 2, WIN_MAX);
+      holdoff = clamp(holdoff, HOLDOFF_MIN, HOLDOFF_MAX);
+      blank = clamp(blank, 0, GATE_BINS - 1);
+      boxcar = clamp(boxcar, 1, 4);
+      cfar_k = cfar_k & 'hFF;
+      min_sep = clamp(min_sep, 8, 63);
+    endfunction
+
+    // Small random walk table and channel offsets
+    function void randomize_cal();
+      int value;
+      value = int'($urandom_range(0, 200)) - 100;
+      foreach (walk[i]) begin
+        walk[i] = value;
+        value   = value + int'($urandom_range(0, 60)) - 20;
+      end
+      foreach (cal[c]) cal[c] = int'($urandom_range(0, 2000)) - 1000;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,108 @@
+// Laser monitor: slot schedule, dither and shot grouping into lines
+module clm_tb_laser_mon
+  import clm_pkg::*;
+(
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input longint             i_cycle,
+    input logic               i_fire,
+    input logic   [SUB_W-1:0] i_phase
+);
+  localparam int FIRST_SLOT = 961;
+  localparam longint MIN_SPACING = 8 * PERIOD_MIN - 255;
+
+  int errors = 0;
+  int fires = 0;
+  int slots = 0;
+  int skipped = 0;
+  longint last_fire_cycle = -1;
+  longint last_spacing = -1;
+  longint last_pulse = -1;
+  longint reset_cycle = -1;
+
+  int period = RST_PERIOD;
+  logic [15:0] state = RST_SEED;
+  bit dither_en = 0;
+  int line_len = RST_KC + RST_KF;
+
+  bit in_reset = 1;
+  longint next_slot = -1;
+  bit slot_open = 0;
+  longint expected_fire = 0;
+  int expected_dither = 0;
+  int shot_in_line = 0;
+  int last_shot_slot = 0;
+
+  function void fail(string text);
+    errors++;
+    $error("laser: %s", text);
+  endfunction
+
+  // Called by the test when an apply takes place while idle
+  function void apply(int new_period, int seed, bit enable, int kc, int kf);
+    period = new_period;
+    state = 16'(seed);
+    dither_en = enable;
+    line_len = kc + kf;
+  endfunction
+
+  always @(negedge i_clk) begin
+    if (i_rst_n !== 1'b1) begin
+      if (i_fire !== 1'b0) fail($sformatf("cycle %0d: fire during reset", i_cycle));
+      in_reset = 1;
+    end else begin
+      if (in_reset) begin
+        in_reset = 0;
+        reset_cycle = i_cycle;
+        next_slot = i_cycle + FIRST_SLOT;
+        period = RST_PERIOD;
+        state = RST_SEED;
+        dither_en = 0;
+        line_len = RST_KC + RST_KF;
+        slot_open = 0;
+        shot_in_line = 0;
+      end
+
+      if (i_cycle == next_slot) begin
+        slots++;
+        expected_dither = dither_en ? int'(state[7:0]) : 0;
+        expected_fire = i_cycle + (expected_dither >> 3);
+        slot_open = 1;
+        next_slot = i_cycle + period;
+      end
+
+      if (i_fire === 1'b1) begin
+        longint pulse;
+        pulse = 8 * i_cycle + i_phase;
+        if (!slot_open || i_cycle != expected_fire)
+          fail($sformatf(
+               "cycle %0d: fire off the slot schedule (expected %0d)",
+               i_cycle,
+               slot_open ? expected_fire : -1
+               ));
+        else if (i_phase != SUB_W'(expected_dither))
+          fail($sformatf("cycle %0d: phase %0d, dither %02h", i_cycle, i_phase, expected_dither));
+        if (last_pulse >= 0 && pulse - last_pulse < MIN_SPACING)
+          fail($sformatf("cycle %0d: pulses %0d fine bins apart", i_cycle, pulse - last_pulse));
+        if (shot_in_line != 0 && slots != last_shot_slot + 1)
+          fail($sformatf("cycle %0d: line shot %0d not in the next slot", i_cycle, shot_in_line));
+        state = (state >> 1) ^ (state[0] ? LFSR_TAPS : 16'h0);
+        slot_open = 0;
+        shot_in_line = (shot_in_line + 1) % line_len;
+        last_shot_slot = slots;
+        if (last_fire_cycle >= 0) last_spacing = i_cycle - last_fire_cycle;
+        last_fire_cycle = i_cycle;
+        last_pulse = pulse;
+        fires++;
+      end else if (i_fire !== 1'b0) begin
+        fail($sformatf("cycle %0d: fire is %b", i_cycle, i_fire));
+      end else if (slot_open && i_cycle == expected_fire) begin
+        slot_open = 0;
+        skipped++;
+        if (shot_in_line != 0)
+          fail($sformatf("cycle %0d: slot skipped after shot %0d of a line", i_cycle, shot_in_line
+               ));
+      end
+    end
+  end
+endmodule

@@ -1,0 +1,162 @@
+// SPAD array model, drawing the hits of every shot of a line
+package clm_tb_spad_pkg;
+  import clm_pkg::*;
+  import clm_tb_cfg_pkg::*;
+
+  localparam int OFFSET_BITS = 15;
+  localparam int SPAD_BITS = 5;
+
+  function automatic int pack_hit(int chan, int spad, int offset);
+    return (chan << (SPAD_BITS + OFFSET_BITS)) | (spad << OFFSET_BITS) | offset;
+  endfunction
+
+  function automatic int hit_chan(int hit);
+    return hit >> (SPAD_BITS + OFFSET_BITS);
+  endfunction
+
+  function automatic int hit_spad(int hit);
+    return (hit >> OFFSET_BITS) & ((1 << SPAD_BITS) - 1);
+  endfunction
+
+  function automatic int hit_offset(int hit);
+    return hit & ((1 << OFFSET_BITS) - 1);
+  endfunction
+
+  function automatic real uniform();
+    return (real'($urandom) + 0.5) / 4294967296.0;
+  endfunction
+
+  function automatic real gauss();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(6.283185307179586 * uniform());
+  endfunction
+
+  function automatic int poisson(real mean);
+    real limit;
+    real product;
+    int  count;
+    if (mean <= 0.0) return 0;
+    if (mean > 40.0) return clamp(int'(mean + $sqrt(mean) * gauss()), 0, 1 << 20);
+    limit   = $exp(-mean);
+    product = uniform();
+    count   = 0;
+    while (product > limit) begin
+      product = product * uniform();
+      count++;
+    end
+    return count;
+  endfunction
+
+  // What one channel sees, per shot
+  class clm_tb_scene;
+    real ambient = 0.0;
+    real return_pos[$];
+    real return_sigma[$];
+    real return_photons[$];
+    int dead_bins = 0;
+    real crosstalk = 0.0;
+    real afterpulse = 0.0;
+    int afterpulse_min = 20;
+    int afterpulse_max = 200;
+    // Fixed hits on every shot of the listed kind, packed as spad and offset
+    int fixed_coarse[$];
+    int fixed_fine[$];
+    bit solid = 0;
+
+    function void add_return(real pos, real sigma, real photons);
+      return_pos.push_back(pos);
+      return_sigma.push_back(sigma);
+      return_photons.push_back(photons);
+    endfunction
+  endclass
+
+  class clm_tb_spad_model;
+    clm_tb_scene scene[NUM_CH];
+
+    function new();
+      foreach (scene[c]) scene[c] = new();
+    endfunction
+
+    // Hits of one channel in one shot, offsets after the laser pulse
+    function void draw(int chan, int t0, bit coarse, ref int hits[$]);
+      clm_tb_scene sc;
+      int first;
+      int last;
+      int raw[SPADS][$];
+      sc = scene[chan];
+      first = t0 > 16 ? t0 - 16 : 0;
+      last = t0 + GATE_BINS + 16;
+
+      if (sc.solid) begin
+        for (int s = 0; s < SPADS; s++)
+        for (int t = t0; t < t0 + GATE_BINS; t++) hits.push_back(pack_hit(chan, s, t));
+        return;
+      end
+
+      // Ambient, geometric gaps between counts
+      if (sc.ambient > 0.0) begin
+        for (int s = 0; s < SPADS; s++) begin
+          if (sc.ambient >= 1.0) begin
+            for (int t = first; t < last; t++) raw[s].push_back(t);
+          end else begin
+            int  t;
+            real step;
+            step = $ln(1.0 - sc.ambient);
+            t = first + int'($floor($ln(uniform()) / step));
+            while (t < last) begin
+              raw[s].push_back(t);
+              t = t + 1 + int'($floor($ln(uniform()) / step));
+            end
+          end
+        end
+      end
+
+      // Laser returns
+      foreach (sc.return_pos[r]) begin
+        int photons;
+        photons = poisson(sc.return_photons[r]);
+        repeat (photons) begin
+          int t;
+          t = int'($floor(sc.return_pos[r] + sc.return_sigma[r] * gauss() + 0.5));
+          if (t >= 0 && t < last) raw[$urandom_range(0, SPADS-1)].push_back(t);
+        end
+      end
+
+      for (int i = 0; i < (coarse ? sc.fixed_coarse.size() : sc.fixed_fine.size()); i++) begin
+        int fixed;
+        fixed = coarse ? sc.fixed_coarse[i] : sc.fixed_fine[i];
+        raw[fixed>>OFFSET_BITS].push_back(fixed & ((1 << OFFSET_BITS) - 1));
+      end
+
+      // Crosstalk and afterpulses of the primary counts
+      for (int s = 0; s < SPADS; s++) begin
+        int primary;
+        primary = raw[s].size();
+        for (int i = 0; i < primary; i++) begin
+          if (sc.crosstalk > 0.0 && uniform() < sc.crosstalk && SPADS > 1) begin
+            int neighbour;
+            neighbour = (s == 0) ? 1 : (s == SPADS - 1) ? s - 1 : (($urandom & 1) ? s + 1 : s - 1);
+            raw[neighbour].push_back(raw[s][i]);
+          end
+          if (sc.afterpulse > 0.0 && uniform() < sc.afterpulse)
+            raw[s].push_back(raw[s][i] + int'($urandom_range(sc.afterpulse_min, sc.afterpulse_max
+                             )));
+        end
+      end
+
+      // Dead time after each kept count
+      for (int s = 0; s < SPADS; s++) begin
+        int free_at;
+        raw[s].sort();
+        free_at = -1;
+        for (int i = 0; i < raw[s].size(); i++) begin
+          int t;
+          t = raw[s][i];
+          if (t < 0 || t >= last || t < free_at) continue;
+          hits.push_back(pack_hit(chan, s, t));
+          free_at = t + (sc.dead_bins > 1 ? sc.dead_bins : 1);
+        end
+      end
+    endfunction
+  endclass
+
+endpackage

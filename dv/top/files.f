@@ -1,0 +1,7 @@
+dv/top/clm_tb_cfg_pkg.sv
+dv/top/clm_tb_spad_pkg.sv
+dv/top/clm_tb_sb_pkg.sv
+dv/top/clm_tb_apb_if.sv
+dv/top/clm_tb_laser_mon.sv
+dv/top/clm_tb_axis_sink.sv
+dv/top/tb_top.sv

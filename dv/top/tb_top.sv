@@ -1,0 +1,616 @@
+// Top-level testbench, one test per +test name
+module tb_top;
+  import clm_pkg::*;
+  import clm_tb_cfg_pkg::*;
+  import clm_tb_spad_pkg::*;
+  import clm_tb_sb_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  longint cycle = 0;
+  logic [NUM_CH-1:0][SPADS-1:0][SUB-1:0] spad_hit;
+  logic laser_fire;
+  logic [SUB_W-1:0] laser_phase;
+  logic tvalid;
+  logic tready;
+  logic [BEAT_W-1:0] tdata;
+  logic tlast;
+  logic awvalid;
+  logic wvalid;
+  logic bready;
+  logic irq;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Every flop starts random, the reset stages included, so the design's
+  // assertions are checked only once the first reset edges have passed
+  initial begin
+    $assertoff(0, u_dut);
+    repeat (2) @(posedge clk);
+    $asserton(0, u_dut);
+  end
+
+  clm_tb_apb_if apb (.clk(clk));
+
+  clm_top u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_spad_hit   (spad_hit),
+      .o_laser_fire (laser_fire),
+      .o_laser_phase(laser_phase),
+      .i_psel       (apb.psel),
+      .i_penable    (apb.penable),
+      .i_pwrite     (apb.pwrite),
+      .i_paddr      (apb.paddr),
+      .i_pwdata     (apb.pwdata),
+      .i_pstrb      (apb.pstrb),
+      .i_pprot      (apb.pprot),
+      .o_prdata     (apb.prdata),
+      .o_pready     (apb.pready),
+      .o_pslverr    (apb.pslverr),
+      .o_tvalid     (tvalid),
+      .i_tready     (tready),
+      .o_tdata      (tdata),
+      .o_tlast      (tlast),
+      .o_awvalid    (awvalid),
+      .i_awready    (1'b1),
+      .o_awaddr     (),
+      .o_awlen      (),
+      .o_awsize     (),
+      .o_awburst    (),
+      .o_awcache    (),
+      .o_awprot     (),
+      .o_wvalid     (wvalid),
+      .i_wready     (1'b1),
+      .o_wdata      (),
+      .o_wstrb      (),
+      .o_wlast      (),
+      .i_bvalid     (1'b0),
+      .o_bready     (bready),
+      .i_bresp      (2'b00),
+      .o_irq        (irq)
+  );
+
+  clm_tb_laser_mon u_laser (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_cycle(cycle),
+      .i_fire (laser_fire),
+      .i_phase(laser_phase)
+  );
+
+  clm_tb_axis_sink u_sink (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_cycle (cycle),
+      .i_tvalid(tvalid),
+      .o_tready(tready),
+      .i_tdata (tdata),
+      .i_tlast (tlast)
+  );
+
+  // SPAD hits, placed after each fire is seen in the middle of its cycle
+  typedef logic [NUM_CH-1:0][SPADS-1:0][SUB-1:0] hit_word_t;
+  hit_word_t pending[longint];
+
+  function automatic void schedule(clm_tb_shot shot, longint pulse);
+    foreach (shot.hits[i]) begin
+      longint t;
+      t = pulse + hit_offset(shot.hits[i]);
+      if (!pending.exists(t >> 3)) pending[t>>3] = '0;
+      pending[t>>3][hit_chan(shot.hits[i])][hit_spad(shot.hits[i])][t[2:0]] = 1'b1;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && laser_fire === 1'b1) begin
+      clm_tb_line line;
+      int k;
+      line = sb.take_shot(cycle, int'(laser_phase), k);
+      if (line != null) schedule(line.shots[k], 8 * cycle + laser_phase);
+    end
+    if (pending.exists(cycle)) begin
+      spad_hit <= pending[cycle];
+      pending.delete(cycle);
+    end else begin
+      spad_hit <= '0;
+    end
+  end
+
+  // Ports closed from the edge that samples reset until two cycles after it
+  int   closed_left = 0;
+  logic reset_sampled = 1'b0;
+  always @(negedge clk) begin
+    if (reset_sampled) closed_left = 2;
+    if (closed_left > 0) begin
+      if (apb.pready !== 1'b0 || tvalid !== 1'b0 || laser_fire !== 1'b0 || awvalid !== 1'b0 ||
+          wvalid !== 1'b0 || bready !== 1'b0)
+        sb.fail($sformatf(
+                "cycle %0d: port open in reset (pready %b tvalid %b fire %b aw %b w %b b %b)",
+                cycle,
+                apb.pready,
+                tvalid,
+                laser_fire,
+                awvalid,
+                wvalid,
+                bready
+                ));
+      closed_left--;
+    end
+    reset_sampled = rst_n !== 1'b1;
+  end
+
+  // Verification access points of every channel
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_obs
+    bit   ready_seen = 0;
+    bit   done_seen = 0;
+    bit   read_pending = 0;
+    int   read_zone;
+    int   read_index;
+    logic last_parity;
+
+    always @(negedge clk) begin
+      if (rst_n !== 1'b1) begin
+        ready_seen = 0;
+        done_seen = 0;
+        read_pending = 0;
+      end else begin
+        if (read_pending) sb.fine_read(c, read_zone, read_index, u_dut.rd_bins_a[c]);
+        read_pending = 0;
+
+        if (u_dut.g_chan[c].u_chan.tap_valid === 1'b1)
+          sb.tap(c, int'(u_dut.g_chan[c].u_chan.tap_addr), u_dut.g_chan[c].u_chan.tap_data);
+        if (u_dut.zone_load[c] === 1'b1) sb.zone_load(c, cycle, u_dut.zones[c]);
+
+        if (u_dut.fine_ready[c] === 1'b1) begin
+          if (!ready_seen || (done_seen && u_dut.fine_info[c].parity !== last_parity)) begin
+            sb.fine_ready(c, cycle, u_dut.fine_info[c]);
+            last_parity = u_dut.fine_info[c].parity;
+            done_seen   = 0;
+          end
+          if (!done_seen) begin
+            read_pending = 1;
+            read_zone = int'(u_dut.rd_zone[c]);
+            read_index = int'(u_dut.rd_idx_a[c]);
+          end
+        end
+        ready_seen = u_dut.fine_ready[c] === 1'b1;
+
+        if (u_dut.fine_done[c] === 1'b1) begin
+          sb.fine_done(c, cycle);
+          done_seen = 1;
+        end
+      end
+    end
+  end
+
+  // Watchdog
+  longint watchdog = 200000;
+  always @(posedge clk)
+    if (cycle > watchdog)
+      $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
+
+  clm_tb_cfg cfg;
+  clm_tb_spad_model spad;
+  string test_name;
+
+  // Reset and register helpers
+  task automatic hold_reset(int cycles, bit apb_at_release = 0);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    apb.idle();
+    sb.on_reset();
+    repeat (cycles - 1) @(posedge clk);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    if (apb_at_release) begin
+      logic [31:0] data;
+      logic err;
+      apb.transfer(0, clm_tb_reg("ID", 0), '0, '0, data, err, 1);
+      if (data !== 32'(clm_tb_reg("ID_VALUE", 0)) || err !== 1'b0)
+        sb.fail($sformatf("ID read in the first cycle after reset: %08h, pslverr %b", data, err));
+      if (apb.wait_states < 1) sb.fail("ID read in the first cycle after reset had no wait state");
+      $display("first access after reset: %0d wait states", apb.wait_states);
+    end
+  endtask
+
+  task automatic configure(clm_tb_cfg c);
+    c.clamp_all();
+    apb.write(clm_tb_reg("LINE", 0), c.kc | (c.kf << 8));
+    apb.write(clm_tb_reg("PERIOD", 0), c.period);
+    apb.write(clm_tb_reg("LINE_COUNT", 0), c.line_count);
+    apb.write(clm_tb_reg("DITHER", 0), c.seed | (c.dither_en ? clm_tb_reg("DITHER_EN", 0) : 0));
+    apb.write(clm_tb_reg("COINC", 0), c.coinc_n | (c.window << 8) | (c.holdoff << 16));
+    apb.write(clm_tb_reg("BLANK", 0), c.blank);
+    apb.write(clm_tb_reg("PEAK", 0), c.boxcar | (c.cfar_k << 8) | (c.min_sep << 16));
+    foreach (c.walk[i]) apb.write(clm_tb_reg("WALK", i), c.walk[i] & 'hFFFF);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      apb.write(clm_tb_reg("CH_MASK", ch), c.mask[ch]);
+      apb.write(clm_tb_reg("CH_T0", ch), c.t0[ch]);
+      apb.write(clm_tb_reg("CH_CAL", ch), c.cal[ch] & 'hFFFF);
+    end
+    apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
+    u_laser.apply(c.period, c.seed, c.dither_en, c.kc, c.kf);
+  endtask
+
+  // Draw and model the lines, then start a counted run
+  task automatic run_lines(int count, bit wait_done = 1);
+    cfg.line_count = count;
+    cfg.clamp_all();
+    repeat (count) sb.make_line(cfg, spad);
+    configure(cfg);
+    apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
+    if (wait_done) wait_idle();
+  endtask
+
+  task automatic wait_idle();
+    do @(posedge clk); while (!sb.idle());
+    repeat (16) @(posedge clk);
+  endtask
+
+  task automatic wait_fires(int count);
+    int target;
+    target = u_laser.fires + count;
+    while (u_laser.fires < target) @(posedge clk);
+  endtask
+
+  // Scenes
+  function automatic void scene_clear();
+    spad = new();
+  endfunction
+
+  function automatic void scene_returns(int count, real photons, real sigma, real ambient = 2.0e-4);
+    for (int c = 0; c < NUM_CH; c++) begin
+      clm_tb_scene sc;
+      int gate;
+      sc = spad.scene[c];
+      sc.ambient = ambient;
+      sc.dead_bins = 4;
+      sc.crosstalk = 0.02;
+      sc.afterpulse = 0.01;
+      gate = $urandom_range(200, 1500);
+      for (int r = 0; r < count; r++) begin
+        sc.add_return(real'(cfg.t0[c] + gate) + uniform() * 8.0, sigma, photons);
+        gate = gate + 8 * (cfg.min_sep + cfg.boxcar) + $urandom_range(64, 4000 / count);
+        if (gate > GATE_BINS - 200) break;
+      end
+    end
+  endfunction
+
+  function automatic void cfg_random_channels();
+    cfg.dither_en = 1;
+    cfg.seed = $urandom_range(1, 65535);
+    cfg.randomize_cal();
+    foreach (cfg.t0[c]) cfg.t0[c] = $urandom_range(0, 1023);
+  endfunction
+
+  // Tests
+  task automatic test_line();
+    logic [31:0] build;
+    apb.check(clm_tb_reg("ID", 0), 32'(clm_tb_reg("ID_VALUE", 0)));
+    build = NUM_CH | (SPADS << 8) | (WIN_MAX << 16) | (ZONES << 24);
+    apb.check(clm_tb_reg("BUILD", 0), build);
+    cfg_random_channels();
+    scene_returns(2, 10.0, 2.5);
+    run_lines(2);
+  endtask
+
+  task automatic test_window_straddle();
+    cfg.coinc_n = 3;
+    cfg.window  = 4;
+    for (int pass = 0; pass < 2; pass++) begin
+      scene_clear();
+      foreach (cfg.t0[c])
+      cfg.t0[c] = 8 * $urandom_range(0, 127) + (pass ? $urandom_range(1, 7) : 0);
+      for (int c = 0; c < NUM_CH; c++) begin
+        spad.scene[c].ambient   = 1.0e-4;
+        spad.scene[c].dead_bins = 3;
+        // On an absolute cycle boundary, then on a gate cycle boundary
+        spad.scene[c].add_return(real'(8 * $urandom_range(60, 300)) - 0.5, 0.8, 8.0);
+        spad.scene[c].add_return(real'(cfg.t0[c] + 8 * $urandom_range(400, 700)) - 0.5, 0.8, 8.0);
+      end
+      run_lines(1);
+    end
+  endtask
+
+  task automatic test_t0_prev();
+    cfg_random_channels();
+    foreach (cfg.t0[c]) cfg.t0[c] = (c % 2) ? $urandom_range(1, 7) : $urandom_range(1017, 1023);
+    scene_clear();
+    for (int c = 0; c < NUM_CH; c++) begin
+      spad.scene[c].ambient   = 2.0e-4;
+      spad.scene[c].dead_bins = 4;
+      spad.scene[c].add_return(real'(cfg.t0[c] + $urandom_range(2, 40)), 1.5, 10.0);
+      spad.scene[c].add_return(real'(cfg.t0[c] + $urandom_range(1000, 5000)), 2.0, 10.0);
+    end
+    run_lines(2);
+  endtask
+
+  task automatic test_edge_bins();
+    cfg_random_channels();
+    for (int pass = 0; pass < 2; pass++) begin
+      scene_clear();
+      cfg.blank = pass ? 300 : 0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        spad.scene[c].ambient   = 2.0e-4;
+        spad.scene[c].dead_bins = 4;
+        spad.scene[c].add_return(real'(cfg.t0[c] + (pass ? 310 : 3)), 1.0, 10.0);
+        spad.scene[c].add_return(real'(cfg.t0[c] + GATE_BINS - 4), 1.0, 10.0);
+      end
+      run_lines(1);
+    end
+  endtask
+
+  task automatic test_close_returns();
+    cfg_random_channels();
+    for (int pass = 0; pass < 2; pass++) begin
+      scene_clear();
+      for (int c = 0; c < NUM_CH; c++) begin
+        int glass;
+        glass = $urandom_range(40, 120);
+        spad.scene[c].ambient = 2.0e-4;
+        spad.scene[c].dead_bins = 4;
+        spad.scene[c].add_return(real'(cfg.t0[c] + glass), 1.0, 6.0);
+        spad.scene[c].add_return(real'(cfg.t0[c] + glass + 8 * (cfg.min_sep + (pass ? 1 : -6))),
+                                 2.0, 12.0);
+      end
+      run_lines(1);
+    end
+  endtask
+
+  task automatic test_sunlight();
+    cfg_random_channels();
+    cfg.kc = 2;
+    cfg.kf = 2;
+    scene_clear();
+    for (int c = 0; c < NUM_CH; c++) begin
+      spad.scene[c].ambient   = 0.25;
+      spad.scene[c].dead_bins = 2;
+      spad.scene[c].add_return(real'(cfg.t0[c] + $urandom_range(500, 5000)), 2.0, 30.0);
+    end
+    run_lines(1);
+  endtask
+
+  task automatic test_mid_gate();
+    logic [31:0] coinc_reset;
+    cfg_random_channels();
+    scene_returns(2, 10.0, 2.5);
+    run_lines(2, 0);
+
+    // Staging writes inside the first gate
+    wait_fires(2);
+    repeat (300) @(posedge clk);
+    apb.write(clm_tb_reg("COINC", 0), 1 | (2 << 8) | (20 << 16));
+    apb.write(clm_tb_reg("BLANK", 0), 1000);
+    apb.write(clm_tb_reg("CH_T0", 0), 500);
+    apb.check(clm_tb_reg("COINC", 0), 1 | (2 << 8) | (20 << 16));
+    apb.check(clm_tb_reg("CH_T0", 0), 500);
+    while (sb.lines_done < 1) @(posedge clk);
+
+    // Reset inside a gate of the second line
+    wait_fires(1);
+    repeat (200) @(posedge clk);
+    hold_reset(4);
+    coinc_reset = RST_COINC_N | (RST_WINDOW << 8) | (RST_HOLDOFF << 16);
+    apb.check(clm_tb_reg("COINC", 0), coinc_reset);
+    apb.check(clm_tb_reg("CH_T0", 0), 0);
+    cfg.seed = $urandom_range(1, 65535);
+    scene_returns(2, 10.0, 2.5);
+    run_lines(1);
+  endtask
+
+  task automatic test_reset_stream();
+    cfg_random_channels();
+    scene_returns(ZONES, 10.0, 2.5);
+    u_sink.set_stall(1 << 30);
+    run_lines(2, 0);
+    wait_fires(2 * (cfg.kc + cfg.kf));
+    repeat (2000) @(posedge clk);
+    if (tvalid !== 1'b1) sb.fail("no record waiting when the reset was applied");
+    hold_reset(4, 1);
+    u_sink.set_always();
+    scene_returns(ZONES, 10.0, 2.5);
+    run_lines(1);
+  endtask
+
+  task automatic test_reset_shot();
+    longint previous_fire;
+    cfg_random_channels();
+    scene_clear();
+    for (int c = 0; c < NUM_CH; c++) begin
+      spad.scene[c].ambient   = 2.0e-4;
+      spad.scene[c].dead_bins = 4;
+      spad.scene[c].add_return(real'(cfg.t0[c] + $urandom_range(300, 1500)), 2.0, 10.0);
+      spad.scene[c].add_return(real'(cfg.t0[c] + $urandom_range(4000, 6000)), 2.0, 10.0);
+    end
+    run_lines(1, 0);
+    wait_fires(3);
+    repeat (20) @(posedge clk);
+    previous_fire = u_laser.last_fire_cycle;
+    hold_reset(4);
+    scene_clear();
+    for (int c = 0; c < NUM_CH; c++) begin
+      spad.scene[c].ambient   = 2.0e-4;
+      spad.scene[c].dead_bins = 4;
+    end
+    run_lines(1, 0);
+    wait_fires(1);
+    $display("first shot after reset %0d cycles after the last one",
+             u_laser.last_fire_cycle - previous_fire);
+    if (u_laser.last_fire_cycle - u_laser.reset_cycle < 961)
+      sb.fail("first shot after reset came before a full period");
+    wait_idle();
+  endtask
+
+  task automatic test_wide_return();
+    cfg_random_channels();
+    cfg.coinc_n = 1;
+    cfg.window  = WIN_MAX;
+    cfg.holdoff = 8;
+    scene_clear();
+    for (int c = 0; c < NUM_CH; c++) begin
+      spad.scene[c].ambient   = 1.0e-5;
+      spad.scene[c].dead_bins = 8;
+      spad.scene[c].add_return(real'(cfg.t0[c] + $urandom_range(1000, 5000)), 24.0, 12.0);
+    end
+    run_lines(2);
+  endtask
+
+  task automatic test_dark();
+    cfg_random_channels();
+    cfg.coinc_n = 1;
+    scene_clear();
+    spad.scene[NUM_CH-1].fixed_coarse.push_back(
+        (($urandom_range(0, SPADS - 1)) << OFFSET_BITS) | (cfg.t0[NUM_CH-1] + $urandom_range(
+        100, 6000)));
+    if (NUM_CH > 1) spad.scene[0].add_return(real'(cfg.t0[0] + 3000), 2.0, 3.0);
+    run_lines(1);
+  endtask
+
+  task automatic test_period_bytes();
+    cfg_random_channels();
+    cfg.dither_en = 0;
+    apb.write(clm_tb_reg("PERIOD", 0), 32'h10, 4'b0001);
+    apb.check(clm_tb_reg("PERIOD", 0), 32'h310);
+    apb.write(clm_tb_reg("PERIOD", 0), 32'h400, 4'b0010);
+    apb.check(clm_tb_reg("PERIOD", 0), 32'h410);
+    apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
+    apb.check(clm_tb_reg("PERIOD", 0), 1040);
+    cfg.period = 1040;
+    scene_returns(2, 10.0, 2.5);
+    run_lines(1);
+    if (u_laser.last_spacing != 1040)
+      sb.fail($sformatf("laser runs at %0d cycles, expected 1040", u_laser.last_spacing));
+  endtask
+
+  task automatic test_zone_latency();
+    cfg_random_channels();
+    cfg.coinc_n = 1;
+    cfg.holdoff = 8;
+    // Equal peaks every third coarse bin
+    scene_clear();
+    for (int c = 0; c < NUM_CH; c++)
+      for (int g = 4; g < GATE_BINS; g += 24) begin
+        spad.scene[c].fixed_coarse.push_back(cfg.t0[c] + g);
+        spad.scene[c].fixed_fine.push_back(cfg.t0[c] + g);
+      end
+    sb.make_line(cfg, spad);
+    // Dense random counts
+    scene_clear();
+    for (int c = 0; c < NUM_CH; c++) spad.scene[c].ambient = 0.01;
+    sb.make_line(cfg, spad);
+    cfg.line_count = 2;
+    configure(cfg);
+    apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
+    wait_idle();
+  endtask
+
+  task automatic test_record_latency();
+    cfg_random_channels();
+    scene_returns(ZONES, 12.0, 2.5);
+    run_lines(3);
+  endtask
+
+  task automatic test_backpressure();
+    cfg_random_channels();
+    u_sink.set_random(50);
+    scene_returns(ZONES, 10.0, 2.5);
+    run_lines(2);
+    u_sink.set_stall(3 * (cfg.kc + cfg.kf) * cfg.period);
+    scene_returns(ZONES, 10.0, 2.5);
+    run_lines(4, 0);
+    while (u_sink.mode == u_sink.READY_STALL && cycle < u_sink.stall_until) @(posedge clk);
+    u_sink.set_random(50);
+    wait_idle();
+    $display("slots passed without a shot: %0d", u_laser.skipped);
+    if (u_laser.skipped == 0) sb.fail("the stalled sink never held a line");
+  endtask
+
+  task automatic test_dense();
+    cfg_random_channels();
+    cfg.kc = 2;
+    cfg.kf = 2;
+    cfg.coinc_n = 1;
+    cfg.holdoff = 8;
+    scene_clear();
+    for (int c = 0; c < NUM_CH; c++) spad.scene[c].solid = 1;
+    run_lines(1);
+  endtask
+
+  initial begin
+    int seed;
+    int errors;
+    string dir;
+    longint limit;
+
+    rst_n = 1'b0;
+    spad_hit = '0;
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b0;
+    apb.paddr = '0;
+    apb.pwdata = '0;
+    apb.pstrb = '0;
+    apb.pprot = '0;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "top_line";
+    if ($value$plusargs("dir=%s", dir)) sb.dir = dir;
+    void'($system($sformatf("mkdir -p %s", sb.dir)));
+    if ($value$plusargs("watchdog=%d", limit)) watchdog = limit;
+    void'($urandom(seed));
+    cfg  = new();
+    spad = new();
+    $display("test %s, seed %0d, NUM_CH %0d SPADS %0d WIN_MAX %0d ZONES %0d", test_name, seed,
+             NUM_CH, SPADS, WIN_MAX, ZONES);
+
+    hold_reset(8);
+    repeat (4) @(posedge clk);
+
+    case (test_name)
+      "top_line":            test_line();
+      "top_window_straddle": test_window_straddle();
+      "top_t0_prev":         test_t0_prev();
+      "top_edge_bins":       test_edge_bins();
+      "top_close_returns":   test_close_returns();
+      "top_sunlight":        test_sunlight();
+      "top_mid_gate":        test_mid_gate();
+      "top_reset_stream":    test_reset_stream();
+      "top_reset_shot":      test_reset_shot();
+      "top_wide_return":     test_wide_return();
+      "top_dark":            test_dark();
+      "top_period_bytes":    test_period_bytes();
+      "top_zone_latency":    test_zone_latency();
+      "top_record_latency":  test_record_latency();
+      "top_backpressure":    test_backpressure();
+      "top_dense":           test_dense();
+      default:               sb.fail({"unknown test ", test_name});
+    endcase
+
+    sb.final_check();
+
+    // Figures
+    if (sb.zone_latency_max >= 0) begin
+      $display("MEASURE zone_latency %0d %0d", sb.zone_latency_max, ZONE_LIMIT);
+      if (sb.zone_latency_max > ZONE_LIMIT) sb.fail("zone decision over its limit");
+    end else if (test_name == "top_zone_latency") begin
+      sb.fail("zone latency not measured");
+    end
+    if (sb.ready_always && sb.record_latency_max >= 0) begin
+      $display("MEASURE record_latency %0d %0d", sb.record_latency_max, RECORD_LIMIT);
+      if (sb.record_latency_max > RECORD_LIMIT) sb.fail("last record over its limit");
+    end else if (test_name == "top_record_latency") begin
+      sb.fail("record latency not measured");
+    end
+    $display("shots %0d, zone loads %0d, fine buffers %0d, beats %0d, lines %0d, cycles %0d",
+             sb.shots, sb.zone_loads, sb.fine_checks, sb.beats_seen, sb.lines_done, cycle);
+
+    errors = sb.errors + apb.errors + u_laser.errors + u_sink.errors;
+    if (errors == 0) $display("TEST PASSED");
+    else if (sb.first_error != "") $display("TEST FAILED: %s", sb.first_error);
+    else $display("TEST FAILED: %0d errors in the monitors", errors);
+    $finish;
+  end
+endmodule
