@@ -435,8 +435,8 @@ Reset
 returns to its reset value, every line, histogram and record in flight is
 dropped, and the ports are closed: ``o_pready``, ``o_tvalid``,
 ``o_laser_fire``, ``o_awvalid``, ``o_wvalid`` and ``o_bready`` are low from
-the first reset cycle on. They stay low for two more cycles after
-``i_rst_n`` rises, while the reset leaves the pipeline, so an APB access
+the cycle after the first rising edge that samples ``i_rst_n`` low. They stay
+low for two more cycles after ``i_rst_n`` rises, while the reset leaves the pipeline, so an APB access
 started in the first cycle after reset is held with wait states until
 ``o_pready`` rises. A sink on the record stream shares the block's reset, so
 a line cut by reset is discarded on both sides. The shot timer restarts, and
@@ -465,4 +465,6 @@ Signal in clm_top                       Meaning
 
 Every final word of the last coarse shot passes the tap exactly once, so the
 taps give the whole coarse histogram. A lane reads every data bin of every
-valid zone through port A while the channel is ready.
+valid zone through port A while the channel is ready. While ``fine_ready[c]``
+is high, port A of channel c returns the bins addressed in one cycle in the
+next, whichever channel the lane is serving.

@@ -159,17 +159,17 @@ module clm_fhist
   // Read ports on the ready buffer
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < LANE_BINS; j++) begin
-      rd_a_r[j] <= read_bin(i_rd_zone, i_rd_idx_a + ZONE_IDX_W'(j));
-      rd_b_r[j] <= read_bin(i_rd_zone, i_rd_idx_b + ZONE_IDX_W'(j));
+      rd_a_r[j] <= read_bin(i_rd_zone, {1'b0, i_rd_idx_a} + (ZONE_IDX_W + 1)'(j));
+      rd_b_r[j] <= read_bin(i_rd_zone, {1'b0, i_rd_idx_b} + (ZONE_IDX_W + 1)'(j));
     end
   end
 
   function automatic logic [BIN_W-1:0] read_bin(logic [ZONE_W-1:0] zone,
-                                                logic [ZONE_IDX_W-1:0] idx);
+                                                logic [ZONE_IDX_W:0] idx);
     read_bin = '0;
     for (int z = 0; z < ZONES; z++) begin
-      if (zone == ZONE_W'(z) && idx < ZONE_IDX_W'(ZONE_BINS)) begin
-        read_bin = bins_r[info_r.parity][z][idx];
+      if (zone == ZONE_W'(z) && idx < (ZONE_IDX_W + 1)'(ZONE_BINS)) begin
+        read_bin = bins_r[info_r.parity][z][idx[ZONE_IDX_W-1:0]];
       end
     end
   endfunction

@@ -1,112 +1,82 @@
-// Record output. Lane results are written into a two-line buffer at the slot
-// {parity, channel, echo}, and a read pointer walks the slots in order, so the
-// stream leaves in channel order however the lanes interleave. A small queue
-// behind the buffer's registered read keeps the stream free of bubbles.
+// Record output. Each lane writes its results into its own bank of a
+// two-line buffer at the slot of {parity, channel, echo}, and a read pointer
+// walks the slots in stream order, so records leave in channel order however
+// the lanes interleave. A small queue behind the registered read keeps the
+// stream free of bubbles.
 module clm_out
   import clm_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_port_rst_n,
-    input  logic      [LANES-1:0]        i_res_valid,
-    input  lane_res_t [LANES-1:0]        i_res,
-    output logic                         o_credit,
-    output logic                         o_line_written,
-    output logic                         o_line_sent,
-    output logic                         o_tvalid,
-    input  logic                         i_tready,
-    output logic [BEAT_W-1:0]            o_tdata,
-    output logic                         o_tlast
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_port_rst_n,
+    input  logic      [ LANES-1:0] i_res_valid,
+    input  lane_res_t [ LANES-1:0] i_res,
+    output logic                   o_credit,
+    output logic                   o_line_written,
+    output logic                   o_line_sent,
+    output logic                   o_tvalid,
+    input  logic                   i_tready,
+    output logic      [BEAT_W-1:0] o_tdata,
+    output logic                   o_tlast
 );
 
   localparam int unsigned SLOT_W = (FIFO_BEATS > 1) ? $clog2(FIFO_BEATS) : 1;
   localparam int unsigned LINE_CNT_W = $clog2(LINE_BEATS + 1);
-  localparam int unsigned SKID_DEPTH = 4;
-  localparam int unsigned SKID_PTR_W = 2;
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_PTR_W = 2;
+  localparam int unsigned BANKS = (NUM_CH > 1) ? LANES : 1;
+  localparam int unsigned BANK_W = 1;
 
-  typedef struct packed {
-    logic parity;
-    logic [SLOT_W-1:0] slot;
-    beat_t beat;
-  } entry_t;
+  // Beats of one line held by each bank, even channels in bank 0
+  function automatic int unsigned bank_line(int unsigned bank);
+    return ((NUM_CH + 1 - bank) / 2) * ZONES;
+  endfunction
 
-  // Packing and slot of each lane result
-  entry_t [LANES-1:0] lane_entry;
+  localparam int unsigned BANK_ADDR_W = $clog2(2 * bank_line(0));
 
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_entry[lane].parity         = i_res[lane].parity;
-      lane_entry[lane].slot           = SLOT_W'((i_res[lane].parity ? LINE_BEATS : 0)
-                                                + i_res[lane].chan * ZONES + i_res[lane].echo);
-      lane_entry[lane].beat.chan      = 5'(i_res[lane].chan);
-      lane_entry[lane].beat.echo      = i_res[lane].echo;
-      lane_entry[lane].beat.valid     = i_res[lane].valid;
-      lane_entry[lane].beat.saturated = i_res[lane].saturated;
-      lane_entry[lane].beat.reserved  = 1'b0;
-      lane_entry[lane].beat.range     = i_res[lane].range;
-      lane_entry[lane].beat.intensity = i_res[lane].intensity;
-      lane_entry[lane].beat.width     = i_res[lane].width;
-      lane_entry[lane].beat.conf      = i_res[lane].conf;
+  // Slot of a beat in stream order and its address in its bank
+  function automatic logic [SLOT_W-1:0] slot_of(logic parity, logic [CH_W-1:0] chan,
+                                                logic [1:0] echo);
+    return SLOT_W'((parity ? LINE_BEATS : 0) + chan * ZONES + echo);
+  endfunction
+
+  function automatic logic [BANK_ADDR_W-1:0] bank_addr_of(logic parity, logic [CH_W-1:0] chan,
+                                                          logic [1:0] echo);
+    return BANK_ADDR_W'((parity ? bank_line(32'(chan[0])) : 0) + (32'(chan) >> 1) * ZONES + echo);
+  endfunction
+
+  // Lane results, registered and packed. Lane l carries the channels of
+  // bank l, so both lanes can write in the same cycle.
+  logic  [LANES-1:0]                  wr_en_r;
+  logic  [LANES-1:0]                  wr_parity_r;
+  logic  [LANES-1:0][     SLOT_W-1:0] wr_slot_r;
+  logic  [LANES-1:0][BANK_ADDR_W-1:0] wr_addr_r;
+  beat_t [LANES-1:0]                  wr_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_en_r <= '0;
+    end else begin
+      wr_en_r <= i_res_valid;
     end
   end
-
-  // Per-lane skid buffers
-  entry_t [LANES-1:0][SKID_DEPTH-1:0] skid_r;
-  logic   [LANES-1:0][SKID_PTR_W-1:0] skid_wr_r;
-  logic   [LANES-1:0][SKID_PTR_W-1:0] skid_rd_r;
-  logic   [LANES-1:0][  SKID_PTR_W:0] skid_cnt_r;
-  logic   [LANES-1:0]                 skid_pop;
-  logic   [LANES-1:0]                 skid_nonempty;
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (i_res_valid[lane]) begin
-        skid_r[lane][skid_wr_r[lane]] <= lane_entry[lane];
+        wr_parity_r[lane] <= i_res[lane].parity;
+        wr_slot_r[lane] <= slot_of(i_res[lane].parity, i_res[lane].chan, i_res[lane].echo);
+        wr_addr_r[lane] <= bank_addr_of(i_res[lane].parity, i_res[lane].chan, i_res[lane].echo);
+        wr_beat_r[lane].chan <= 5'(i_res[lane].chan);
+        wr_beat_r[lane].echo <= i_res[lane].echo;
+        wr_beat_r[lane].valid <= i_res[lane].valid;
+        wr_beat_r[lane].saturated <= i_res[lane].saturated;
+        wr_beat_r[lane].reserved <= 1'b0;
+        wr_beat_r[lane].range <= i_res[lane].range;
+        wr_beat_r[lane].intensity <= i_res[lane].intensity;
+        wr_beat_r[lane].width <= i_res[lane].width;
+        wr_beat_r[lane].conf <= i_res[lane].conf;
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      skid_wr_r  <= '0;
-      skid_rd_r  <= '0;
-      skid_cnt_r <= '0;
-    end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        skid_wr_r[lane]  <= skid_wr_r[lane] + SKID_PTR_W'(i_res_valid[lane]);
-        skid_rd_r[lane]  <= skid_rd_r[lane] + SKID_PTR_W'(skid_pop[lane]);
-        skid_cnt_r[lane] <= skid_cnt_r[lane] + (SKID_PTR_W + 1)'(i_res_valid[lane])
-                            - (SKID_PTR_W + 1)'(skid_pop[lane]);
-      end
-    end
-  end
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_nonempty
-    assign skid_nonempty[lane] = (skid_cnt_r[lane] != '0);
-  end
-
-  // Write port arbitration, round robin when both lanes wait
-  logic   turn_r;
-  logic   grant;
-  entry_t wr_entry;
-  logic   wr_en;
-
-  assign grant = (skid_nonempty == 2'b11) ? turn_r : skid_nonempty[1];
-  assign wr_en = |skid_nonempty;
-  assign wr_entry = skid_r[grant][skid_rd_r[grant]];
-
-  always_comb begin
-    skid_pop        = '0;
-    skid_pop[grant] = wr_en;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      turn_r <= 1'b0;
-    end else if (skid_nonempty == 2'b11) begin
-      turn_r <= ~turn_r;
     end
   end
 
@@ -114,6 +84,7 @@ module clm_out
   logic [FIFO_BEATS-1:0] written_r;
   logic [FIFO_BEATS-1:0] written_nxt;
   logic [1:0][LINE_CNT_W-1:0] line_cnt_r;
+  logic [1:0][LINE_CNT_W-1:0] line_cnt_sum;
   logic line_written_r;
   logic [SLOT_W-1:0] rd_slot_r;
   logic issue;
@@ -123,8 +94,23 @@ module clm_out
     if (issue) begin
       written_nxt[rd_slot_r] = 1'b0;
     end
-    if (wr_en) begin
-      written_nxt[wr_entry.slot] = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (wr_en_r[lane]) begin
+        written_nxt[wr_slot_r[lane]] = 1'b1;
+      end
+    end
+  end
+
+  // At most one line completes per cycle, because a lane finishes its part
+  // of a line before it starts the next one
+  always_comb begin
+    for (int parity = 0; parity < 2; parity++) begin
+      line_cnt_sum[parity] = line_cnt_r[parity];
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (wr_en_r[lane] && wr_parity_r[lane] == parity[0]) begin
+          line_cnt_sum[parity] = line_cnt_sum[parity] + 1'b1;
+        end
+      end
     end
   end
 
@@ -136,12 +122,12 @@ module clm_out
     end else begin
       written_r      <= written_nxt;
       line_written_r <= 1'b0;
-      if (wr_en) begin
-        if (line_cnt_r[wr_entry.parity] == LINE_CNT_W'(LINE_BEATS - 1)) begin
-          line_cnt_r[wr_entry.parity] <= '0;
-          line_written_r              <= 1'b1;
+      for (int parity = 0; parity < 2; parity++) begin
+        if (line_cnt_sum[parity] == LINE_CNT_W'(LINE_BEATS)) begin
+          line_cnt_r[parity] <= '0;
+          line_written_r     <= 1'b1;
         end else begin
-          line_cnt_r[wr_entry.parity] <= line_cnt_r[wr_entry.parity] + 1'b1;
+          line_cnt_r[parity] <= line_cnt_sum[parity];
         end
       end
     end
@@ -149,21 +135,38 @@ module clm_out
 
   assign o_line_written = line_written_r;
 
-  // Two-line buffer
+  // Read position in stream order
+  logic                   rd_parity_r;
+  logic [       CH_W-1:0] rd_chan_r;
+  logic [            1:0] rd_echo_r;
+  logic                   rd_bank;
+  logic [BANK_ADDR_W-1:0] rd_addr;
+
+  assign rd_bank = (BANKS > 1) ? rd_chan_r[0] : 1'b0;
+  assign rd_addr = bank_addr_of(rd_parity_r, rd_chan_r, rd_echo_r);
+
+  // Two-line buffer, one bank per lane
+  logic [BANKS-1:0][BEAT_W-1:0] bank_data;
+  logic                         inflight_bank_r;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    clm_ram_1r1w #(
+        .DEPTH(2 * bank_line(bank)),
+        .WIDTH(BEAT_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_we   (wr_en_r[bank]),
+        .i_waddr(wr_addr_r[bank][$clog2(2*bank_line(bank))-1:0]),
+        .i_wdata(wr_beat_r[bank]),
+        .i_re   (issue && rd_bank == bank[0]),
+        .i_raddr(rd_addr[$clog2(2*bank_line(bank))-1:0]),
+        .o_rdata(bank_data[bank])
+    );
+  end
+
   logic [BEAT_W-1:0] rd_data;
 
-  clm_ram_1r1w #(
-      .DEPTH(FIFO_BEATS),
-      .WIDTH(BEAT_W)
-  ) u_ram (
-      .i_clk  (i_clk),
-      .i_we   (wr_en),
-      .i_waddr(wr_entry.slot),
-      .i_wdata(wr_entry.beat),
-      .i_re   (issue),
-      .i_raddr(rd_slot_r),
-      .o_rdata(rd_data)
-  );
+  assign rd_data = bank_data[(BANKS>1)?inflight_bank_r : 1'b0];
 
   // Read in slot order
   logic [QUEUE_PTR_W-1:0] queue_cnt_r;
@@ -171,20 +174,35 @@ module clm_out
   logic                   inflight_last_r;
   logic                   rd_last;
 
-  assign issue = written_r[rd_slot_r]
-      && (32'(queue_cnt_r) + 32'(inflight_r) < QUEUE_DEPTH);
+  assign issue = written_r[rd_slot_r] && (32'(queue_cnt_r) + 32'(inflight_r) < QUEUE_DEPTH);
   assign rd_last = (rd_slot_r == SLOT_W'(LINE_BEATS - 1)) || (rd_slot_r == SLOT_W'(FIFO_BEATS - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_slot_r       <= '0;
+      rd_parity_r     <= 1'b0;
+      rd_chan_r       <= '0;
+      rd_echo_r       <= '0;
       inflight_r      <= 1'b0;
       inflight_last_r <= 1'b0;
+      inflight_bank_r <= 1'b0;
     end else begin
       inflight_r      <= issue;
       inflight_last_r <= rd_last;
+      inflight_bank_r <= rd_bank;
       if (issue) begin
         rd_slot_r <= (rd_slot_r == SLOT_W'(FIFO_BEATS - 1)) ? '0 : rd_slot_r + 1'b1;
+        if (rd_echo_r == 2'(ZONES - 1)) begin
+          rd_echo_r <= '0;
+          if (rd_chan_r == CH_W'(NUM_CH - 1)) begin
+            rd_chan_r   <= '0;
+            rd_parity_r <= ~rd_parity_r;
+          end else begin
+            rd_chan_r <= rd_chan_r + 1'b1;
+          end
+        end else begin
+          rd_echo_r <= rd_echo_r + 1'b1;
+        end
       end
     end
   end
@@ -197,7 +215,7 @@ module clm_out
   logic [QUEUE_PTR_W-1:0]             queue_cnt_nxt;
   logic                               tvalid_r;
   logic                               pop;
-  logic [1:0]                         head_echo;
+  logic [            1:0]             head_echo;
 
   assign pop = tvalid_r & i_tready;
   assign queue_cnt_nxt = queue_cnt_r + QUEUE_PTR_W'(inflight_r) - QUEUE_PTR_W'(pop);
@@ -251,24 +269,34 @@ module clm_out
 
   // Assertions
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_sva
-    a_skid_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_res_valid[lane] |-> (32'(skid_cnt_r[lane]) < SKID_DEPTH) || skid_pop[lane]);
     a_res_chan :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
         i_res_valid[lane] |-> (32'(i_res[lane].chan) < NUM_CH) && (32'(i_res[lane].echo) < ZONES));
     a_res_lane :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_res_valid[lane] |-> (i_res[lane].chan[0] == lane[0]) || (NUM_CH == 1));
+    assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+        i_res_valid[lane] |-> (i_res[lane].chan[0] == lane[0]));
+    a_bank_addr :
+    assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+        wr_en_r[lane] |-> (32'(wr_addr_r[lane]) < 2 * bank_line(
+        lane
+    )));
+    a_slot_free :
+    assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+        wr_en_r[lane] |-> !written_r[wr_slot_r[lane]]);
   end
 
-  a_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_en |-> !written_r[wr_entry.slot]);
+  a_one_line_written :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      !(line_cnt_sum[0] == LINE_CNT_W'(LINE_BEATS) && line_cnt_sum[1] == LINE_CNT_W'(LINE_BEATS)));
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
       inflight_r |-> (32'(queue_cnt_r) < QUEUE_DEPTH) || pop);
   a_tvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
-      o_tvalid && !i_tready |=> o_tvalid && $stable(o_tdata) && $stable(o_tlast));
+      o_tvalid && !i_tready |=> o_tvalid && $stable(
+      o_tdata
+  ) && $stable(
+      o_tlast
+  ));
 
 endmodule

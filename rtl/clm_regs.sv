@@ -5,31 +5,31 @@
 module clm_regs
   import clm_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic                               i_port_rst_n,
-    input  logic                               i_psel,
-    input  logic                               i_penable,
-    input  logic                               i_pwrite,
-    input  logic [APB_ADDR_W-1:0]              i_paddr,
-    input  logic [APB_DATA_W-1:0]              i_pwdata,
-    input  logic [APB_DATA_W/8-1:0]            i_pstrb,
-    output logic [APB_DATA_W-1:0]              o_prdata,
-    output logic                               o_pready,
-    output logic                               o_pslverr,
-    input  logic                               i_apply,
-    output logic                               o_upd_pending,
-    output logic                               o_enable,
-    input  logic                               i_enable_clr,
-    input  logic                               i_busy,
-    input  logic [IRQ_W-1:0]                   i_irq_event,
-    output logic                               o_irq,
-    output cfg_t                               o_cfg,
-    output walk_t                              o_walk,
-    output ch_cfg_t [NUM_CH-1:0]               o_ch_cfg,
-    output logic                               o_cnt_clr,
-    input  logic    [NUM_CH-1:0][31:0]         i_singles,
-    input  logic    [NUM_CH-1:0][31:0]         i_accepts
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_port_rst_n,
+    input  logic                             i_psel,
+    input  logic                             i_penable,
+    input  logic                             i_pwrite,
+    input  logic    [  APB_ADDR_W-1:0]       i_paddr,
+    input  logic    [  APB_DATA_W-1:0]       i_pwdata,
+    input  logic    [APB_DATA_W/8-1:0]       i_pstrb,
+    output logic    [  APB_DATA_W-1:0]       o_prdata,
+    output logic                             o_pready,
+    output logic                             o_pslverr,
+    input  logic                             i_apply,
+    output logic                             o_upd_pending,
+    output logic                             o_enable,
+    input  logic                             i_enable_clr,
+    input  logic                             i_busy,
+    input  logic    [       IRQ_W-1:0]       i_irq_event,
+    output logic                             o_irq,
+    output cfg_t                             o_cfg,
+    output walk_t                            o_walk,
+    output ch_cfg_t [      NUM_CH-1:0]       o_ch_cfg,
+    output logic                             o_cnt_clr,
+    input  logic    [      NUM_CH-1:0][31:0] i_singles,
+    input  logic    [      NUM_CH-1:0][31:0] i_accepts
 );
 
   typedef logic [APB_DATA_W-1:0] word_t;
@@ -48,9 +48,7 @@ module clm_regs
   localparam logic [4:0] WALK_PAGE = 5'b00001;
   localparam logic [1:0] CH_PAGE = 2'b01;
 
-  localparam word_t BUILD_VALUE = {
-    4'd0, 4'(ZONES), 8'(WIN_MAX), 8'(SPADS), 8'(NUM_CH)
-  };
+  localparam word_t BUILD_VALUE = {4'd0, 4'(ZONES), 8'(WIN_MAX), 8'(SPADS), 8'(NUM_CH)};
 
   localparam word_t RST_LINE = {16'd0, RST_KF, RST_KC};
   localparam word_t RST_DITHER = {15'd0, 1'b0, RST_SEED};
@@ -77,9 +75,9 @@ module clm_regs
   // Clamping at the apply
   function automatic word_t clamp_line(word_t value);
     word_t result;
-    result        = '0;
-    result[7:0]   = 8'(limit(16'(value[7:0]), 16'd1, 16'd255));
-    result[15:8]  = 8'(limit(16'(value[15:8]), 16'd1, 16'd255));
+    result       = '0;
+    result[7:0]  = 8'(limit(16'(value[7:0]), 16'd1, 16'd255));
+    result[15:8] = 8'(limit(16'(value[15:8]), 16'd1, 16'd255));
     return result;
   endfunction
 
@@ -89,8 +87,8 @@ module clm_regs
 
   function automatic word_t clamp_dither(word_t value);
     word_t result;
-    result        = value & DITHER_BITS;
-    result[15:0]  = (value[15:0] == '0) ? 16'd1 : value[15:0];
+    result       = value & DITHER_BITS;
+    result[15:0] = (value[15:0] == '0) ? 16'd1 : value[15:0];
     return result;
   endfunction
 
@@ -129,14 +127,14 @@ module clm_regs
   logic ch_mapped;
   logic mapped;
 
-  assign access   = i_psel && i_penable && pready_r;
-  assign write    = access && i_pwrite;
-  assign aligned  = (i_paddr[1:0] == 2'b00);
+  assign access = i_psel && i_penable && pready_r;
+  assign write = access && i_pwrite;
+  assign aligned = (i_paddr[1:0] == 2'b00);
   assign walk_idx = i_paddr[6:2];
   assign walk_sel = aligned && (i_paddr[11:7] == WALK_PAGE);
-  assign ch_idx   = i_paddr[9:5];
-  assign ch_word  = i_paddr[4:0];
-  assign ch_sel   = aligned && (i_paddr[11:10] == CH_PAGE) && (32'(ch_idx) < NUM_CH);
+  assign ch_idx = i_paddr[9:5];
+  assign ch_word = i_paddr[4:0];
+  assign ch_sel = aligned && (i_paddr[11:10] == CH_PAGE) && (32'(ch_idx) < NUM_CH);
   assign ch_mapped = ch_sel && (ch_word == REG_CH_MASK || ch_word == REG_CH_T0
       || ch_word == REG_CH_CAL || ch_word == REG_CH_SINGLES || ch_word == REG_CH_ACCEPTS);
 
@@ -264,21 +262,83 @@ module clm_regs
       stg_blank_r      <= '0;
       stg_peak_r       <= RST_PEAK;
     end else begin
-      stg_line_r <= staged(stg_line_r, act_line, i_apply, write && hit(i_paddr, REG_LINE),
-                           i_pwdata, i_pstrb, LINE_BITS);
-      stg_period_r <= staged(stg_period_r, act_period, i_apply,
-                             write && hit(i_paddr, REG_PERIOD), i_pwdata, i_pstrb, PERIOD_BITS);
-      stg_line_count_r <= staged(stg_line_count_r, stg_line_count_r, i_apply,
-                                 write && hit(i_paddr, REG_LINE_COUNT), i_pwdata, i_pstrb,
-                                 LINE_COUNT_BITS);
-      stg_dither_r <= staged(stg_dither_r, act_dither, i_apply,
-                             write && hit(i_paddr, REG_DITHER), i_pwdata, i_pstrb, DITHER_BITS);
-      stg_coinc_r <= staged(stg_coinc_r, act_coinc, i_apply, write && hit(i_paddr, REG_COINC),
-                            i_pwdata, i_pstrb, COINC_BITS);
-      stg_blank_r <= staged(stg_blank_r, act_blank, i_apply, write && hit(i_paddr, REG_BLANK),
-                            i_pwdata, i_pstrb, BLANK_BITS);
-      stg_peak_r <= staged(stg_peak_r, act_peak, i_apply, write && hit(i_paddr, REG_PEAK),
-                           i_pwdata, i_pstrb, PEAK_BITS);
+      stg_line_r <= staged(
+          stg_line_r,
+          act_line,
+          i_apply,
+          write && hit(
+              i_paddr, REG_LINE
+          ),
+          i_pwdata,
+          i_pstrb,
+          LINE_BITS
+      );
+      stg_period_r <= staged(
+          stg_period_r,
+          act_period,
+          i_apply,
+          write && hit(
+              i_paddr, REG_PERIOD
+          ),
+          i_pwdata,
+          i_pstrb,
+          PERIOD_BITS
+      );
+      stg_line_count_r <= staged(
+          stg_line_count_r,
+          stg_line_count_r,
+          i_apply,
+          write && hit(
+              i_paddr, REG_LINE_COUNT
+          ),
+          i_pwdata,
+          i_pstrb,
+          LINE_COUNT_BITS
+      );
+      stg_dither_r <= staged(
+          stg_dither_r,
+          act_dither,
+          i_apply,
+          write && hit(
+              i_paddr, REG_DITHER
+          ),
+          i_pwdata,
+          i_pstrb,
+          DITHER_BITS
+      );
+      stg_coinc_r <= staged(
+          stg_coinc_r,
+          act_coinc,
+          i_apply,
+          write && hit(
+              i_paddr, REG_COINC
+          ),
+          i_pwdata,
+          i_pstrb,
+          COINC_BITS
+      );
+      stg_blank_r <= staged(
+          stg_blank_r,
+          act_blank,
+          i_apply,
+          write && hit(
+              i_paddr, REG_BLANK
+          ),
+          i_pwdata,
+          i_pstrb,
+          BLANK_BITS
+      );
+      stg_peak_r <= staged(
+          stg_peak_r,
+          act_peak,
+          i_apply,
+          write && hit(
+              i_paddr, REG_PEAK
+          ),
+          i_pwdata,
+          i_pstrb,
+          PEAK_BITS
+      );
     end
   end
 
@@ -385,12 +445,12 @@ module clm_regs
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (ch_idx == 5'(ch)) begin
         unique case (ch_word)
-          REG_CH_MASK:     ch_rdata = word_t'(stg_ch_r[ch].mask);
-          REG_CH_T0:       ch_rdata = word_t'(stg_ch_r[ch].t0);
-          REG_CH_CAL:      ch_rdata = word_t'(stg_ch_r[ch].cal);
-          REG_CH_SINGLES:  ch_rdata = i_singles[ch];
-          REG_CH_ACCEPTS:  ch_rdata = i_accepts[ch];
-          default:         ch_rdata = '0;
+          REG_CH_MASK:    ch_rdata = word_t'(stg_ch_r[ch].mask);
+          REG_CH_T0:      ch_rdata = word_t'(stg_ch_r[ch].t0);
+          REG_CH_CAL:     ch_rdata = word_t'(stg_ch_r[ch].cal);
+          REG_CH_SINGLES: ch_rdata = i_singles[ch];
+          REG_CH_ACCEPTS: ch_rdata = i_accepts[ch];
+          default:        ch_rdata = '0;
         endcase
       end
     end
@@ -429,15 +489,16 @@ module clm_regs
 
   // Assertions
   a_irq_bits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (irq_status_r & ~IRQ_BITS[IRQ_W-1:0]) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      (irq_status_r & ~IRQ_BITS[IRQ_W-1:0]) == '0);
   a_pready_reset :
   assert property (@(posedge i_clk) !i_port_rst_n |=> !o_pready);
   a_penable_setup :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
       i_psel && !i_penable |=> i_psel && i_penable);
   a_active_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cfg_r.kc != '0 && cfg_r.kf != '0 && cfg_r.period >= 16'(PERIOD_MIN) && cfg_r.seed != '0
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      i_apply |=> cfg_r.kc != '0 && cfg_r.kf != '0 && cfg_r.period >= 16'(PERIOD_MIN) && cfg_r.seed != '0
       && cfg_r.holdoff >= 6'(HOLDOFF_MIN) && cfg_r.holdoff <= 6'(HOLDOFF_MAX)
       && cfg_r.boxcar != '0 && cfg_r.boxcar <= 3'd4 && cfg_r.blank <= BLANK_MAX);
 

@@ -6,21 +6,21 @@
 module clm_seq
   import clm_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_port_rst_n,
-    input  cfg_t                  i_cfg,
-    input  logic                  i_enable,
-    input  logic                  i_upd_pending,
-    output logic                  o_apply,
-    output logic                  o_enable_clr,
-    input  logic                  i_credit,
-    input  logic                  i_line_written,
-    output shot_t                 o_shot,
-    output logic                  o_laser_fire,
-    output logic [SUB_W-1:0]      o_laser_phase,
-    output logic                  o_busy,
-    output logic                  o_done
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_port_rst_n,
+    input  cfg_t              i_cfg,
+    input  logic              i_enable,
+    input  logic              i_upd_pending,
+    output logic              o_apply,
+    output logic              o_enable_clr,
+    input  logic              i_credit,
+    input  logic              i_line_written,
+    output shot_t             o_shot,
+    output logic              o_laser_fire,
+    output logic  [SUB_W-1:0] o_laser_phase,
+    output logic              o_busy,
+    output logic              o_done
 );
 
   localparam int unsigned CREDITS = 2 * NUM_CH;
@@ -50,28 +50,28 @@ module clm_seq
   end
 
   // Line state
-  logic                  in_line_r;
-  logic [SHOT_IDX_W-1:0] shot_idx_r;
-  logic                  parity_r;
-  logic                  final_line_r;
-  logic [CREDIT_W-1:0]   credit_r;
-  logic [  OPEN_W-1:0]   open_lines_r;
-  logic [          15:0] run_lines_r;
-  logic                  enable_r;
-  logic                  apply_r;
-  logic                  run_rise;
-  logic                  count_left;
-  logic                  line_start;
-  logic                  shot_go;
-  logic                  shot_last;
-  logic [SHOT_IDX_W-1:0] shot_idx;
-  logic [SHOT_IDX_W-1:0] coarse_shots;
-  logic [SHOT_IDX_W-1:0] line_shots;
-  phase_t                shot_phase;
-  logic                  run_final;
+  logic                    in_line_r;
+  logic   [SHOT_IDX_W-1:0] shot_idx_r;
+  logic                    parity_r;
+  logic                    final_line_r;
+  logic   [  CREDIT_W-1:0] credit_r;
+  logic   [    OPEN_W-1:0] open_lines_r;
+  logic   [          15:0] run_lines_r;
+  logic                    enable_r;
+  logic                    apply_r;
+  logic                    run_rise;
+  logic                    count_left;
+  logic                    line_start;
+  logic                    shot_go;
+  logic                    shot_last;
+  logic   [SHOT_IDX_W-1:0] shot_idx;
+  logic   [SHOT_IDX_W-1:0] coarse_shots;
+  logic   [SHOT_IDX_W-1:0] line_shots;
+  phase_t                  shot_phase;
+  logic                    run_final;
 
-  assign run_rise     = i_enable && !enable_r;
-  assign count_left   = (i_cfg.line_count == '0) || (run_lines_r < i_cfg.line_count) || run_rise;
+  assign run_rise = i_enable && !enable_r;
+  assign count_left = (i_cfg.line_count == '0) || (run_lines_r < i_cfg.line_count) || run_rise;
   assign run_final    = (i_cfg.line_count != '0)
       && ((run_rise ? 16'd1 : run_lines_r + 1'b1) == i_cfg.line_count);
 
@@ -83,8 +83,8 @@ module clm_seq
   assign shot_idx = in_line_r ? shot_idx_r : '0;
 
   assign coarse_shots = SHOT_IDX_W'(i_cfg.kc);
-  assign line_shots   = SHOT_IDX_W'(i_cfg.kc) + SHOT_IDX_W'(i_cfg.kf);
-  assign shot_last    = (shot_idx == line_shots - 1'b1);
+  assign line_shots = SHOT_IDX_W'(i_cfg.kc) + SHOT_IDX_W'(i_cfg.kf);
+  assign shot_last = (shot_idx == line_shots - 1'b1);
 
   always_comb begin
     shot_phase.coarse = (shot_idx < coarse_shots);
@@ -139,7 +139,7 @@ module clm_seq
   end
 
   // Dither
-  logic [15:0]         lfsr_r;
+  logic [        15:0] lfsr_r;
   logic [DITHER_W-1:0] dither;
 
   assign dither = i_cfg.dither_en ? lfsr_r[DITHER_W-1:0] : '0;
@@ -155,16 +155,16 @@ module clm_seq
   end
 
   // Fire delay, a shot with delay k fires k cycles after its slot
-  logic               wait_r;
-  logic [DELAY_W-1:0] delay_r;
-  logic [  SUB_W-1:0] wait_sub_r;
-  phase_t             wait_phase_r;
-  logic               wait_final_r;
-  logic               fire_nxt;
-  logic [  SUB_W-1:0] fire_sub;
-  phase_t             fire_phase;
-  logic               fire_final;
-  logic [DELAY_W-1:0] go_delay;
+  logic                 wait_r;
+  logic   [DELAY_W-1:0] delay_r;
+  logic   [  SUB_W-1:0] wait_sub_r;
+  phase_t               wait_phase_r;
+  logic                 wait_final_r;
+  logic                 fire_nxt;
+  logic   [  SUB_W-1:0] fire_sub;
+  phase_t               fire_phase;
+  logic                 fire_final;
+  logic   [DELAY_W-1:0] go_delay;
 
   assign go_delay = dither[DITHER_W-1:SUB_W];
 
@@ -206,10 +206,10 @@ module clm_seq
 
   // Shot and laser outputs, registered in the fire cycle
   shot_t shot_r;
-  logic  laser_r;
+  logic laser_r;
   logic [SUB_W-1:0] laser_phase_r;
-  logic  enable_clr_r;
-  logic  fire_final_r;
+  logic enable_clr_r;
+  logic fire_final_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -245,15 +245,14 @@ module clm_seq
   assign o_enable_clr  = enable_clr_r;
 
   // Apply between lines, once every started line has reached the buffer
-  assign o_apply = i_upd_pending && !in_line_r && (open_lines_r == '0);
+  assign o_apply       = i_upd_pending && !in_line_r && (open_lines_r == '0);
 
   // Busy and done
   logic busy_r;
   logic busy_nxt;
   logic done_r;
 
-  assign busy_nxt = in_line_r || shot_go || (credit_r != CREDIT_W'(CREDITS))
-      || line_start;
+  assign busy_nxt = in_line_r || shot_go || (credit_r != CREDIT_W'(CREDITS)) || line_start;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -270,17 +269,17 @@ module clm_seq
 
   // Assertions
   a_credit_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(CREDITS));
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) credit_r <= CREDIT_W'(CREDITS));
   a_credit_return :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
       i_credit |-> credit_r < CREDIT_W'(CREDITS));
   a_open_lines :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
       i_line_written |-> open_lines_r != '0);
   a_one_shot_waits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) shot_go |-> !wait_r);
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) shot_go |-> !wait_r);
   a_apply_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apply |-> !shot_go);
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) o_apply |-> !shot_go);
   a_fire_pair :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n) o_laser_fire == o_shot.fire);
 
