@@ -435,10 +435,12 @@ Reset
 returns to its reset value, every line, histogram and record in flight is
 dropped, and the ports are closed: ``o_pready``, ``o_tvalid``,
 ``o_laser_fire``, ``o_awvalid``, ``o_wvalid`` and ``o_bready`` are low from
-the cycle after the first rising edge that samples ``i_rst_n`` low. They stay
-low for two more cycles after ``i_rst_n`` rises, while the reset leaves the pipeline, so an APB access
-started in the first cycle after reset is held with wait states until
-``o_pready`` rises. A sink on the record stream shares the block's reset, so
+the cycle after the first rising edge that samples ``i_rst_n`` low. While
+the reset leaves the pipeline they stay low up to and including cycle
+``R + 2``, where cycle *R* is the first with ``i_rst_n`` high, and
+``o_pready`` rises in cycle ``R + 3``. An APB access started in the first
+cycle after reset is therefore held with wait states until ``o_pready``
+rises. A sink on the record stream shares the block's reset, so
 a line cut by reset is discarded on both sides. The shot timer restarts, and
 the first slot falls 961 cycles after ``i_rst_n`` rises.
 

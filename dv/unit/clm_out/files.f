@@ -1,0 +1,1 @@
+dv/unit/clm_out/tb_clm_out.sv

@@ -1,0 +1,290 @@
+// Record output testbench: scrambled lane results, random-ready sink
+module tb_clm_out;
+  import clm_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned LINES = 12;
+
+  logic clk = 1'b0;
+  logic rst_pin;
+  logic [RST_STAGES-1:0] rst_stage;
+  logic rst_n;
+  logic port_rst_n;
+
+  always #5 clk = ~clk;
+
+  always_ff @(posedge clk) begin
+    if (!rst_pin) begin
+      rst_stage <= '0;
+    end else begin
+      rst_stage <= {rst_stage[RST_STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_n      = rst_stage[RST_STAGES-1];
+  assign port_rst_n = rst_pin & rst_n;
+
+  logic      [ LANES-1:0] res_valid;
+  lane_res_t [ LANES-1:0] res;
+  logic                   credit;
+  logic                   line_written;
+  logic                   line_sent;
+  logic                   tvalid;
+  logic                   tready;
+  logic      [BEAT_W-1:0] tdata;
+  logic                   tlast;
+
+  clm_out u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_port_rst_n  (port_rst_n),
+      .i_res_valid   (res_valid),
+      .i_res         (res),
+      .o_credit      (credit),
+      .o_line_written(line_written),
+      .o_line_sent   (line_sent),
+      .o_tvalid      (tvalid),
+      .i_tready      (tready),
+      .o_tdata       (tdata),
+      .o_tlast       (tlast)
+  );
+
+  int unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "TEST FAILED: watchdog after %0d cycles", cycle);
+    end
+  end
+
+  int errors = 0;
+
+  task automatic fail(string what);
+    errors++;
+    $error("%s", what);
+  endtask
+
+  // Expected beats in stream order, packed from the record table
+  logic [BEAT_W-1:0] expected[LINES][NUM_CH][ZONES];
+
+  function automatic logic [BEAT_W-1:0] pack(lane_res_t r);
+    logic [BEAT_W-1:0] beat = '0;
+    beat[63:59] = 5'(r.chan);
+    beat[58:57] = r.echo;
+    beat[56]    = r.valid;
+    beat[55]    = r.saturated;
+    beat[53:32] = r.range;
+    beat[31:15] = r.intensity;
+    beat[14:8]  = r.width;
+    beat[7:0]   = r.conf;
+    return beat;
+  endfunction
+
+  // Line starts limited by record credits, as in the sequencer
+  int free_credits = 2 * NUM_CH;
+  int lines_started = 0;
+  int credits_seen = 0;
+  int lines_sent = 0;
+  int lines_written_seen = 0;
+  int lanes_done[LANES];
+  bit out_of_reset = 0;
+  int lines_driven = 0;
+  bit burst_phase = 0;
+  int ready_percent = 50;
+
+  initial begin
+    wait (out_of_reset);
+    for (int line = 0; line < LINES; line++) begin
+      while (free_credits < int'(NUM_CH)) @(posedge clk);
+      @(posedge clk);
+      free_credits -= NUM_CH;
+      lines_started++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (port_rst_n === 1'b1 && credit === 1'b1) begin
+      free_credits++;
+      credits_seen++;
+    end
+  end
+
+  // One driver per lane, results of its channels in order with random gaps
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    int line = 0;
+    int ch = lane;
+    int echo = 0;
+    int gap = 0;
+
+    always @(posedge clk) begin
+      lane_res_t r;
+      res_valid[lane] <= 1'b0;
+      res[lane]       <= lane_res_t'({$urandom(), $urandom()});
+      if (out_of_reset && lane < int'(NUM_CH) && line < int'(LINES)) begin
+        if (gap > 0) begin
+          gap--;
+        end else if (lines_started > line) begin
+          r.chan                   = CH_W'(ch);
+          r.echo                   = 2'(echo);
+          r.parity                 = line[0];
+          r.valid                  = 1'($urandom());
+          r.saturated              = 1'($urandom());
+          r.range                  = RANGE_W'($urandom());
+          r.intensity              = INTENSITY_W'($urandom());
+          r.width                  = WIDTH_W'($urandom());
+          r.conf                   = CONF_W'($urandom());
+          expected[line][ch][echo] = pack(r);
+          res_valid[lane] <= 1'b1;
+          res[lane]       <= r;
+          gap = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 12) : 0;
+          echo++;
+          if (echo == int'(ZONES)) begin
+            echo = 0;
+            ch += LANES;
+            if (ch >= int'(NUM_CH)) begin
+              ch = lane;
+              line++;
+              lanes_done[lane] = line;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Sink with its checks
+  int out_line = 0;
+  int out_ch = 0;
+  int out_echo = 0;
+  logic [BEAT_W-1:0] held_data;
+  logic held_last;
+  bit held = 0;
+  bit credit_due = 0;
+  bit sent_due = 0;
+  int burst_beats = 0;
+  int burst_gaps = 0;
+
+  always @(posedge clk) begin
+    if (port_rst_n === 1'b1) begin
+      // Stability while not accepted
+      if (held) begin
+        if (tvalid !== 1'b1) fail("o_tvalid dropped before acceptance");
+        else if (tdata !== held_data || tlast !== held_last) fail("beat changed while stalled");
+      end
+      held = 1'b0;
+
+      // Returns one cycle after the acceptance
+      if (credit !== credit_due) fail($sformatf("o_credit %0b, expected %0b", credit, credit_due));
+      if (line_sent !== sent_due)
+        fail($sformatf("o_line_sent %0b, expected %0b", line_sent, sent_due));
+      credit_due = 1'b0;
+      sent_due   = 1'b0;
+
+      if (line_written === 1'b1) begin
+        lines_written_seen++;
+        if (lines_written_seen > lines_driven)
+          fail($sformatf(
+               "o_line_written %0d before the line last result, driven %0d at %0d",
+               lines_written_seen,
+               lines_driven,
+               cycle
+               ));
+      end
+
+      if (burst_phase && burst_beats > 0 && tvalid !== 1'b1 && out_line < LINES) burst_gaps++;
+
+      if (tvalid === 1'b1 && tready === 1'b1) begin
+        bit last_expected;
+        if (out_line >= LINES) begin
+          fail("beat after the last line");
+        end else begin
+          if (tdata !== expected[out_line][out_ch][out_echo]) begin
+            fail($sformatf(
+                 "line %0d chan %0d echo %0d: 0x%016h, expected 0x%016h",
+                 out_line,
+                 out_ch,
+                 out_echo,
+                 tdata,
+                 expected[out_line][out_ch][out_echo]
+                 ));
+          end
+          last_expected = (out_ch == NUM_CH - 1) && (out_echo == ZONES - 1);
+          if (tlast !== last_expected)
+            fail($sformatf("o_tlast %0b at chan %0d echo %0d", tlast, out_ch, out_echo));
+          credit_due = (out_echo == ZONES - 1);
+          sent_due   = last_expected;
+          if (burst_phase) burst_beats++;
+          out_echo++;
+          if (out_echo == ZONES) begin
+            out_echo = 0;
+            out_ch++;
+            if (out_ch == NUM_CH) begin
+              out_ch = 0;
+              out_line++;
+              lines_sent++;
+            end
+          end
+        end
+      end else if (tvalid === 1'b1) begin
+        held      = 1'b1;
+        held_data = tdata;
+        held_last = tlast;
+      end
+
+      tready <= ($urandom_range(0, 99) < ready_percent);
+    end
+  end
+
+  // Lines fully driven, for the line_written bound
+  always @(posedge clk) begin
+    int done;
+    done = LINES;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane < int'(NUM_CH) && lanes_done[lane] < done) done = lanes_done[lane];
+    end
+    lines_driven <= done;
+  end
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_pin   = 1'b0;
+    res_valid = '0;
+    res       = '0;
+    tready    = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) lanes_done[lane] = 0;
+    repeat (5) @(posedge clk);
+    rst_pin <= 1'b1;
+    wait (port_rst_n === 1'b1);
+    out_of_reset = 1'b1;
+
+    // Random ready for the first lines, then a stalled sink fills both
+    // lines and a ready sink must drain them without a gap
+    wait (out_line >= LINES - 2);
+    ready_percent = 0;
+    wait (lines_driven >= LINES);
+    repeat (10) @(posedge clk);
+    ready_percent = 100;
+    burst_phase   = 1'b1;
+    wait (out_line >= LINES);
+    burst_phase = 1'b0;
+    repeat (20) @(posedge clk);
+
+    if (credits_seen != int'(LINES * NUM_CH)) begin
+      fail($sformatf("%0d credits, expected %0d", credits_seen, LINES * NUM_CH));
+    end
+    if (lines_written_seen != int'(LINES)) fail($sformatf("%0d lines written", lines_written_seen));
+    if (burst_gaps != 0) fail($sformatf("%0d bubbles with a ready sink", burst_gaps));
+    if (burst_beats <= int'(LINE_BEATS)) fail($sformatf("burst of %0d beats", burst_beats));
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d mismatches", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,58 @@
+/* Register offsets and field positions taken from the C header */
+#include "../../../include/clm_regs.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+int clm_off_id(void) { return CLM_ID; }
+int clm_off_build(void) { return CLM_BUILD; }
+int clm_off_ctrl(void) { return CLM_CTRL; }
+int clm_off_status(void) { return CLM_STATUS; }
+int clm_off_irq_status(void) { return CLM_IRQ_STATUS; }
+int clm_off_irq_enable(void) { return CLM_IRQ_ENABLE; }
+int clm_off_line(void) { return CLM_LINE; }
+int clm_off_period(void) { return CLM_PERIOD; }
+int clm_off_line_count(void) { return CLM_LINE_COUNT; }
+int clm_off_dither(void) { return CLM_DITHER; }
+int clm_off_coinc(void) { return CLM_COINC; }
+int clm_off_blank(void) { return CLM_BLANK; }
+int clm_off_peak(void) { return CLM_PEAK; }
+int clm_off_walk(int i) { return CLM_WALK(i); }
+int clm_walk_entries(void) { return CLM_WALK_ENTRIES; }
+int clm_off_ch_mask(int c) { return CLM_CH_MASK(c); }
+int clm_off_ch_t0(int c) { return CLM_CH_T0(c); }
+int clm_off_ch_cal(int c) { return CLM_CH_CAL(c); }
+int clm_off_ch_singles(int c) { return CLM_CH_SINGLES(c); }
+int clm_off_ch_accepts(int c) { return CLM_CH_ACCEPTS(c); }
+int clm_ch_stride(void) { return CLM_CH_STRIDE; }
+unsigned clm_id_value(void) { return CLM_ID_VALUE; }
+
+int clm_build_num_ch_shift(void) { return CLM_BUILD_NUM_CH_SHIFT; }
+int clm_build_spads_shift(void) { return CLM_BUILD_SPADS_SHIFT; }
+int clm_build_win_max_shift(void) { return CLM_BUILD_WIN_MAX_SHIFT; }
+int clm_build_zones_shift(void) { return CLM_BUILD_ZONES_SHIFT; }
+
+unsigned clm_ctrl_en(void) { return CLM_CTRL_EN; }
+unsigned clm_ctrl_update(void) { return CLM_CTRL_UPDATE; }
+unsigned clm_ctrl_cnt_clr(void) { return CLM_CTRL_CNT_CLR; }
+unsigned clm_status_busy(void) { return CLM_STATUS_BUSY; }
+unsigned clm_status_upd_pending(void) { return CLM_STATUS_UPD_PENDING; }
+int clm_status_lines_shift(void) { return CLM_STATUS_LINES_SHIFT; }
+unsigned clm_irq_line(void) { return CLM_IRQ_LINE; }
+unsigned clm_irq_done(void) { return CLM_IRQ_DONE; }
+
+int clm_line_kc_shift(void) { return CLM_LINE_KC_SHIFT; }
+int clm_line_kf_shift(void) { return CLM_LINE_KF_SHIFT; }
+int clm_dither_seed_shift(void) { return CLM_DITHER_SEED_SHIFT; }
+unsigned clm_dither_en(void) { return CLM_DITHER_EN; }
+int clm_coinc_n_shift(void) { return CLM_COINC_N_SHIFT; }
+int clm_coinc_window_shift(void) { return CLM_COINC_WINDOW_SHIFT; }
+int clm_coinc_holdoff_shift(void) { return CLM_COINC_HOLDOFF_SHIFT; }
+int clm_peak_boxcar_shift(void) { return CLM_PEAK_BOXCAR_SHIFT; }
+int clm_peak_cfar_k_shift(void) { return CLM_PEAK_CFAR_K_SHIFT; }
+int clm_peak_min_sep_shift(void) { return CLM_PEAK_MIN_SEP_SHIFT; }
+
+#ifdef __cplusplus
+}
+#endif

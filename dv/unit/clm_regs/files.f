@@ -1,0 +1,1 @@
+dv/unit/clm_regs/tb_clm_regs.sv

@@ -1,0 +1,1 @@
+dv/unit/clm_seq/tb_clm_seq.sv
