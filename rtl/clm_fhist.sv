@@ -17,11 +17,11 @@ module clm_fhist
     output logic                                   o_ready,
     output fine_info_t                             o_info,
     input  logic                                   i_done,
-    input  logic [ZONE_W-1:0]                      i_rd_zone,
-    input  logic [ZONE_IDX_W-1:0]                  i_rd_idx_a,
-    input  logic [ZONE_IDX_W-1:0]                  i_rd_idx_b,
-    output logic [LANE_BINS-1:0][BIN_W-1:0]        o_rd_bins_a,
-    output logic [LANE_BINS-1:0][BIN_W-1:0]        o_rd_bins_b
+    input  logic       [    ZONE_W-1:0]            i_rd_zone,
+    input  logic       [ZONE_IDX_W-1:0]            i_rd_idx_a,
+    input  logic       [ZONE_IDX_W-1:0]            i_rd_idx_b,
+    output logic       [ LANE_BINS-1:0][BIN_W-1:0] o_rd_bins_a,
+    output logic       [ LANE_BINS-1:0][BIN_W-1:0] o_rd_bins_b
 );
 
   localparam int unsigned OFF_W = BASE_W + 1;
@@ -31,32 +31,33 @@ module clm_fhist
   typedef logic [ZONE_BINS-1:0][BIN_W-1:0] zone_bins_t;
 
   // Histogram buffers, indexed by parity and zone
-  zone_bins_t [1:0][ZONES-1:0]            bins_r;
+  zone_bins_t [          1:0][     ZONES-1:0] bins_r;
 
-  zone_set_t                              zones_r;
-  logic      [ZONES-1:0][BIN_W-1:0]       guard_r;
-  logic      [ZONES-1:0][BIN_W-1:0]       guard_nxt;
+  zone_set_t                                  zones_r;
+  logic       [    ZONES-1:0][     BIN_W-1:0] guard_r;
+  logic       [    ZONES-1:0][     BIN_W-1:0] guard_nxt;
 
-  logic                                   s1_valid_r;
-  logic                                   s1_clear_r;
-  logic                                   s1_last_r;
-  logic                                   s1_parity_r;
-  logic      [ZONES-1:0]                  s1_in_r;
-  logic      [ZONES-1:0]                  s1_guard_r;
-  logic      [ZONES-1:0][ZONE_IDX_W-1:0]  s1_off_r;
+  logic                                       s1_valid_r;
+  logic                                       s1_clear_r;
+  logic                                       s1_last_r;
+  logic                                       s1_parity_r;
+  logic       [    ZONES-1:0]                 s1_in_r;
+  logic       [    ZONES-1:0]                 s1_guard_r;
+  logic       [    ZONES-1:0][ZONE_IDX_W-1:0] s1_off_r;
 
-  logic                                   fine_beat;
-  logic                                   accept;
-  logic      [GBIN_W-1:0]                 gate_bin;
-  logic      [H_W-1:0]                    dead;
-  logic      [ZONES-1:0]                  in_zone;
-  logic      [ZONES-1:0]                  in_guard;
-  logic      [ZONES-1:0][OFF_W-1:0]       offset;
+  logic                                       unused_ok;
+  logic                                       fine_beat;
+  logic                                       accept;
+  logic       [   GBIN_W-1:0]                 gate_bin;
+  logic       [      H_W-1:0]                 dead;
+  logic       [    ZONES-1:0]                 in_zone;
+  logic       [    ZONES-1:0]                 in_guard;
+  logic       [    ZONES-1:0][     OFF_W-1:0] offset;
 
-  logic                                   ready_r;
-  fine_info_t                             info_r;
-  logic      [LANE_BINS-1:0][BIN_W-1:0]   rd_a_r;
-  logic      [LANE_BINS-1:0][BIN_W-1:0]   rd_b_r;
+  logic                                       ready_r;
+  fine_info_t                                 info_r;
+  logic       [LANE_BINS-1:0][     BIN_W-1:0] rd_a_r;
+  logic       [LANE_BINS-1:0][     BIN_W-1:0] rd_b_r;
 
   // Zone set of the line being counted
   always_ff @(posedge i_clk) begin
@@ -69,13 +70,16 @@ module clm_fhist
 
   // Stage 1: zone offsets and range checks
   assign fine_beat = i_event.valid && !i_event.phase.coarse;
-  assign accept    = fine_beat && i_event.hit;
-  assign gate_bin  = {i_event.coarse, i_event.sub};
-  assign dead      = i_cfg.holdoff - 6'd1;
+  assign accept = fine_beat && i_event.hit;
+  assign gate_bin = {i_event.coarse, i_event.sub};
+  assign dead = i_cfg.holdoff - 6'd1;
+  assign unused_ok = ^{i_cfg.kc, i_cfg.kf, i_cfg.period, i_cfg.line_count, i_cfg.seed,
+                       i_cfg.dither_en, i_cfg.coinc_n, i_cfg.window, i_cfg.blank, i_cfg.boxcar,
+                       i_cfg.cfar_k, i_cfg.min_sep};
 
   always_comb begin
     for (int z = 0; z < ZONES; z++) begin
-      offset[z]   = OFF_W'(gate_bin) - OFF_W'($signed(zones_r.base[z]));
+      offset[z] = OFF_W'(gate_bin) - OFF_W'($signed(zones_r.base[z]));
       in_zone[z]  = accept && zones_r.valid[z] && !offset[z][OFF_W-1] &&
           (offset[z] < OFF_W'(ZONE_BINS));
       in_guard[z] = in_zone[z] && (offset[z] < OFF_W'(GUARD_BINS)) &&
@@ -164,8 +168,7 @@ module clm_fhist
     end
   end
 
-  function automatic logic [BIN_W-1:0] read_bin(logic [ZONE_W-1:0] zone,
-                                                logic [ZONE_IDX_W:0] idx);
+  function automatic logic [BIN_W-1:0] read_bin(logic [ZONE_W-1:0] zone, logic [ZONE_IDX_W:0] idx);
     read_bin = '0;
     for (int z = 0; z < ZONES; z++) begin
       if (zone == ZONE_W'(z) && idx < (ZONE_IDX_W + 1)'(ZONE_BINS)) begin
@@ -179,8 +182,7 @@ module clm_fhist
 
   // Assertions
   a_ready_released :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (s1_valid_r && s1_last_r) |-> !ready_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s1_valid_r && s1_last_r) |-> !ready_r)
   else $error("fine buffer completed again before the previous one was released");
 
   a_done_when_ready :

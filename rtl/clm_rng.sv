@@ -2,22 +2,22 @@
 module clm_rng
   import clm_pkg::*;
 (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  cfg_t                                          i_cfg,
-    input  walk_t                                         i_walk,
-    input  ch_cfg_t    [NUM_CH-1:0]                       i_ch_cfg,
-    input  logic       [NUM_CH-1:0]                       i_ready,
-    input  fine_info_t [NUM_CH-1:0]                       i_info,
-    output logic       [NUM_CH-1:0]                       o_done,
-    output logic       [NUM_CH-1:0][ZONE_W-1:0]           o_rd_zone,
-    output logic       [NUM_CH-1:0][ZONE_IDX_W-1:0]       o_rd_idx_a,
-    output logic       [NUM_CH-1:0][ZONE_IDX_W-1:0]       o_rd_idx_b,
-    input  logic       [NUM_CH-1:0][LANE_BINS-1:0][BIN_W-1:0] i_rd_bins_a,
-    input  logic       [NUM_CH-1:0][LANE_BINS-1:0][BIN_W-1:0] i_rd_bins_b,
-    output logic       [LANES-1:0]                        o_res_valid,
-    output lane_res_t  [LANES-1:0]                        o_res,
-    output logic                                          o_busy
+    input  logic                                               i_clk,
+    input  logic                                               i_rst_n,
+    input  cfg_t                                               i_cfg,
+    input  walk_t                                              i_walk,
+    input  ch_cfg_t    [NUM_CH-1:0]                            i_ch_cfg,
+    input  logic       [NUM_CH-1:0]                            i_ready,
+    input  fine_info_t [NUM_CH-1:0]                            i_info,
+    output logic       [NUM_CH-1:0]                            o_done,
+    output logic       [NUM_CH-1:0][    ZONE_W-1:0]            o_rd_zone,
+    output logic       [NUM_CH-1:0][ZONE_IDX_W-1:0]            o_rd_idx_a,
+    output logic       [NUM_CH-1:0][ZONE_IDX_W-1:0]            o_rd_idx_b,
+    input  logic       [NUM_CH-1:0][ LANE_BINS-1:0][BIN_W-1:0] i_rd_bins_a,
+    input  logic       [NUM_CH-1:0][ LANE_BINS-1:0][BIN_W-1:0] i_rd_bins_b,
+    output logic       [ LANES-1:0]                            o_res_valid,
+    output lane_res_t  [ LANES-1:0]                            o_res,
+    output logic                                               o_busy
 );
 
   logic [LANES-1:0] lane_busy;
@@ -30,22 +30,22 @@ module clm_rng
       assign o_res[l]       = '0;
       assign lane_busy[l]   = 1'b0;
     end else begin : g_used
-      logic       [NCH-1:0][CAL_W-1:0]                 cal;
-      logic       [NCH-1:0]                            ready;
-      fine_info_t [NCH-1:0]                            info;
-      logic       [NCH-1:0]                            done;
-      logic       [NCH-1:0][LANE_BINS-1:0][BIN_W-1:0]  bins_a;
-      logic       [NCH-1:0][LANE_BINS-1:0][BIN_W-1:0]  bins_b;
-      logic       [ZONE_W-1:0]                         rd_zone;
-      logic       [ZONE_IDX_W-1:0]                     rd_idx_a;
-      logic       [ZONE_IDX_W-1:0]                     rd_idx_b;
+      logic       [       NCH-1:0][    CAL_W-1:0]            cal;
+      logic       [       NCH-1:0]                           ready;
+      fine_info_t [       NCH-1:0]                           info;
+      logic       [       NCH-1:0]                           done;
+      logic       [       NCH-1:0][LANE_BINS-1:0][BIN_W-1:0] bins_a;
+      logic       [       NCH-1:0][LANE_BINS-1:0][BIN_W-1:0] bins_b;
+      logic       [    ZONE_W-1:0]                           rd_zone;
+      logic       [ZONE_IDX_W-1:0]                           rd_idx_a;
+      logic       [ZONE_IDX_W-1:0]                           rd_idx_b;
 
       for (genvar c = 0; c < NCH; c++) begin : g_ch
-        assign cal[c]    = i_ch_cfg[LANES*c+l].cal;
-        assign ready[c]  = i_ready[LANES*c+l];
-        assign info[c]   = i_info[LANES*c+l];
-        assign bins_a[c] = i_rd_bins_a[LANES*c+l];
-        assign bins_b[c] = i_rd_bins_b[LANES*c+l];
+        assign cal[c]                = i_ch_cfg[LANES*c+l].cal;
+        assign ready[c]              = i_ready[LANES*c+l];
+        assign info[c]               = i_info[LANES*c+l];
+        assign bins_a[c]             = i_rd_bins_a[LANES*c+l];
+        assign bins_b[c]             = i_rd_bins_b[LANES*c+l];
         assign o_done[LANES*c+l]     = done[c];
         assign o_rd_zone[LANES*c+l]  = rd_zone;
         assign o_rd_idx_a[LANES*c+l] = rd_idx_a;

@@ -1,0 +1,1 @@
+dv/unit/clm_fhist/tb_clm_fhist.sv

@@ -1,0 +1,233 @@
+// Fine histogram: overlapping zones, guard sums, clear per line, read ports
+module tb_clm_fhist;
+  import clm_pkg::*;
+
+  localparam int unsigned WATCHDOG = 200_000;
+  localparam int unsigned LINES = 4;
+  localparam int unsigned SHOTS = 4;
+  localparam int unsigned GAP = 20;
+
+  logic                                   clk;
+  logic                                   rst_n;
+  int                                     cycle;
+  cfg_t                                   cfg;
+  event_t                                 ev;
+  logic                                   zone_load;
+  zone_set_t                              zones;
+  logic                                   ready;
+  fine_info_t                             info;
+  logic                                   done;
+  logic       [    ZONE_W-1:0]            rd_zone;
+  logic       [ZONE_IDX_W-1:0]            rd_idx_a;
+  logic       [ZONE_IDX_W-1:0]            rd_idx_b;
+  logic       [ LANE_BINS-1:0][BIN_W-1:0] bins_a;
+  logic       [ LANE_BINS-1:0][BIN_W-1:0] bins_b;
+
+  clm_fhist u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_event    (ev),
+      .i_zone_load(zone_load),
+      .i_zones    (zones),
+      .o_ready    (ready),
+      .o_info     (info),
+      .i_done     (done),
+      .i_rd_zone  (rd_zone),
+      .i_rd_idx_a (rd_idx_a),
+      .i_rd_idx_b (rd_idx_b),
+      .o_rd_bins_a(bins_a),
+      .o_rd_bins_b(bins_b)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
+  end
+
+  // Expected histograms, indexed by line parity
+  int        exp_h    [2] [ZONES] [ZONE_BINS];
+  int        exp_guard[2] [ZONES];
+  zone_set_t exp_zones[2];
+  int        errors;
+  int        reads;
+
+  task automatic count_accept(int parity, int g);
+    int off;
+    for (int z = 0; z < ZONES; z++) begin
+      if (!exp_zones[parity].valid[z]) continue;
+      off = g - int'($signed(exp_zones[parity].base[z]));
+      if (off >= 0 && off < ZONE_BINS) begin
+        exp_h[parity][z][off]++;
+        if (off < GUARD_BINS && off >= GUARD_BINS - (int'(cfg.holdoff) - 1)) exp_guard[parity][z]++;
+      end
+    end
+  endtask
+
+  function automatic zone_set_t random_zones();
+    zone_set_t zs;
+    int anchor;
+    anchor = $urandom_range(GATE_BINS - 200);
+    for (int z = 0; z < ZONES; z++) begin
+      zs.valid[z] = ($urandom_range(7) != 0);
+      case ($urandom_range(
+          3
+      ))
+        0: zs.base[z] = BASE_W'(anchor + $urandom_range(60));
+        1: zs.base[z] = BASE_W'(-$urandom_range(90));
+        2: zs.base[z] = BASE_W'(GATE_BINS - 1 - $urandom_range(100));
+        default: zs.base[z] = BASE_W'($urandom_range(GATE_BINS - 1));
+      endcase
+    end
+    return zs;
+  endfunction
+
+  // Zone windows get most of the accepts
+  function automatic bit in_any(zone_set_t zs, int g);
+    for (int z = 0; z < ZONES; z++) begin
+      if (g - int'($signed(zs.base[z])) >= 0 && g - int'($signed(zs.base[z])) < ZONE_BINS) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic run_gate(bit coarse, bit first, bit last, bit parity, int count_parity);
+    int next_ok;
+    int g;
+    next_ok = 0;
+    for (int beat = 0; beat < GATE_CYCLES; beat++) begin
+      ev <= '0;
+      ev.valid <= 1'b1;
+      ev.first <= (beat == 0);
+      ev.last <= (beat == GATE_CYCLES - 1);
+      ev.coarse <= COARSE_W'(beat);
+      ev.phase.coarse <= coarse;
+      ev.phase.first <= first;
+      ev.phase.last <= last;
+      ev.phase.parity <= parity;
+      g = beat * SUB + $urandom_range(SUB - 1);
+      if (g >= next_ok && ($urandom_range(99) < (in_any(exp_zones[parity], g) ? 60 : 3))) begin
+        ev.hit <= 1'b1;
+        ev.sub <= SUB_W'(g % SUB);
+        next_ok = g + int'(cfg.holdoff);
+        if (!coarse && count_parity >= 0) count_accept(count_parity, g);
+      end
+      @(posedge clk);
+    end
+    ev <= '0;
+    repeat (GAP) @(posedge clk);
+  endtask
+
+  task automatic check_buffer(int parity);
+    logic [LANE_BINS-1:0][BIN_W-1:0] want_a;
+    logic [LANE_BINS-1:0][BIN_W-1:0] want_b;
+    int idx_b;
+    if (!ready) begin
+      $error("buffer %0d not ready", parity);
+      errors++;
+      return;
+    end
+    if (info.parity != 1'(parity) || info.zones != exp_zones[parity]) begin
+      $error("info parity %0d or zone set wrong", info.parity);
+      errors++;
+    end
+    for (int z = 0; z < ZONES; z++) begin
+      if (exp_zones[parity].valid[z] && int'(info.guard_sum[z]) != exp_guard[parity][z]) begin
+        $error("zone %0d guard sum %0d, expected %0d", z, info.guard_sum[z], exp_guard[parity][z]);
+        errors++;
+      end
+    end
+    for (int z = 0; z < ZONES; z++) begin
+      for (int idx = 0; idx < 100; idx++) begin
+        idx_b = $urandom_range(127);
+        rd_zone  <= ZONE_W'(z);
+        rd_idx_a <= ZONE_IDX_W'(idx);
+        rd_idx_b <= ZONE_IDX_W'(idx_b);
+        @(posedge clk);
+        rd_idx_a <= '0;
+        @(negedge clk);
+        for (int j = 0; j < LANE_BINS; j++) begin
+          want_a[j] = (idx + j < ZONE_BINS && exp_zones[parity].valid[z]) ?
+              BIN_W'(exp_h[parity][z][idx+j]) : '0;
+          want_b[j] = (idx_b + j < ZONE_BINS && exp_zones[parity].valid[z]) ?
+              BIN_W'(exp_h[parity][z][idx_b+j]) : '0;
+        end
+        reads++;
+        if (bins_a !== want_a || bins_b !== want_b) begin
+          $error("zone %0d read a %0d b %0d: got %h %h, expected %h %h", z, idx, idx_b, bins_a,
+                 bins_b, want_a, want_b);
+          errors++;
+        end
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic release_buffer();
+    done <= 1'b1;
+    @(posedge clk);
+    done <= 1'b0;
+    @(posedge clk);
+    if (ready) begin
+      $error("ready still high after the release");
+      errors++;
+    end
+  endtask
+
+  task automatic start_line(int parity);
+    exp_zones[parity] = random_zones();
+    for (int z = 0; z < ZONES; z++) begin
+      exp_guard[parity][z] = 0;
+      for (int i = 0; i < ZONE_BINS; i++) exp_h[parity][z][i] = 0;
+    end
+    // The coarse gate is not counted
+    run_gate(1'b1, 1'b0, 1'b0, 1'(parity), -1);
+    zones <= exp_zones[parity];
+    zone_load <= 1'b1;
+    @(posedge clk);
+    zone_load <= 1'b0;
+    zones <= random_zones();
+    repeat (GAP) @(posedge clk);
+  endtask
+
+  initial begin
+    errors = 0;
+    reads = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    cfg = '0;
+    ev = '0;
+    zone_load = 1'b0;
+    zones = '0;
+    done = 1'b0;
+    rd_zone = '0;
+    rd_idx_a = '0;
+    rd_idx_b = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    for (int line = 0; line < LINES; line++) begin
+      cfg.holdoff = 6'($urandom_range(HOLDOFF_MAX, HOLDOFF_MIN));
+      start_line(line % 2);
+      for (int shot = 0; shot < SHOTS; shot++) begin
+        run_gate(1'b0, shot == 0, shot == SHOTS - 1, 1'(line % 2), line % 2);
+        // The previous line is read and released while this one counts
+        if (line > 0 && shot == 0) begin
+          check_buffer((line - 1) % 2);
+          release_buffer();
+        end
+      end
+    end
+    check_buffer((LINES - 1) % 2);
+    release_buffer();
+
+    $display("%0d reads checked", reads);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

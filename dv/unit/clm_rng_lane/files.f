@@ -1,0 +1,1 @@
+dv/unit/clm_rng_lane/tb_clm_rng_lane.sv

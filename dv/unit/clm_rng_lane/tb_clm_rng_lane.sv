@@ -1,0 +1,383 @@
+// Ranging lanes against the fixed-point and double-precision models
+module tb_clm_rng_lane;
+  import clm_pkg::*;
+
+  localparam int unsigned WATCHDOG = 4_000_000;
+  localparam int unsigned STAGGER_MAX = 300;
+  localparam int unsigned LINE_TIMEOUT = 20_000;
+
+  logic                                               clk;
+  logic                                               rst_n;
+  int                                                 cycle;
+
+  cfg_t                                               cfg;
+  walk_t                                              walk;
+  ch_cfg_t    [NUM_CH-1:0]                            ch_cfg;
+  logic       [NUM_CH-1:0]                            ready;
+  logic       [NUM_CH-1:0]                            ready_set;
+  fine_info_t [NUM_CH-1:0]                            info;
+  logic       [NUM_CH-1:0]                            done;
+  logic       [NUM_CH-1:0][    ZONE_W-1:0]            rd_zone;
+  logic       [NUM_CH-1:0][ZONE_IDX_W-1:0]            rd_idx_a;
+  logic       [NUM_CH-1:0][ZONE_IDX_W-1:0]            rd_idx_b;
+  logic       [NUM_CH-1:0][ LANE_BINS-1:0][BIN_W-1:0] rd_bins_a;
+  logic       [NUM_CH-1:0][ LANE_BINS-1:0][BIN_W-1:0] rd_bins_b;
+  logic       [ LANES-1:0]                            res_valid;
+  lane_res_t  [ LANES-1:0]                            res;
+  logic                                               busy;
+
+  clm_rng u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_walk     (walk),
+      .i_ch_cfg   (ch_cfg),
+      .i_ready    (ready),
+      .i_info     (info),
+      .o_done     (done),
+      .o_rd_zone  (rd_zone),
+      .o_rd_idx_a (rd_idx_a),
+      .o_rd_idx_b (rd_idx_b),
+      .i_rd_bins_a(rd_bins_a),
+      .i_rd_bins_b(rd_bins_b),
+      .o_res_valid(res_valid),
+      .o_res      (res),
+      .o_busy     (busy)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
+  end
+
+  // Behavioural fine histograms: registered reads, release on done
+  logic [BIN_W-1:0] hist      [NUM_CH] [ZONES][ZONE_BINS];
+  bit               seen      [NUM_CH] [ZONES][ZONE_BINS];
+  int               done_count[NUM_CH];
+
+  function automatic logic [BIN_W-1:0] bin_at(int ch, int zone, int idx);
+    if (zone >= ZONES || idx >= ZONE_BINS) return '0;
+    return hist[ch][zone][idx];
+  endfunction
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int j = 0; j < LANE_BINS; j++) begin
+        rd_bins_a[c][j] <= bin_at(c, int'(rd_zone[c]), int'(rd_idx_a[c]) + j);
+        rd_bins_b[c][j] <= bin_at(c, int'(rd_zone[c]), int'(rd_idx_b[c]) + j);
+        if (ready[c] && rd_zone[c] < ZONES && int'(rd_idx_a[c]) + j < ZONE_BINS) begin
+          seen[c][rd_zone[c]][int'(rd_idx_a[c])+j] = 1'b1;
+        end
+      end
+      if (!rst_n) begin
+        ready[c] <= 1'b0;
+      end else if (ready_set[c]) begin
+        ready[c] <= 1'b1;
+      end else if (done[c]) begin
+        ready[c] <= 1'b0;
+      end
+      if (rst_n && done[c]) begin
+        done_count[c] = done_count[c] + 1;
+        if (!ready[c]) $error("done for channel %0d without a ready buffer", c);
+      end
+    end
+  end
+
+  // Expected echoes of the current line
+  int exp_valid[NUM_CH][ZONES];
+  int exp_sat[NUM_CH][ZONES];
+  int exp_range[NUM_CH][ZONES];
+  int exp_inten[NUM_CH][ZONES];
+  int exp_width[NUM_CH][ZONES];
+  int exp_conf[NUM_CH][ZONES];
+  int exp_counted[NUM_CH][ZONES];
+  int exp_fvalid[NUM_CH][ZONES];
+  int exp_float[NUM_CH][ZONES];
+  int exp_tag[NUM_CH][ZONES];
+  int zone_base[NUM_CH][ZONES];
+  bit zone_valid[NUM_CH][ZONES];
+  bit line_parity;
+  bit line_stagger;
+  int line_start;
+  int line_last_res;
+
+  int lane_ch[LANES];
+  int lane_zone[LANES];
+  int lane_last_cycle[LANES];
+  int lane_last_ch[LANES];
+  bit lane_last_valid[LANES];
+  int received;
+
+  int errors;
+  int counted;
+  int hits;
+  int review_seen;
+  int spacing_min;
+  int spacing_max;
+  int switch_max;
+  int latency_max;
+
+  function automatic int sext(logic [RANGE_W-1:0] value);
+    return int'(signed'({{(32 - RANGE_W) {value[RANGE_W-1]}}, value}));
+  endfunction
+
+  task automatic check_result(int lane, lane_res_t r);
+    int ch;
+    int z;
+    int diff;
+    int range_value;
+    ch = lane_ch[lane];
+    z  = lane_zone[lane];
+    if (ch >= NUM_CH) begin
+      $error("lane %0d: result beyond the last channel", lane);
+      errors++;
+      return;
+    end
+    if (int'(r.chan) != ch || int'(r.echo) != z || r.parity != line_parity) begin
+      $error("lane %0d: got chan %0d echo %0d parity %0d, expected %0d %0d %0d", lane, r.chan,
+             r.echo, r.parity, ch, z, line_parity);
+      errors++;
+    end
+    range_value = sext(r.range);
+    if (int'(r.valid) != exp_valid[ch][z] || int'(r.saturated) != exp_sat[ch][z] ||
+        range_value != exp_range[ch][z] || int'(r.intensity) != exp_inten[ch][z] ||
+        int'(r.width) != exp_width[ch][z] || int'(r.conf) != exp_conf[ch][z]) begin
+      $error(
+          "ch %0d zone %0d: got valid %0d sat %0d range %0d inten %0d width %0d conf %0d, model %0d %0d %0d %0d %0d %0d",
+          ch, z, r.valid, r.saturated, range_value, r.intensity, r.width, r.conf, exp_valid[ch][z],
+          exp_sat[ch][z], exp_range[ch][z], exp_inten[ch][z], exp_width[ch][z], exp_conf[ch][z]);
+      errors++;
+    end
+
+    // Accuracy against the double-precision model
+    if (exp_counted[ch][z] != 0) begin
+      counted++;
+      diff = range_value * 16 - exp_float[ch][z];
+      if (r.valid && exp_fvalid[ch][z] != 0 && diff <= 256 && diff >= -256) begin
+        hits++;
+      end else begin
+        $display("MISS ch %0d zone %0d base %0d: range %0d/256, double model %0d/4096 (valid %0d)",
+                 ch, z, zone_base[ch][z], range_value, exp_float[ch][z], exp_fvalid[ch][z]);
+      end
+    end
+
+    // Review case: the range stays within two bins of data bin 32
+    if (exp_tag[ch][z] == 1) begin
+      review_seen++;
+      diff = range_value - ((zone_base[ch][z] + GUARD_BINS + 32) <<< RANGE_FRAC);
+      if (!r.valid || diff > 512 || diff < -512) begin
+        $error("review case: range %0d/256 not near data bin 32 of base %0d", range_value,
+               zone_base[ch][z]);
+        errors++;
+      end
+    end
+
+    // Zone rate
+    if (zone_valid[ch][z] && lane_last_valid[lane]) begin
+      diff = cycle - lane_last_cycle[lane];
+      if (lane_last_ch[lane] == ch) begin
+        if (diff < spacing_min) spacing_min = diff;
+        if (diff > spacing_max) spacing_max = diff;
+      end else if (!line_stagger && diff > switch_max) begin
+        switch_max = diff;
+      end
+    end
+    lane_last_valid[lane] = zone_valid[ch][z];
+    lane_last_cycle[lane] = cycle;
+    lane_last_ch[lane]    = ch;
+
+    if (z == ZONES - 1) begin
+      lane_ch[lane]   = ch + LANES;
+      lane_zone[lane] = 0;
+    end else begin
+      lane_zone[lane] = z + 1;
+    end
+    received++;
+    line_last_res = cycle;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (res_valid[l]) check_result(l, res[l]);
+      end
+    end
+  end
+
+  // Stimulus
+  int fd;
+  int num_lines;
+  int v;
+  int n;
+  int file_ch;
+  int file_zones;
+  int lat_limit;
+  int stagger_at[NUM_CH];
+  string path;
+  string dir;
+
+  function automatic int read_int();
+    int value;
+    int got;
+    got = $fscanf(fd, "%d", value);
+    if (got != 1) $fatal(1, "TEST FAILED: vector file ended early");
+    return value;
+  endfunction
+
+  initial begin
+    errors = 0;
+    counted = 0;
+    hits = 0;
+    review_seen = 0;
+    spacing_min = 1 << 30;
+    spacing_max = 0;
+    switch_max = 0;
+    latency_max = 0;
+    line_parity = 1'b0;
+    cycle = 0;
+    rst_n = 1'b0;
+    ready_set = '0;
+    cfg = '0;
+    walk = '0;
+    ch_cfg = '0;
+    info = '0;
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    if (!$value$plusargs("lat_limit=%d", lat_limit)) lat_limit = 600;
+    path = {dir, "/vectors.txt"};
+    fd   = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "TEST FAILED: cannot open %s", path);
+    file_ch    = read_int();
+    file_zones = read_int();
+    num_lines  = read_int();
+    if (file_ch != NUM_CH || file_zones != ZONES) begin
+      $fatal(1, "TEST FAILED: vectors for %0d channels and %0d zones", file_ch, file_zones);
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    for (int line = 0; line < num_lines; line++) begin
+      cfg.kf       = 8'(read_int());
+      cfg.holdoff  = 6'(read_int());
+      cfg.blank    = FINE_W'(read_int());
+      line_stagger = read_int() != 0;
+      for (int i = 0; i < WALK_ENTRIES; i++) walk[i] = WALK_W'(read_int());
+      for (int c = 0; c < NUM_CH; c++) begin
+        ch_cfg[c].cal = CAL_W'(read_int());
+        v = read_int();
+        info[c].parity = line_parity;
+        info[c].zones.valid = ZONES'(v);
+        for (int z = 0; z < ZONES; z++) begin
+          zone_valid[c][z] = v[z];
+          zone_base[c][z] = read_int();
+          info[c].zones.base[z] = BASE_W'(zone_base[c][z]);
+          info[c].guard_sum[z] = BIN_W'(read_int());
+          exp_valid[c][z] = read_int();
+          exp_sat[c][z] = read_int();
+          exp_range[c][z] = read_int();
+          exp_inten[c][z] = read_int();
+          exp_width[c][z] = read_int();
+          exp_conf[c][z] = read_int();
+          exp_counted[c][z] = read_int();
+          exp_fvalid[c][z] = read_int();
+          exp_float[c][z] = read_int();
+          exp_tag[c][z] = read_int();
+          n = read_int();
+          for (int i = 0; i < ZONE_BINS; i++) begin
+            hist[c][z][i] = BIN_W'(read_int());
+            seen[c][z][i] = 1'b0;
+          end
+        end
+        done_count[c] = 0;
+      end
+      for (int l = 0; l < LANES; l++) begin
+        lane_ch[l] = l;
+        lane_zone[l] = 0;
+        lane_last_valid[l] = 1'b0;
+      end
+      received = 0;
+
+      // All channels at once, or each after its own delay
+      @(posedge clk);
+      line_start = cycle;
+      if (!line_stagger) begin
+        ready_set <= '1;
+        @(posedge clk);
+        ready_set <= '0;
+      end else begin
+        for (int c = 0; c < NUM_CH; c++) stagger_at[c] = $urandom_range(STAGGER_MAX);
+        for (int t = 0; t <= STAGGER_MAX; t++) begin
+          for (int c = 0; c < NUM_CH; c++) ready_set[c] <= (stagger_at[c] == t);
+          @(posedge clk);
+        end
+        ready_set <= '0;
+      end
+
+      while (received < NUM_CH * ZONES || busy || ready != '0) begin
+        @(posedge clk);
+        if (cycle - line_start > LINE_TIMEOUT) begin
+          $fatal(1, "TEST FAILED: line %0d stuck with %0d results", line, received);
+        end
+      end
+
+      // Ready was set one cycle after line_start
+      if (!line_stagger && line_last_res - line_start - 1 > latency_max) begin
+        latency_max = line_last_res - line_start - 1;
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (done_count[c] != 1) begin
+          $error("line %0d channel %0d released %0d times", line, c, done_count[c]);
+          errors++;
+        end
+        for (int z = 0; z < ZONES; z++) begin
+          for (int i = GUARD_BINS; i < ZONE_BINS; i++) begin
+            if (zone_valid[c][z] && !seen[c][z][i]) begin
+              $error("line %0d channel %0d zone %0d: bin %0d never read on port A", line, c, z, i);
+              errors++;
+            end
+          end
+        end
+      end
+      line_parity = !line_parity;
+      repeat (3) @(posedge clk);
+    end
+
+    $display("accuracy: %0d of %0d ranges within 1/16 fine bin of the double-precision model",
+             hits, counted);
+    $display("zone spacing in a channel: %0d to %0d cycles, across channels at most %0d",
+             spacing_min, spacing_max, switch_max);
+    $display("latency from ready to the last result: at most %0d cycles", latency_max);
+    if (counted < 2000) begin
+      $error("only %0d synthetic pixels", counted);
+      errors++;
+    end
+    if (hits * 100 < counted * 99) begin
+      $error("accuracy below 99 percent");
+      errors++;
+    end
+    if (review_seen != 1) begin
+      $error("review case seen %0d times", review_seen);
+      errors++;
+    end
+    if (ZONES > 1 && (spacing_min != 16 || spacing_max != 16)) begin
+      $error("zones of a channel are not 16 cycles apart");
+      errors++;
+    end
+    if (switch_max > 17) begin
+      $error("channel change takes %0d cycles", switch_max);
+      errors++;
+    end
+    if (latency_max > lat_limit) begin
+      $error("latency %0d above %0d", latency_max, lat_limit);
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
