@@ -10,14 +10,14 @@
 module clm_coinc
   import clm_pkg::*;
 (
-    input  logic         i_clk,
-    input  logic         i_rst_n,
-    input  cfg_t         i_cfg,
-    input  gate_t        i_gate,
-    input  logic         i_cnt_clr,
-    output event_t       o_event,
-    output logic [31:0]  o_singles,
-    output logic [31:0]  o_accepts
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    input  cfg_t          i_cfg,
+    input  gate_t         i_gate,
+    input  logic          i_cnt_clr,
+    output event_t        o_event,
+    output logic   [31:0] o_singles,
+    output logic   [31:0] o_accepts
 );
 
   // Earlier cycles a window can reach into
@@ -32,19 +32,25 @@ module clm_coinc
   typedef logic signed [REL_W-1:0] rel_t;
 
   // Stage 1, beat and hit history
-  gate_t                         beat1_r;
-  hits_t                         hist_r     [HIST];
-  logic  [WIN_MAX-1:0]           win_mask_r;
-  logic  [SPADS-1:0][BIT_CNT_W-1:0] spad_bits_r;
+  gate_t                              beat1_r;
+  hits_t                              hist_r      [HIST];
+  logic  [WIN_MAX-1:0]                win_mask_r;
+  logic  [  SPADS-1:0][BIT_CNT_W-1:0] spad_bits_r;
+
+  gate_t                              beat1_nxt;
+
+  always_comb begin
+    beat1_nxt = i_gate;
+    if (!i_gate.valid) begin
+      beat1_nxt.hits = '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat1_r <= '0;
     end else begin
-      beat1_r <= i_gate;
-      if (!i_gate.valid) begin
-        beat1_r.hits <= '0;
-      end
+      beat1_r <= beat1_nxt;
     end
   end
 
@@ -71,16 +77,20 @@ module clm_coinc
   // Singles, per-SPAD partial counts
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SPADS; s++) begin
-      spad_bits_r[s] <= $countones(i_gate.valid ? i_gate.hits[s] : '0);
+      if (!i_rst_n) begin
+        spad_bits_r[s] <= '0;
+      end else begin
+        spad_bits_r[s] <= $countones(beat1_nxt.hits[s]);
+      end
     end
   end
 
   // Stage 2, latest hit per SPAD and position
-  gate_t                        beat2_r;
-  rel_t  [SPADS-1:0][SUB-1:0]   latest;
-  rel_t  [SPADS-1:0][SUB-1:0]   latest_r;
-  logic  [SINGLES_W-1:0]        singles_sum;
-  logic  [SINGLES_W-1:0]        singles_sum_r;
+  gate_t                          beat2_r;
+  rel_t  [    SPADS-1:0][SUB-1:0] latest;
+  rel_t  [    SPADS-1:0][SUB-1:0] latest_r;
+  logic  [SINGLES_W-1:0]          singles_sum;
+  logic  [SINGLES_W-1:0]          singles_sum_r;
 
   always_comb begin
     for (int s = 0; s < SPADS; s++) begin
@@ -117,19 +127,26 @@ module clm_coinc
   end
 
   always_ff @(posedge i_clk) begin
-    latest_r      <= latest;
-    singles_sum_r <= singles_sum;
+    latest_r <= latest;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      singles_sum_r <= '0;
+    end else begin
+      singles_sum_r <= singles_sum;
+    end
   end
 
   // Stage 3, the accept loop
-  rel_t                            bound_r;
-  rel_t                            bound_nxt;
-  rel_t                            bound_step;
-  rel_t  [SUB-1:0]                 bound_accept;
-  logic  [SUB-1:0][SPAD_CNT_W-1:0] fresh_cnt;
-  logic  [SUB-1:0]                 accept;
-  logic                            accept_any;
-  logic  [SUB_W-1:0]               accept_sub;
+  rel_t                             bound_r;
+  rel_t                             bound_nxt;
+  rel_t                             bound_step;
+  rel_t [  SUB-1:0]                 bound_accept;
+  logic [  SUB-1:0][SPAD_CNT_W-1:0] fresh_cnt;
+  logic [  SUB-1:0]                 accept;
+  logic                             accept_any;
+  logic [SUB_W-1:0]                 accept_sub;
 
   always_comb begin
     for (int p = 0; p < SUB; p++) begin
@@ -137,8 +154,8 @@ module clm_coinc
       for (int s = 0; s < SPADS; s++) begin
         fresh_cnt[p] = fresh_cnt[p] + SPAD_CNT_W'($signed(latest_r[s][p]) > $signed(bound_r));
       end
-      accept[p] = beat2_r.valid && ($signed(rel_t'(p)) > $signed(bound_r))
-                  && (int'(fresh_cnt[p]) >= int'(i_cfg.coinc_n));
+      accept[p] = beat2_r.valid && ($signed(rel_t'(p)) > $signed(bound_r)) &&
+          (int'(fresh_cnt[p]) >= int'(i_cfg.coinc_n));
     end
   end
 
@@ -235,8 +252,7 @@ module clm_coinc
   else $error("clm_coinc: accepts closer than the holdoff");
 
   a_event_in_gate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_event.hit |-> o_event.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_event.hit |-> o_event.valid)
   else $error("clm_coinc: event outside a gate beat");
 
   a_gate_contiguous :

@@ -9,13 +9,13 @@
 module clm_fe
   import clm_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  shot_t                       i_shot,
-    input  cfg_t                        i_cfg,
-    input  ch_cfg_t                     i_ch_cfg,
-    input  logic [SPADS-1:0][SUB-1:0]   i_hit,
-    output gate_t                       o_gate
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  shot_t                        i_shot,
+    input  cfg_t                         i_cfg,
+    input  ch_cfg_t                      i_ch_cfg,
+    input  logic    [SPADS-1:0][SUB-1:0] i_hit,
+    output gate_t                        o_gate
 );
 
   localparam int unsigned OFFSET_W = T0_W + 1;
@@ -33,28 +33,28 @@ module clm_fe
   end
 
   // Gate timing
-  logic [OFFSET_W-1:0] offset;
-  logic                pending_r;
-  logic                pending_nxt;
-  logic [WAIT_W-1:0]   wait_r;
-  logic [WAIT_W-1:0]   wait_nxt;
-  logic [SUB_W-1:0]    shift_r;
-  logic [SUB_W-1:0]    shift_nxt;
-  phase_t              phase_r;
-  phase_t              phase_nxt;
-  logic                active_r;
-  logic                active_nxt;
-  logic [COARSE_W-1:0] coarse_r;
-  logic [COARSE_W-1:0] coarse_nxt;
-  logic                start;
-  logic                stop;
+  logic   [OFFSET_W-1:0] offset;
+  logic                  pending_r;
+  logic                  pending_nxt;
+  logic   [  WAIT_W-1:0] wait_r;
+  logic   [  WAIT_W-1:0] wait_nxt;
+  logic   [   SUB_W-1:0] shift_r;
+  logic   [   SUB_W-1:0] shift_nxt;
+  phase_t                phase_r;
+  phase_t                phase_nxt;
+  logic                  active_r;
+  logic                  active_nxt;
+  logic   [COARSE_W-1:0] coarse_r;
+  logic   [COARSE_W-1:0] coarse_nxt;
+  logic                  start;
+  logic                  stop;
 
   assign offset = OFFSET_W'(i_shot.sub) + OFFSET_W'(i_ch_cfg.t0);
 
   // Beat 0 is cut while hit_r holds cycle F + (offset >> 3) + 1, so active_r
   // must rise (offset >> 3) + 1 cycles after the shot is registered.
-  assign start = pending_r && (wait_r == '0);
-  assign stop  = active_r && (coarse_r == COARSE_W'(GATE_CYCLES - 1));
+  assign start  = pending_r && (wait_r == '0);
+  assign stop   = active_r && (coarse_r == COARSE_W'(GATE_CYCLES - 1));
 
   always_comb begin
     pending_nxt = pending_r;
@@ -107,8 +107,8 @@ module clm_fe
 
   // Blanking mask of the current beat
   logic [COARSE_W-1:0] blank_cycle;
-  logic [SUB_W-1:0]    blank_sub;
-  logic [SUB-1:0]      keep;
+  logic [   SUB_W-1:0] blank_sub;
+  logic [     SUB-1:0] keep;
 
   assign blank_cycle = i_cfg.blank[FINE_W-1:SUB_W];
   assign blank_sub   = i_cfg.blank[SUB_W-1:0];
@@ -162,13 +162,14 @@ module clm_fe
   // Assertions
 `ifndef SYNTHESIS
   a_shot_outside_gate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_shot.fire |-> !pending_r && !active_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_shot.fire |-> !pending_r && !active_r)
   else $error("clm_fe: shot inside an open gate");
 
   a_gate_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_gate.valid && !o_gate.last |=> o_gate.valid && (o_gate.coarse == $past(o_gate.coarse) + 1'b1))
+    o_gate.valid && !o_gate.last |=> o_gate.valid && (o_gate.coarse == $past(
+      o_gate.coarse
+  ) + 1'b1))
   else $error("clm_fe: gate beats not contiguous");
 
   a_gate_first :

@@ -1,0 +1,315 @@
+// Coincidence detector against a one-bin-per-step model of the spent-hit rule
+//
+// The model walks the eight fine bins of a beat one after the other. It keeps
+// a window of fresh hits per SPAD and a count of blocked positions left, and
+// clears the window at every blocked position and at every accept, so a hit
+// at or before the spent boundary can never count again. Its events are
+// delayed by the detector latency and must match the detector exactly. The
+// window, N and holdoff are free but constant, and every input bit is free
+// apart from the shape of the gate stream.
+module clm_coinc_proof
+  import clm_pkg::*;
+(
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic                           i_valid,
+    input logic                           i_first,
+    input logic                           i_last,
+    input logic   [COARSE_W-1:0]          i_coarse,
+    input logic   [   SPADS-1:0][SUB-1:0] i_hits,
+    input phase_t                         i_phase,
+    input logic   [         5:0]          i_window,
+    input logic   [         4:0]          i_coinc_n,
+    input logic   [         5:0]          i_holdoff,
+    input logic                           i_cnt_clr
+);
+
+  localparam int unsigned LATENCY = 3;
+
+  // Detector
+  cfg_t cfg;
+  gate_t gate;
+  event_t dut_event;
+  logic [31:0] singles;
+  logic [31:0] accepts;
+
+  always_comb begin
+    cfg         = '0;
+    cfg.window  = i_window;
+    cfg.coinc_n = i_coinc_n;
+    cfg.holdoff = i_holdoff;
+    gate        = '0;
+    gate.valid  = i_valid;
+    gate.first  = i_first;
+    gate.last   = i_last;
+    gate.coarse = i_coarse;
+    gate.hits   = i_hits;
+    gate.phase  = i_phase;
+  end
+
+  clm_coinc u_dut (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_cfg    (cfg),
+      .i_gate   (gate),
+      .i_cnt_clr(i_cnt_clr),
+      .o_event  (dut_event),
+      .o_singles(singles),
+      .o_accepts(accepts)
+  );
+
+  // Reset in the first step, settings constant after it
+  logic       init_r = 1'b1;
+  logic [5:0] window_r;
+  logic [4:0] coinc_n_r;
+  logic [5:0] holdoff_r;
+
+  always_ff @(posedge i_clk) begin
+    init_r    <= 1'b0;
+    window_r  <= i_window;
+    coinc_n_r <= i_coinc_n;
+    holdoff_r <= i_holdoff;
+  end
+
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end else begin
+      assume (i_window == window_r);
+      assume (i_coinc_n == coinc_n_r);
+      assume (i_holdoff == holdoff_r);
+    end
+    assume (i_window >= 6'd2 && i_window <= 6'(WIN_MAX));
+    assume (i_coinc_n >= 5'd1 && i_coinc_n <= 5'(SPADS));
+    assume (i_holdoff >= 6'(HOLDOFF_MIN) && i_holdoff <= 6'(HOLDOFF_MAX));
+  end
+
+  // Gate stream shape, any length, gaps only between gates
+  logic in_gate_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_gate_r <= 1'b0;
+    end else if (i_valid) begin
+      in_gate_r <= !i_last;
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      if (in_gate_r) begin
+        assume (i_valid && !i_first);
+      end else begin
+        assume (!i_valid || i_first);
+      end
+    end
+  end
+
+  // Model, one fine bin per step
+  logic [SPADS-1:0][WIN_MAX-1:0] fresh_r;
+  logic [      5:0]              blocked_r;
+  logic [SPADS-1:0][WIN_MAX-1:0] fresh_nxt;
+  logic [      5:0]              blocked_nxt;
+  logic                          model_hit;
+  logic [SUB_W-1:0]              model_sub;
+  logic                          model_double;
+
+  always_comb begin
+    logic [SPADS-1:0][WIN_MAX-1:0] fresh;
+    logic [      5:0]              blocked;
+    int                            count;
+
+    fresh        = i_first ? '0 : fresh_r;
+    blocked      = i_first ? '0 : blocked_r;
+    model_hit    = 1'b0;
+    model_sub    = '0;
+    model_double = 1'b0;
+
+    for (int p = 0; p < SUB; p++) begin
+      for (int s = 0; s < SPADS; s++) begin
+        fresh[s] = {fresh[s][WIN_MAX-2:0], i_hits[s][p]};
+        for (int d = 0; d < WIN_MAX; d++) begin
+          if (d >= int'(i_window)) begin
+            fresh[s][d] = 1'b0;
+          end
+        end
+      end
+
+      if (blocked != '0) begin
+        blocked = blocked - 1'b1;
+        fresh   = '0;
+      end else begin
+        count = 0;
+        for (int s = 0; s < SPADS; s++) begin
+          count = count + int'(fresh[s] != '0);
+        end
+        if (count >= int'(i_coinc_n)) begin
+          if (model_hit) begin
+            model_double = 1'b1;
+          end else begin
+            model_hit = 1'b1;
+            model_sub = SUB_W'(p);
+          end
+          blocked = i_holdoff - 1'b1;
+          fresh   = '0;
+        end
+      end
+    end
+
+    if (!i_valid) begin
+      model_hit = 1'b0;
+      model_sub = '0;
+    end
+
+    fresh_nxt   = fresh;
+    blocked_nxt = blocked;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      fresh_r   <= fresh_nxt;
+      blocked_r <= blocked_nxt;
+    end
+  end
+
+  // Expected events, delayed to the detector output
+  event_t model_event;
+  event_t expect_r[LATENCY];
+
+  always_comb begin
+    model_event        = '0;
+    model_event.valid  = i_valid;
+    model_event.first  = i_first;
+    model_event.last   = i_last;
+    model_event.coarse = i_coarse;
+    model_event.phase  = i_phase;
+    model_event.hit    = model_hit;
+    model_event.sub    = model_sub;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < LATENCY; i++) begin
+        expect_r[i] <= '0;
+      end
+    end else begin
+      expect_r[0] <= model_event;
+      for (int i = 1; i < LATENCY; i++) begin
+        expect_r[i] <= expect_r[i-1];
+      end
+    end
+  end
+
+  // Accept counter follows the events
+  logic [31:0] accepts_r;
+  logic        counted_r;
+  logic        clear_r;
+
+  always_ff @(posedge i_clk) begin
+    accepts_r <= accepts;
+    counted_r <= i_rst_n && !init_r;
+    clear_r   <= !i_rst_n || i_cnt_clr;
+  end
+
+  // Model state and hits as seen by each detector stage, for the invariants
+  typedef logic [SPADS-1:0][SUB-1:0] hits_t;
+
+  hits_t                          hits_in;
+  logic  [      5:0]              blocked_in;
+  logic  [SPADS-1:0][WIN_MAX-1:0] fresh_in;
+  hits_t                          hits_d1_r;
+  hits_t                          hits_d2_r;
+  hits_t                          hits_d3_r;
+  logic  [      5:0]              blocked_d1_r;
+  logic  [      5:0]              blocked_d2_r;
+  logic  [SPADS-1:0][WIN_MAX-1:0] fresh_d1_r;
+  logic  [SPADS-1:0][WIN_MAX-1:0] fresh_d2_r;
+
+  assign hits_in    = i_valid ? i_hits : '0;
+  assign blocked_in = i_first ? '0 : blocked_r;
+  assign fresh_in   = i_first ? '0 : fresh_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hits_d1_r <= '0;
+      hits_d2_r <= '0;
+      hits_d3_r <= '0;
+    end else begin
+      hits_d1_r <= hits_in;
+      hits_d2_r <= hits_d1_r;
+      hits_d3_r <= hits_d2_r;
+    end
+    blocked_d1_r <= blocked_in;
+    blocked_d2_r <= blocked_d1_r;
+    fresh_d1_r   <= fresh_in;
+    fresh_d2_r   <= fresh_d1_r;
+  end
+
+  // The detector boundary, relative to its stage 2 beat, gives the blocked
+  // positions and the fresh hits the model holds at the start of that beat.
+  logic signed [      5:0]              bound;
+  logic        [      5:0]              blocked_expect;
+  logic        [SPADS-1:0][WIN_MAX-1:0] fresh_expect;
+
+  assign bound = $signed(u_dut.bound_r);
+
+  always_comb begin
+    blocked_expect = (bound >= 0) ? 6'(bound + 1) : '0;
+    for (int s = 0; s < SPADS; s++) begin
+      for (int d = 0; d < WIN_MAX; d++) begin
+        fresh_expect[s][d] = !u_dut.beat2_r.first && (d < int'(window_r))
+                             && hits_d3_r[s][SUB-1-d] && ($signed(-1 - d) > int'(bound));
+      end
+    end
+  end
+
+  always_comb begin
+    if (!init_r && i_rst_n) begin
+      assert (u_dut.beat1_r.valid == expect_r[0].valid);
+      assert (u_dut.beat1_r.first == expect_r[0].first);
+      assert (u_dut.beat1_r.last == expect_r[0].last);
+      assert (u_dut.beat1_r.coarse == expect_r[0].coarse);
+      assert (u_dut.beat1_r.phase == expect_r[0].phase);
+      assert (u_dut.beat1_r.hits == hits_d1_r);
+      assert (u_dut.beat2_r.valid == expect_r[1].valid);
+      assert (u_dut.beat2_r.first == expect_r[1].first);
+      assert (u_dut.beat2_r.last == expect_r[1].last);
+      assert (u_dut.beat2_r.coarse == expect_r[1].coarse);
+      assert (u_dut.beat2_r.phase == expect_r[1].phase);
+      assert (u_dut.beat2_r.hits == hits_d2_r);
+      assert (u_dut.hist_r[0] == (u_dut.beat1_r.first ? '0 : hits_d2_r));
+      if (u_dut.beat2_r.valid) begin
+        assert (blocked_d2_r == blocked_expect);
+        assert (fresh_d2_r == fresh_expect);
+      end
+      if (u_dut.beat2_r.valid && !u_dut.beat2_r.first) begin
+        assert (expect_r[2].valid && !expect_r[2].last);
+      end
+    end
+  end
+
+  // Checks
+  always_comb begin
+    if (!init_r && i_rst_n) begin
+      assert (dut_event == expect_r[LATENCY-1]);
+      assert (!model_double);
+    end
+    if (counted_r && i_rst_n) begin
+      if (clear_r) begin
+        assert (accepts == '0);
+      end else begin
+        assert (accepts == accepts_r + 32'(dut_event.hit));
+      end
+    end
+  end
+
+`ifndef FORMAL
+  a_events_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !init_r |-> dut_event == expect_r[LATENCY-1]);
+
+  a_one_accept_per_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !model_double);
+`endif
+
+endmodule

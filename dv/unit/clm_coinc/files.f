@@ -1,0 +1,1 @@
+dv/unit/clm_coinc/tb_clm_coinc.sv

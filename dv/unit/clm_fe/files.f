@@ -1,0 +1,1 @@
+dv/unit/clm_fe/tb_clm_fe.sv
