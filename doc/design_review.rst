@@ -32,8 +32,9 @@ Findings of the first review
      - With a minimum separation of 8 and peaks of 60, 50 and 45 at bins 14,
        17 and 23, a pick of one candidate per word kept 17, which 14 then
        suppressed, and 23 was lost.
-     - Greedy selection over local maxima. The strongest peak comes from the
-       final-shot tap, and one scan of the bank finds the others.
+     - Greedy selection over local maxima, exact for one to three zones. The
+       zone finder runs the whole selection in one pass over the final-shot
+       tap, so it needs no scan of the bank.
      - COVER_DR2
    * - DR-3
      - major
@@ -127,7 +128,7 @@ Findings of the second review
      - COVER_DR12
    * - DR-13
      - major
-     - A two-spanning field such as the shot period was clamped at each byte
+     - A field that spans two bytes, such as the shot period was clamped at each byte
        write, so two byte writes from 960 to 1040 stored 1216 without error.
      - Staging keeps bytes as written. Clamping happens at the apply, and the
        clamped value is written back to staging.

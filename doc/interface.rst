@@ -124,14 +124,16 @@ following hold, and otherwise the slot passes without a shot:
   room is returned when its last beat is accepted on the stream.
 
 The next line can start at the slot after the previous line's last shot, so
-with a ready sink the laser fires at every slot. A stalled sink never loses a
+with a ready sink the laser fires at every slot. A slot that falls within two
+cycles after an apply of staged settings passes without a shot, because the
+dither generator reloads then. A stalled sink never loses a
 record. The sequencer holds the next line before its first shot instead, and
 the laser stops firing until room is returned.
 
 ``CTRL.EN`` cleared in mid-line lets the current line finish all its shots
 and records. With ``LINE_COUNT = L > 0``, exactly *L* lines run after
-``CTRL.EN`` is written from 0 to 1, and ``CTRL.EN`` clears itself in the
-cycle after the last shot of line *L* fires. ``LINE_COUNT = 0`` runs without
+``CTRL.EN`` is written from 0 to 1, and ``CTRL.EN`` clears itself and reads 0
+from the second cycle after the last shot of line *L* fires. ``LINE_COUNT = 0`` runs without
 end.
 
 Lines alternate between two coarse banks and two fine buffers. The first line
@@ -308,8 +310,8 @@ Registers
 
 Registers are 32 bits wide at byte offsets in a 4 KB window. Undefined bits
 read zero and ignore writes. Writes to read-only registers are ignored
-without error. An access to any offset not listed, including the channel
-blocks of channels at or above ``NUM_CH`` and the unused words of a channel
+without error. An access to any offset not listed, including an offset whose two low bits
+are not zero, the channel blocks of channels at or above ``NUM_CH`` and the unused words of a channel
 block, completes with ``o_pslverr`` high, reads zero and changes nothing.
 
 The APB slave has no wait states: ``o_pready`` is high in every access phase

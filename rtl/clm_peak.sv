@@ -44,7 +44,9 @@ module clm_peak
   localparam int unsigned PROD_W = TOTAL_W + AMB_SHIFT;
   localparam int unsigned SORT_W = (ZONES > 1) ? $clog2(ZONES + 1) : 1;
   localparam int unsigned DECISION_BUDGET = 160;
-  localparam int unsigned TAP_LATENCY = 3;
+  // Front end, coincidence and accumulator lie between the gate end and
+  // the last tap, so we keep a few cycles more than their sum
+  localparam int unsigned TAP_LATENCY = 12;
   localparam logic [CH_ADDR_W-1:0] LAST_WORD = CH_ADDR_W'(CH_WORDS - 1);
 
   typedef struct packed {

@@ -1,0 +1,494 @@
+Clematis-dToF design description
+================================
+
+Clematis-dToF is built from one slice per receiver channel and a shared back
+end. A channel slice aligns its SPAD hits to the range gate, detects
+coincidences, accumulates the coarse histogram over the coarse shots of a
+line, decides the zones from the last coarse shot and counts the fine
+histogram of those zones over the fine shots. Two ranging lanes then take the
+finished fine histograms one channel at a time, and the record output puts
+their results back into stream order. A sequencer times the shots and lines,
+and a register block holds the settings.
+
+Everything that can be seen at the ports, including the arithmetic behind
+each record field, is defined in the interface specification and is not
+repeated here.
+
+::
+
+                  +----------------- clm_chan, one per channel -----------------+
+                  |                                                             |
+    i_spad_hit -->| clm_fe --> clm_coinc --+--> clm_chist --tap--> clm_peak     |
+                  |   ^                    |                           |        |
+                  |   |                    +--> clm_fhist <-- zones ---+        |
+                  |   |                           |    ^                        |
+                  +---|---------------------------|----|------------------------+
+                      | shot              ready,  |    | reads,
+                      |                   bins    v    | done
+    o_laser_fire <-- clm_seq                   clm_rng, two lanes
+                      ^     ^                        |
+            enable,   |     | credit,                | results
+            apply     |     | line_written           v
+    APB4 <-------> clm_regs +------------------- clm_out -------> AXI4-Stream
+                      ^                              |
+                      +--------- line_sent ----------+
+
+The register block also sends the active settings to all units.
+
+Hierarchy
+---------
+
+=============================== ============ =========== ==============================================
+Instance                        Module       Count       Contents
+=============================== ============ =========== ==============================================
+u_regs                          clm_regs     1           APB slave, staging and active settings, interrupts
+u_seq                           clm_seq      1           Shot timer, line state, dither, fire delay, credits
+g_chan[c].u_chan                clm_chan     NUM_CH      u_fe, u_coinc, u_chist, u_peak, u_fhist
+u_chist.g_bank[b].u_ram         clm_ram_1rw  2 per slice Coarse banks, one per line parity
+u_rng.g_lane[l].g_used.u_lane   clm_rng_lane 1 or 2      Ranging lane with eight clm_ln_table instances
+u_out.g_bank[b].u_ram           clm_ram_1r1w 1 or 2      Record buffer, one bank per lane
+=============================== ============ =========== ==============================================
+
+The one-channel build has a single lane and a single record bank, because
+lane 1 has no channel to serve.
+
+The histogram readout master and the statistics unit are not built yet. The
+readout port of each coarse accumulator is tied off in clm_top, the AXI4
+outputs are constants, and the zone set, zone load and ambient outputs of
+each zone finder reach the top unused, ready for those units.
+
+Clock and reset
+---------------
+
+The block runs on the single clock ``i_clk`` at 384 MHz. There is no clock
+gating, no second clock domain and no timing exception in the constraints.
+
+Reset is synchronous and active low. The pin drives only a chain of
+``RST_STAGES`` (two) flops, and the last stage is the internal reset
+``rst_n`` that all units receive. We do this so that the large reset
+fan-out starts from a flop and not from the pin. The price is that the
+internal state enters and leaves reset two cycles after the pin does.
+
+The ports cannot wait that long, because the interface specification closes
+them in the cycle after the pin is first sampled low. A second reset,
+``port_rst_n = i_rst_n & rst_n``, therefore goes to the few flops that drive
+a handshake or the laser. It follows the pin on the way in and the last stage
+on the way out, so these flops close one cycle ahead of the rest of the
+block and open in the same cycle as it.
+
+============== ========================= ==========================================================
+Reset          Source                    Flops
+============== ========================= ==========================================================
+rst_n          last stage of rst_stage_r All internal state
+port_rst_n     i_rst_n and rst_n         ``pready_r`` (clm_regs), ``laser_r`` and ``laser_phase_r``
+                                         (clm_seq), ``tvalid_r`` and the queue pointers (clm_out)
+============== ========================= ==========================================================
+
+With *k* the first edge that samples the pin low, the ports are closed from
+cycle *k* and the internal flops take their reset values in cycle *k + 1*.
+With *R* the first cycle with the pin high, both resets are high from cycle
+*R + 2*, so all flops leave reset at the edge that starts cycle *R + 3*,
+which is where ``o_pready`` rises. In the one cycle between the port reset
+and the internal reset the pipeline still runs, which does no harm because
+everything it moves is dropped.
+
+Streams between units
+---------------------
+
+The units talk through the packed structs of clm_pkg and a few single-bit
+pulses. The channel streams have no back-pressure. Each unit keeps a fixed
+latency, so the timing of a whole gate follows from the fire cycle.
+
+============== ================ ======================= =====================================================
+Stream         Type             Source, sink            Content and timing
+============== ================ ======================= =====================================================
+Shot           shot_t           clm_seq, every clm_fe   One beat in the fire cycle F, together with the laser
+                                                        pulse. ``sub`` is the fire sub-phase, and ``phase``
+                                                        gives coarse or fine, the first and last shot of that
+                                                        phase and the line parity.
+Gate           gate_t           clm_fe, clm_coinc       768 contiguous beats, one per gate cycle, with the
+                                                        gate cycle index, first and last flags, the masked
+                                                        and blanked hits and the shot's phase.
+Event          event_t          clm_coinc, clm_chist    One beat per gate beat, three cycles later, carrying
+                                and clm_fhist           at most one accept as ``hit`` and ``sub``.
+Tap            valid, addr,     clm_chist, clm_peak     Each coarse word as it is written in the last coarse
+               data                                     shot, one every eight cycles from word 0 to word 95.
+Bank done      pulse            clm_chist, clm_peak     The cycle after the tap of word 95.
+Zone set       zone_set_t with  clm_peak, clm_fhist     One-cycle load after the decision. Valid zones come
+               a load pulse                             first in range order, each with its signed base.
+Fine ready     fine_info_t      clm_fhist, lane         Level from the end of the last fine gate until the
+               with a level                             lane's done pulse, with the parity, zone set and
+                                                        guard sums of the finished buffer.
+Fine read      zone, two        lane, clm_fhist         Address in one cycle, four bins from each index in
+               indices                                  the next. Port A reads data bins, port B the bins
+                                                        leaving the dead-time window.
+Done           pulse            lane, clm_fhist         In the cycle the lane's last read of the channel
+                                                        returns, which releases the buffer.
+Lane result    lane_res_t       lane, clm_out           One valid cycle per zone slot, zones of a channel in
+                                                        order and channels in lane order.
+Credit         pulse            clm_out, clm_seq        The cycle after the last beat of a record is accepted.
+Line written   pulse            clm_out, clm_seq        The cycle after the last result of a line is written
+                                                        to the record buffer.
+Line sent      pulse            clm_out, clm_regs       The cycle after a beat with ``o_tlast`` is accepted.
+Settings       cfg_t, walk_t,   clm_regs, all           Constant except in the cycle after an apply.
+               ch_cfg_t
+============== ================ ======================= =====================================================
+
+For one channel and one gate, let *n0* be the input cycle that holds gate
+fine bin 0 (``G >> 3`` in the interface specification, which is
+``F + ((sub + T0) >> 3)``) and *E* the last cycle of the gate, which is
+*n0 + 767*, or *n0 + 768* when *G* is not a multiple of 8. The fixed
+latencies then place each item of the gate.
+
+=============================================== ==========================
+Item                                            Cycle
+=============================================== ==========================
+Shot descriptor and laser pulse                 F
+Gate beat *j* leaves clm_fe                     n0 + j + 3
+Event beat *j* leaves clm_coinc                 n0 + j + 6
+Coarse word *w* written, and tapped in the      n0 + 8w + 16
+last coarse shot
+Bank done                                       n0 + 777
+Zone load after the last coarse shot            n0 + 794 + ZONES
+Fine ready rises after the last fine shot       n0 + 775
+=============================================== ==========================
+
+Sequencer
+---------
+
+clm_seq runs a free shot timer and decides at each slot whether the slot
+carries a shot. The timer counts down to zero and reloads with the active
+period minus one, and ``slot_next`` is high in the cycle where it reads
+zero, one cycle ahead of the slot. All decisions are taken in that cycle and
+registered, so the shot descriptor and ``o_laser_fire`` appear together in
+the slot cycle when the dither delay is zero. The timer's reset value is 958
+rather than 960, which makes up for the two reset stages and puts the first
+slot 961 cycles after the pin rises.
+
+A slot carries the next shot when a line is running. Otherwise it starts a
+line when the enable and the line count allow it, no update is pending, no
+apply took place in the cycle before, and at least ``NUM_CH`` record credits
+are left. The apply condition exists because the LFSR is reloaded with the
+new seed one cycle after the apply, so a slot whose look-ahead cycle falls
+right after an apply passes empty. The shot index runs over ``KC + KF``
+shots, the phase flags are decoded from it, and the parity flips after the
+last shot of each line.
+
+The dither LFSR advances with each shot. Its low byte, or zero with dither
+off, is split into a cycle delay (``d >> 3``, up to 31) and the fire
+sub-phase. A zero delay fires straight from the slot. Otherwise the shot's
+phase and sub-phase wait in one set of registers while a counter runs down.
+One set is enough, because the minimum period of 960 cycles is far longer
+than the delay.
+
+The sequencer holds ``2 * NUM_CH`` record credits, the capacity of the
+record buffer. A line takes ``NUM_CH`` at its start, and clm_out gives one
+back whenever the last beat of a record leaves. A separate count of open
+lines (started, but not yet completely written into the record buffer)
+gates the apply, which therefore waits for all records of the started lines
+to be written but not for them to be sent. For a counted run, the line that
+reaches the count is marked at its start. The sequencer pulses
+``o_enable_clr`` in the cycle after that line's last fine shot fires, and
+clm_regs clears ``CTRL.EN`` at the end of that cycle. ``BUSY`` is high
+while a line runs or any credit is out, and ``DONE`` marks its falling edge.
+
+Front end
+---------
+
+clm_fe registers the raw hits and keeps one more cycle of them. The gate
+starts at fine time ``8F + sub + T0``, so each aligned gate cycle is cut from
+two consecutive input cycles by a right shift of the sub-bin part of
+``sub + T0``. At the shot, the unit stores that shift and loads a wait
+counter with the cycle part. When the counter expires the gate runs for 768
+beats and counts the gate cycle.
+
+The SPAD mask and the blanking limit are applied to the aligned hits before
+they are registered, so the coincidence detector and the singles counter
+only see passed hits. The blanking mask compares the gate cycle with the
+cycle part of ``BLANK`` and, in the cycle that contains the limit, the
+sub-phase with its low bits. Beats outside the gate are all zero.
+
+A gate closes at the latest 898 cycles after its shot (with a wait of 128
+cycles for ``T0 = 1023``), while two shots are at least 929 cycles apart (the
+minimum period less the largest dither delay). A new shot therefore cannot
+arrive while a gate is pending or open, and an assertion checks it.
+
+Coincidence detector
+--------------------
+
+clm_coinc evaluates the eight positions of a gate cycle in one clock. The
+interface specification defines the rule one fine bin at a time, and the
+unit splits it into a part that needs no feedback and a small loop.
+
+In stage 1 the beat is registered and the hits of the previous
+``(WIN_MAX + 6) / 8`` beats are kept as history. The history is cleared at
+each gate start, so hits from before the gate do not count. In stage 2 we
+find, for each SPAD and each of the eight positions, the latest hit inside
+the window that ends at that position, as a signed position relative to bin
+0 of the cycle. This is the wide logic, and it depends on the hits and the
+window setting only.
+
+Stage 3 holds the spent boundary B, also relative to the current cycle. Since
+the holdoff is at least 8, an accept at position *p* blocks the rest of its
+cycle, so there is at most one accept per cycle and it moves B only for
+later cycles. The loop is then a compare of each latest hit with B, a count
+per position, the compare with ``N``, the pick of the first accepted
+position and the new B, which is ``p + holdoff - 9`` after an accept and
+``B - 8`` otherwise. B saturates at -32, below any position a window can
+reach, which keeps it in six bits without changing any decision. This is the
+only feedback path of the detector, and it has to close in one cycle.
+
+Events leave three cycles after their gate beat. The singles and accepts
+counters are 32-bit and wrap, and ``CNT_CLR`` wins over a count in the same
+cycle. The detector has a k-induction proof against a bin-by-bin model of
+the rule (``make formal``), at four SPADs and ``WIN_MAX`` 8.
+
+Coarse histogram
+----------------
+
+clm_chist keeps one 96-word by 64-bit bank per line parity, each word holding
+eight 8-bit bins. Every coarse shot streams through the bank of its parity as
+a read-modify-write of one word per eight gate cycles. The old word is read
+in the cycle of the word's fourth bin, the eight increments are collected as
+a mask while the bins pass, and the sum is written two cycles after the last
+bin, in the second cycle of the next word. The first coarse shot of a line
+skips the read and adds to zero, which clears the bank without an extra
+pass.
+
+The accumulator therefore needs two of each eight bank cycles and leaves
+six free. The bank port is shared in a fixed order: the accumulator, then
+the zone scan, then the histogram readout. The readout is granted only when
+neither of the other two wants that bank.
+
+The words written in the last coarse shot leave on the tap in the cycle of
+their write, so the tap carries the complete final histogram, one word per
+eight cycles. A bank becomes readable for the readout one cycle after bank
+done, when the zone finder releases it. It stays readable until the first
+coarse shot of the next line with the same parity takes it back, and a bank
+taken back while still readable raises ``o_bank_lost`` for the readout to
+report.
+
+Zone finder
+-----------
+
+clm_peak works only from the tap. A reader might expect it to scan the bank
+after the last coarse shot, and the scan port is there for that, but it is
+not requested. The tap delivers eight bins per eight cycles, a serialiser
+turns that into one bin per cycle, and one bin per cycle is all that the
+selection needs. The whole decision therefore runs in a single pass while
+the last coarse shot streams in, finishes about 30 cycles after the gate, and
+leaves the bank port to the readout.
+
+The bin stream is padded with four zero bins, so a shift register of the
+last four bins gives the boxcar sum ``y[j]`` of each position including
+the end of the gate. Three consecutive sums give the peak test at position
+*j*, and a non-peak enters the selection with ``y = 0``, which cannot be
+picked. Each peak's ``y`` is also written into a ring of 64 entries (128 for
+three zones), from which the same stream is read back delayed by ``S`` and by
+``2S`` bins.
+
+The greedy rule looks as if it needs the full list of peaks, but each pick
+only depends on where the earlier picks are, and we split each question at
+the running leader.
+
+* The leader is the running maximum of the peak stream. It is pick 1.
+* A prefix machine runs on the stream delayed by ``S``. It keeps the maximum
+  so far and, for ``ZONES = 3``, the best peak at least ``S`` to its left
+  (from the stream delayed by ``2S``) and the best at least ``S`` to its
+  right. When the leader moves, we take a snapshot of these. The snapshot
+  holds the best peak at least ``S`` left of the new leader and the best
+  third pick that is compatible with it.
+* A suffix machine restarts whenever the leader moves and follows only peaks
+  at least ``S`` right of the leader. It keeps its own maximum and the best
+  peaks at least ``S`` to the left and right of that maximum.
+
+Pick 2 is the better of the left snapshot and the suffix maximum. Pick 3 is
+the best of the remaining compatible candidates on both sides. At the end of
+the pass each stored value is the maximum over the set of peaks
+that the greedy rule allows at that step, so the result equals the
+sequential rule. Every compare keeps the earlier candidate on a tie, which
+gives the lower position as the rule requires.
+
+The ambient path runs beside the selection. Word sums come straight from the
+tap into a running total and an insertion list of the ``2 * ZONES`` largest.
+After word 95 we subtract the list from the total, multiply by the
+reciprocal, scale by the boxcar length and take the square root in ten
+bit-serial steps, which gives the threshold about 17 cycles after the tap
+of word 95. The picks are compared with the threshold, and an odd-even
+transposition sort over ``ZONES`` passes puts the valid zones first in range
+order. The zone set is loaded ``18 + ZONES`` cycles after that tap.
+
+Fine histogram
+--------------
+
+clm_fhist keeps two buffers, one per line parity, of ``ZONES`` times 96
+8-bit bins, and these are flops and not RAM. A cycle can bring one increment
+for each zone, and the lane reads two groups of four bins per cycle, which
+would need too many RAM ports.
+
+Counting takes two stages. The first computes each zone's offset from the
+accept's gate bin and checks the zone and guard ranges. The second decodes
+the bin and increments it. The first beat of the first fine shot writes its
+own increments instead of adding them, which clears the whole buffer in one
+cycle. Each zone also keeps a running sum of its guard bins ``32 - H`` to
+31.
+
+At the last beat of the last fine shot the buffer is handed to the lanes.
+``o_ready`` rises with the parity, the zone set and the guard sums captured
+in ``o_info``, and it stays up until the lane's done pulse. Meanwhile the
+next line counts into the other buffer. The read ports register four bins
+from each index of the ready buffer, and indices past bin 95 read zero.
+
+Ranging lanes
+-------------
+
+clm_rng splits the channels by parity, so lane 0 serves the even channels
+and lane 1 the odd ones. The read addresses of a lane go to all of its
+channels at once, and the lane picks the returned bins of the channel it is
+serving. Each lane serves its channels strictly in order. It waits for the
+next channel in turn to be ready rather than taking whichever is ready first,
+which keeps its results in channel order for clm_out.
+
+A lane works in two stages, connected by a six-entry summary queue and a
+double zone buffer of 64 rates. Stage A issues one token per cycle, four
+data bins each, so a valid zone takes 16 cycles. An invalid zone takes a
+single token, and stage B turns its empty summary into a result with
+``valid`` clear in one cycle. The lane does not read the guard bins. The
+dead-time sum of data bin 0 is the guard sum from ``fine_info``, and each
+later bin adds the bin it passes and subtracts the bin read through port B,
+``H`` bins back.
+
+===== ==================================================================
+Stage Work per token
+===== ==================================================================
+A0    Zone and the two indices go to the fine histogram
+A1    Four bins return from each port, which ends the channel's reads
+A2    Dead-time sums of the four bins and the live shots ``D``
+A3    ``D`` clamped to 0 to 255, the two logarithm lookups per bin,
+      the dead, saturated and peak-eligible flags
+A4    Rate ``r`` of each bin
+A5    Rates into the zone buffer half, ambient group sums and usable
+      flags, saturation, best of the four bins
+A6    Running peak, and the zone summary pushed after the last token
+===== ==================================================================
+
+Stage B takes a summary every 16 cycles and ranges the zone from its half of
+the zone buffer.
+
+====== ===================================================================
+Step   Work
+====== ===================================================================
+0      Ambient from the group sums, and the five rates around the peak
+1      Ambient subtracted
+2      Intensity, centroid numerator, ``s[p]`` and the width threshold
+3..10  Width, eight bins a step
+3..13  Centroid division, one quotient bit a step from step 4
+3..7   Walk lookup and interpolation, then the range sum with ``CH_CAL``
+14     Result registered, valid in the next cycle
+====== ===================================================================
+
+Stage B reads its half up to step 10. Stage A may issue a new zone into the
+half that B is reading once B has reached step 7, because the zone's first
+rates are written six cycles after its issue, at step 13 at the earliest.
+This keeps both stages at one zone every 16 cycles. At most six zones are in
+flight between issue and result, which matches the queue depth.
+
+Record output
+-------------
+
+clm_out writes each lane result into a two-line buffer at the slot of
+``{parity, channel, echo}`` and reads the slots back in stream order. A
+per-slot written flag tells the read pointer when its next slot is ready.
+The pointer waits there, so records leave in channel order however the two
+lanes interleave.
+
+One might expect a single buffer. Both lanes can deliver in the same cycle,
+though, so the buffer is split into one bank per lane, and since a lane's
+channels all share a parity, the bank of a record is the lowest bit of its
+channel. Each bank has one writer and no arbitration is needed. Only one
+bank is read in any cycle.
+
+The read is registered, so a three-entry queue behind it keeps the stream at
+one beat per cycle, and its head drives ``o_tdata`` and ``o_tlast`` straight
+from flops. Beats per parity are counted as they are written, which gives the
+line-written pulse, and accepted beats give the credit and line-sent pulses.
+
+Register block
+--------------
+
+clm_regs answers each APB access in its access phase without wait states,
+so reads are decoded combinationally. Each staged register has a staging
+word that APB writes and reads, masked to its defined bits, and an active
+copy that the units see. The clamp of each field is combinational on the
+staging word. At an apply, the clamped value loads the active copy and is
+written back to staging, merged with any write in the same cycle.
+``LINE_COUNT``, the walk table and the channel settings have no illegal
+values and are copied unclamped.
+
+``UPDATE`` sets a pending flag, which the sequencer turns into an apply when
+it is safe. ``CNT_CLR`` becomes a one-cycle pulse to the counters. Interrupt
+events set their status bits, and an event wins over a clear in the same
+cycle. ``o_irq`` is registered.
+
+Storage
+-------
+
+The two RAM wrappers keep flops up to 4096 bits and use a 128 by 64 macro
+above that, and elaboration stops with an error for a size that no macro
+fits. Both flop versions behave like the macros, including a read output that
+holds its value through a write. The macro models in ``rtl/macros`` serve
+simulation only, and the layout uses the macro views of the PDK.
+
+================ ============== ============================== =========================
+Storage          Unit           Size                           Implementation
+================ ============== ============================== =========================
+Coarse banks     clm_chist      2 per channel, 96 x 64         SRAM macro in all builds
+Record buffer    clm_out        1 bank per lane, 2 lines of    Flops in all shipped
+                                ``ceil(NUM_CH / 2) * ZONES``   build, register-file
+                                beats                          macro from 21 channels
+                                                               with three zones
+Fine histograms  clm_fhist      2 x ZONES x 96 x 8 bits        Flops
+Zone buffer      clm_rng_lane   2 x 64 x 16 bits               Flops
+Peak ring        clm_peak       64 or 128 x 10 bits            Flops
+================ ============== ============================== =========================
+
+The largest shipped record bank, in the 32-channel build, is 64 words of 64
+bits, which is 4096 bits and still within the flop limit. The logarithm table
+``clm_ln_table`` is a constant case table written by ``rtl/gen_ln_table.py``.
+
+Latency budgets
+---------------
+
+The figures below are design estimates counted from the pipelines above,
+not measurements. The measured figures are in the README. *E* is the last
+cycle of a gate, as in the stream timing, and ``n = ceil(NUM_CH / 2)`` is
+the number of channels of lane 0.
+
+================================ ================================ ========= =============
+Figure                           Estimate, latest cycle           Budget    Default build
+================================ ================================ ========= =============
+Zone load, from the end of the   ``E + 27 + ZONES``               160       29 cycles
+last coarse gate
+Last record, from the end of     ``E + 16 * n * ZONES + 36``      640       292 cycles
+the latest last fine gate
+================================ ================================ ========= =============
+
+The record estimate takes all zones as valid and assumes a ready sink. It
+breaks down as 8 cycles to fine ready, 16 cycles of lane issue per zone, 24
+cycles from the last issue to its result through stages A and B, and 4
+cycles through clm_out. It comes to 68, 100, 548, 164 and 420 cycles for the
+1-channel, 4-channel, 32-channel, one-zone and three-zone builds.
+
+Limits
+------
+
+* With three zones and more than 24 channels, the record estimate exceeds
+  the 640-cycle budget (804 cycles at 32 channels), because each lane needs
+  16 cycles per zone. No shipped build is affected.
+* The decision budget assertion in clm_peak counts from the tap of word 95
+  and allows 3 cycles from the end of the gate to that tap. The tap comes 8
+  or 9 cycles after the gate, so the assertion accepts a decision up to about
+  6 cycles later than the 160-cycle budget. The estimate above is far inside
+  either bound.
+* A slot whose look-ahead cycle falls right after an apply passes without a
+  shot, as described under the sequencer.
