@@ -8,6 +8,7 @@ import re
 import sys
 
 import numpy as np
+from scipy.stats import norm
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
@@ -47,8 +48,9 @@ def simulate(rng, kf, holdoff, base, blank, amb_rate, sig_rate, center, sigma):
     n = LEAD + ZONE_BINS
     pos = base - LEAD + np.arange(n)
     open_bins = (pos >= 0) & (pos <= GATE_BINS - 1) & (pos >= blank)
-    x = np.arange(n) - (LEAD + GUARD_BINS + center)
-    shape = np.exp(-0.5 * (x / sigma) ** 2)
+    # Pulse energy integrated over each fine bin
+    edges = np.arange(n + 1) - 0.5 - (LEAD + GUARD_BINS + center)
+    shape = np.diff(norm.cdf(edges / sigma))
     shape = shape / shape.sum()
     sig = rng.poisson(sig_rate * shape, size=(kf, n)) > 0
     amb = rng.poisson(amb_rate, size=(kf, n)) > 0
