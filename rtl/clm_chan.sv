@@ -7,49 +7,61 @@ module clm_chan
     input  shot_t                                  i_shot,
     input  cfg_t                                   i_cfg,
     input  ch_cfg_t                                i_ch_cfg,
-    input  logic [SPADS-1:0][SUB-1:0]              i_hit,
+    input  logic       [     SPADS-1:0][  SUB-1:0] i_hit,
     input  logic                                   i_cnt_clr,
-    output logic [31:0]                            o_singles,
-    output logic [31:0]                            o_accepts,
+    output logic       [          31:0]            o_singles,
+    output logic       [          31:0]            o_accepts,
     output logic                                   o_zone_load,
     output zone_set_t                              o_zones,
-    output logic [AMB_W-1:0]                       o_ambient,
+    output logic       [     AMB_W-1:0]            o_ambient,
     output logic                                   o_ready,
     output fine_info_t                             o_info,
     input  logic                                   i_done,
-    input  logic [ZONE_W-1:0]                      i_rd_zone,
-    input  logic [ZONE_IDX_W-1:0]                  i_rd_idx_a,
-    input  logic [ZONE_IDX_W-1:0]                  i_rd_idx_b,
-    output logic [LANE_BINS-1:0][BIN_W-1:0]        o_rd_bins_a,
-    output logic [LANE_BINS-1:0][BIN_W-1:0]        o_rd_bins_b,
+    input  logic       [    ZONE_W-1:0]            i_rd_zone,
+    input  logic       [ZONE_IDX_W-1:0]            i_rd_idx_a,
+    input  logic       [ZONE_IDX_W-1:0]            i_rd_idx_b,
+    output logic       [ LANE_BINS-1:0][BIN_W-1:0] o_rd_bins_a,
+    output logic       [ LANE_BINS-1:0][BIN_W-1:0] o_rd_bins_b,
     input  logic                                   i_dma_req,
     input  logic                                   i_dma_bank,
-    input  logic [CH_ADDR_W-1:0]                   i_dma_addr,
+    input  logic       [ CH_ADDR_W-1:0]            i_dma_addr,
     output logic                                   o_dma_gnt,
     output logic                                   o_dma_valid,
-    output logic [WORD_W-1:0]                      o_dma_data,
-    output logic [1:0]                             o_bank_readable,
-    output logic [1:0]                             o_bank_lost
+    output logic       [    WORD_W-1:0]            o_dma_data,
+    output logic       [           1:0]            o_bank_readable,
+    output logic       [           1:0]            o_bank_lost
 );
 
-  gate_t                 gate;
-  event_t                event_s;
-  logic                  tap_valid;
-  logic [CH_ADDR_W-1:0]  tap_addr;
-  logic [WORD_W-1:0]     tap_data;
-  logic                  bank_done;
-  logic                  scan_req;
-  logic [CH_ADDR_W-1:0]  scan_addr;
-  logic                  scan_done;
-  logic                  scan_valid;
-  logic [WORD_W-1:0]     scan_data;
+  // Local copy of the settings
+  // The active settings fan out to every channel, so each channel takes its
+  // own registered copy. They change only between lines, so the extra cycle
+  // is never seen.
+  cfg_t    cfg_r;
+  ch_cfg_t ch_cfg_r;
+
+  always_ff @(posedge i_clk) begin
+    cfg_r    <= i_cfg;
+    ch_cfg_r <= i_ch_cfg;
+  end
+
+  gate_t                  gate;
+  event_t                 event_s;
+  logic                   tap_valid;
+  logic   [CH_ADDR_W-1:0] tap_addr;
+  logic   [   WORD_W-1:0] tap_data;
+  logic                   bank_done;
+  logic                   scan_req;
+  logic   [CH_ADDR_W-1:0] scan_addr;
+  logic                   scan_done;
+  logic                   scan_valid;
+  logic   [   WORD_W-1:0] scan_data;
 
   clm_fe u_fe (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_shot  (i_shot),
-      .i_cfg   (i_cfg),
-      .i_ch_cfg(i_ch_cfg),
+      .i_cfg   (cfg_r),
+      .i_ch_cfg(ch_cfg_r),
       .i_hit   (i_hit),
       .o_gate  (gate)
   );
@@ -57,7 +69,7 @@ module clm_chan
   clm_coinc u_coinc (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_cfg    (i_cfg),
+      .i_cfg    (cfg_r),
       .i_gate   (gate),
       .i_cnt_clr(i_cnt_clr),
       .o_event  (event_s),
@@ -66,32 +78,32 @@ module clm_chan
   );
 
   clm_chist u_chist (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_event           (event_s),
-      .o_tap_valid       (tap_valid),
-      .o_tap_addr        (tap_addr),
-      .o_tap_data        (tap_data),
-      .o_bank_done       (bank_done),
-      .i_scan_req        (scan_req),
-      .i_scan_addr       (scan_addr),
-      .i_scan_done       (scan_done),
-      .o_scan_valid      (scan_valid),
-      .o_scan_data       (scan_data),
-      .i_dma_req         (i_dma_req),
-      .i_dma_bank        (i_dma_bank),
-      .i_dma_addr        (i_dma_addr),
-      .o_dma_gnt         (o_dma_gnt),
-      .o_dma_valid       (o_dma_valid),
-      .o_dma_data        (o_dma_data),
-      .o_bank_readable   (o_bank_readable),
-      .o_bank_lost       (o_bank_lost)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_event        (event_s),
+      .o_tap_valid    (tap_valid),
+      .o_tap_addr     (tap_addr),
+      .o_tap_data     (tap_data),
+      .o_bank_done    (bank_done),
+      .i_scan_req     (scan_req),
+      .i_scan_addr    (scan_addr),
+      .i_scan_done    (scan_done),
+      .o_scan_valid   (scan_valid),
+      .o_scan_data    (scan_data),
+      .i_dma_req      (i_dma_req),
+      .i_dma_bank     (i_dma_bank),
+      .i_dma_addr     (i_dma_addr),
+      .o_dma_gnt      (o_dma_gnt),
+      .o_dma_valid    (o_dma_valid),
+      .o_dma_data     (o_dma_data),
+      .o_bank_readable(o_bank_readable),
+      .o_bank_lost    (o_bank_lost)
   );
 
   clm_peak u_peak (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_cfg       (i_cfg),
+      .i_cfg       (cfg_r),
       .i_tap_valid (tap_valid),
       .i_tap_addr  (tap_addr),
       .i_tap_data  (tap_data),
@@ -109,7 +121,7 @@ module clm_chan
   clm_fhist u_fhist (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_cfg      (i_cfg),
+      .i_cfg      (cfg_r),
       .i_event    (event_s),
       .i_zone_load(o_zone_load),
       .i_zones    (o_zones),

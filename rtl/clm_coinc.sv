@@ -227,7 +227,7 @@ module clm_coinc
       o_accepts <= '0;
     end else begin
       o_singles <= o_singles + 32'(singles_sum_r);
-      o_accepts <= o_accepts + 32'(accept_any);
+      o_accepts <= o_accepts + 32'(o_event.hit);
     end
   end
 

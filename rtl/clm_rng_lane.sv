@@ -475,16 +475,28 @@ module clm_rng_lane
   end
 
   // Lowest bin wins a tie
+  // The four bins are compared as two pairs and then the pair winners, to
+  // keep the compare-and-select depth at two levels.
+  logic [1:0]          pair_found;
+  logic [1:0][R_W-1:0] pair_val;
+  logic [1:0]          pair_upper;
+
   always_comb begin
-    best4_found = 1'b0;
-    best4_val   = '0;
-    best4_idx   = '0;
-    for (int j = 0; j < LANE_BINS; j++) begin
-      if (a5_elig_r[j] && (!best4_found || a5_r_r[j] > best4_val)) begin
-        best4_found = 1'b1;
-        best4_val   = a5_r_r[j];
-        best4_idx   = {tok_r[5].k, 2'(j)};
-      end
+    for (int pair = 0; pair < 2; pair++) begin
+      pair_upper[pair] = a5_elig_r[2*pair+1]
+          && (!a5_elig_r[2*pair] || (a5_r_r[2*pair+1] > a5_r_r[2*pair]));
+      pair_found[pair] = a5_elig_r[2*pair] || a5_elig_r[2*pair+1];
+      pair_val[pair] = pair_upper[pair] ? a5_r_r[2*pair+1] : a5_r_r[2*pair];
+    end
+
+    if (pair_found[1] && (!pair_found[0] || (pair_val[1] > pair_val[0]))) begin
+      best4_found = 1'b1;
+      best4_val   = pair_val[1];
+      best4_idx   = {tok_r[5].k, 1'b1, pair_upper[1]};
+    end else begin
+      best4_found = pair_found[0];
+      best4_val   = pair_found[0] ? pair_val[0] : '0;
+      best4_idx   = pair_found[0] ? {tok_r[5].k, 1'b0, pair_upper[0]} : '0;
     end
   end
 

@@ -240,7 +240,8 @@ module tb_clm_coinc;
           end
         end
 
-        // Counters include every beat of the gate when its last event leaves
+        // Counters include every beat of the gate when its last event leaves,
+        // except that event's own accept, which is counted a cycle later
         if (event_s.last) begin
           if (expect_count.size() != 0) begin
             if (gate_events < expect_count[0]) begin
@@ -255,9 +256,13 @@ module tb_clm_coinc;
               fail($sformatf(
                    "gate %0d: SINGLES %0d, expected %0d", gates_seen, singles, expect_singles[0]));
             end
-            if (expect_accepts[0] >= 0 && accepts != 32'(expect_accepts[0])) begin
+            if (expect_accepts[0] >= 0 && accepts + 32'(event_s.hit) != 32'(expect_accepts[0])) begin
               fail($sformatf(
-                   "gate %0d: ACCEPTS %0d, expected %0d", gates_seen, accepts, expect_accepts[0]));
+                   "gate %0d: ACCEPTS %0d, expected %0d",
+                   gates_seen,
+                   accepts + 32'(event_s.hit),
+                   expect_accepts[0]
+                   ));
             end
             void'(expect_count.pop_front());
             void'(expect_singles.pop_front());
@@ -272,8 +277,9 @@ module tb_clm_coinc;
     end
   end
 
-  // The accept counter steps with the events, and a clear wins over the step
+  // The accept counter steps one cycle after each event, and a clear wins
   logic [31:0] accepts_prev;
+  logic        hit_prev;
   logic        clear_prev;
   logic        rst_prev = 1'b0;
 
@@ -283,11 +289,12 @@ module tb_clm_coinc;
         if (accepts != 0 || singles != 0) begin
           fail("counters not cleared");
         end
-      end else if (accepts != accepts_prev + 32'(event_s.hit)) begin
-        fail($sformatf("ACCEPTS %0d after %0d with event %0d", accepts, accepts_prev, event_s.hit));
+      end else if (accepts != accepts_prev + 32'(hit_prev)) begin
+        fail($sformatf("ACCEPTS %0d after %0d with event %0d", accepts, accepts_prev, hit_prev));
       end
     end
     accepts_prev <= accepts;
+    hit_prev     <= event_s.hit;
     clear_prev   <= cnt_clr;
     rst_prev     <= rst_n;
   end
