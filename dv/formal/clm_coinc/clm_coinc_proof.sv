@@ -200,13 +200,15 @@ module clm_coinc_proof
     end
   end
 
-  // Accept counter follows the events
+  // Accept counter follows the events a cycle later
   logic [31:0] accepts_r;
+  logic        hit_r;
   logic        counted_r;
   logic        clear_r;
 
   always_ff @(posedge i_clk) begin
     accepts_r <= accepts;
+    hit_r     <= dut_event.hit;
     counted_r <= i_rst_n && !init_r;
     clear_r   <= !i_rst_n || i_cnt_clr;
   end
@@ -298,7 +300,7 @@ module clm_coinc_proof
       if (clear_r) begin
         assert (accepts == '0);
       end else begin
-        assert (accepts == accepts_r + 32'(dut_event.hit));
+        assert (accepts == accepts_r + 32'(hit_r));
       end
     end
   end
