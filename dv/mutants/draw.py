@@ -1,0 +1,475 @@
+#!/usr/bin/env python3
+"""Draws the RTL lines for the mutation table and picks each one's fault."""
+
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+
+# Units and the tests of their own testbench
+UNITS = {
+    "rtl/clm_fe.sv": "fe_align",
+    "rtl/clm_coinc.sv": "coinc_straddle,coinc_dr1,coinc_wide,coinc_extremes,"
+    "coinc_sunlight,coinc_random",
+    "rtl/clm_chist.sv": "clm_chist_accum,clm_chist_full",
+    "rtl/clm_peak.sv": "clm_peak_directed,clm_peak_random",
+    "rtl/clm_fhist.sv": "fhist_counting",
+    "rtl/clm_rng.sv": "rng_lane_ranging",
+    "rtl/clm_rng_lane.sv": "rng_lane_ranging",
+    "rtl/clm_seq.sv": "seq_schedule",
+    "rtl/clm_out.sv": "out_stream",
+    "rtl/clm_regs.sv": "regs_apb",
+}
+
+PER_CLASS = 15
+
+# Lines that only matter in one build, by the generate block they sit in
+BLOCK_BUILD = {"g_empty": "ch1"}
+SEED_WORD = "clematis"
+
+HEADER = """\
+# Deliberate test bugs for mutation testing. Every row is a one-line fault
+# that dv/mutants/run.py applies to a copy of the tree under build/mutants/,
+# never to the design itself. Drawn by dv/mutants/draw.py.
+# id\tunit\tline\tclass\toperator\told\tnew\ttest\tbuild
+"""
+
+DECL_WORDS = {
+    "logic", "wire", "reg", "bit", "byte", "int", "integer", "shortint",
+    "longint", "localparam", "parameter", "typedef", "genvar", "struct",
+    "enum", "input", "output", "inout", "import", "automatic", "var",
+    "function", "task", "endfunction", "endtask", "module", "endmodule",
+    "package", "return_type"
+}
+STMT_WORDS = {"assign", "if", "else", "case", "casez", "unique", "priority",
+              "return", "for", "default", "begin", "end", "always_ff",
+              "always_comb", "always_latch", "initial"}
+CONTROL_NAME = re.compile(
+    r"valid|ready|_en\b|^en\b|enable|count|cnt|flag|state|busy|done|start|"
+    r"stop|first|last|pending|active|fire|run|issue|ptr|wait|irq|req|ack|"
+    r"full|empty|credit|inflight|served|pend|sel|err|clear|load|we\b|"
+    r"_ok\b|free|grant|accept|hold|timer|beat|step|phase|mode|tick",
+    re.IGNORECASE)
+TOKEN = re.compile(
+    r"\d+'[sS]?[bBdDhHoO][0-9a-fA-F_xXzZ?]+|'[01xzXZ]|\d+|[A-Za-z_]\w*|"
+    r"::|<<<|>>>|<<=|>>=|===|!==|==|!=|<=|>=|<<|>>|&&|\|\||\+:|-:|\+\+|--|"
+    r"->|\s+|.")
+SIZED = re.compile(r"(\d+)'([sS]?)([bBdDhHoO])([0-9a-fA-F_]+)$")
+BASES = {"b": 2, "d": 10, "h": 16, "o": 8}
+
+OPERATORS = [
+    "eq_ne", "lt_le", "gt_ge", "and_or", "add_sub", "invert", "const",
+    "bit_flip", "drop_term", "swap_arms", "bitand_bitor", "shift_plus"
+]
+
+
+def strip_comments(lines):
+    """Returns each line without comments and whether it sits in a block
+    comment or a simulation-only region."""
+    out = []
+    in_block = False
+    skip_depth = 0
+    for raw in lines:
+        text = raw
+        if in_block:
+            end = text.find("*/")
+            if end < 0:
+                out.append(("", True))
+                continue
+            text = " " * (end + 2) + text[end + 2:]
+            in_block = False
+        while "/*" in text:
+            start = text.find("/*")
+            end = text.find("*/", start + 2)
+            if end < 0:
+                text = text[:start]
+                in_block = True
+                break
+            text = text[:start] + " " * (end + 2 - start) + text[end + 2:]
+        text = text.split("//", 1)[0]
+        word = text.strip()
+        if word.startswith("`ifndef SYNTHESIS") or (
+                skip_depth and word.startswith(("`ifdef", "`ifndef"))):
+            skip_depth += 1
+            out.append(("", True))
+            continue
+        if skip_depth:
+            if word.startswith("`endif"):
+                skip_depth -= 1
+            out.append(("", True))
+            continue
+        out.append((text, False))
+    return out
+
+
+def tokens(text):
+    return TOKEN.findall(text)
+
+
+def depth_masks(toks):
+    """Bracket depth of every token, so indices and widths are left alone."""
+    depth = 0
+    masks = []
+    for tok in toks:
+        if tok == "[":
+            depth += 1
+        masks.append(depth > 0)
+        if tok == "]":
+            depth -= 1
+    return masks
+
+
+def statement_split(toks):
+    """Index of the first token after the assignment, or 0 for conditions."""
+    words = [t for t in toks if not t.isspace()]
+    if not words:
+        return None
+    first = words[0]
+    if first in ("if", "case", "casez", "unique", "priority", "return",
+                 "else", "end"):
+        return 0
+    depth = 0
+    for i, tok in enumerate(toks):
+        if tok in "([{":
+            depth += 1
+        elif tok in ")]}":
+            depth -= 1
+        elif depth == 0 and tok in ("=", "<="):
+            return i + 1
+        elif depth == 0 and tok in (";", "?"):
+            break
+    return 0
+
+
+def is_declaration(words):
+    if not words:
+        return False
+    if words[0] in DECL_WORDS:
+        return True
+    if words[0] in STMT_WORDS:
+        return False
+    # type name [dims] name  (a user type followed by a signal name)
+    i = 1
+    if i < len(words) and words[i] == "::":
+        i += 2
+    while i < len(words) and words[i] == "[":
+        depth = 0
+        while i < len(words):
+            depth += words[i] == "["
+            depth -= words[i] == "]"
+            i += 1
+            if depth == 0:
+                break
+    return (i < len(words) and re.fullmatch(r"[A-Za-z_]\w*", words[0])
+            and re.fullmatch(r"[A-Za-z_]\w*", words[i]) is not None)
+
+
+def literal_value(tok):
+    match = SIZED.match(tok)
+    if not match:
+        return None
+    width, signed, base, digits = match.groups()
+    return int(width), signed, base.lower(), int(digits.replace("_", ""),
+                                                  BASES[base.lower()])
+
+
+def format_literal(width, signed, base, value):
+    if base == "b":
+        digits = format(value, "b")
+    elif base == "h":
+        digits = format(value, "x")
+    elif base == "o":
+        digits = format(value, "o")
+    else:
+        digits = str(value)
+    return f"{width}'{signed}{base}{digits}"
+
+
+def operand_end(toks, start, stops):
+    """End of the operand that begins at start, at the same paren depth."""
+    depth = 0
+    i = start
+    while i < len(toks):
+        tok = toks[i]
+        if tok in "([{":
+            depth += 1
+        elif tok in ")]}":
+            if depth == 0:
+                return i
+            depth -= 1
+        elif depth == 0 and (tok in stops or tok in (";", ",")):
+            return i
+        i += 1
+    return i
+
+
+def binary_at(toks, i):
+    """True when the token at i is a binary operator, not a unary one."""
+    j = i - 1
+    while j >= 0 and toks[j].isspace():
+        j -= 1
+    if j < 0:
+        return False
+    prev = toks[j]
+    return bool(re.fullmatch(r"[\w']+|[\)\]\}]", prev)) or prev[0].isdigit()
+
+
+def mutate(text, split):
+    """First operator of the fixed list that applies, as (name, new text)."""
+    toks = tokens(text)
+    masked = depth_masks(toks)
+    live = [i for i in range(split, len(toks)) if not masked[i]]
+
+    def swap(a, b, binary=True):
+        for i in live:
+            if toks[i] in (a, b) and (not binary or binary_at(toks, i)):
+                new = toks[:]
+                new[i] = b if toks[i] == a else a
+                return "".join(new)
+        return None
+
+    for name in OPERATORS:
+        new = None
+        if name == "eq_ne":
+            new = swap("==", "!=")
+        elif name == "lt_le":
+            new = swap("<", "<=") if split else None
+            if new is None and not split:
+                new = swap("<", "<=")
+        elif name == "gt_ge":
+            new = swap(">", ">=")
+        elif name == "and_or":
+            new = swap("&&", "||")
+        elif name == "add_sub":
+            new = swap("+", "-")
+        elif name == "invert":
+            for i in live:
+                if toks[i] == "!":
+                    new = "".join(toks[:i] + toks[i + 1:])
+                    break
+            if new is None:
+                words = [t for t in toks if not t.isspace()]
+                if "if" in words and "(" in toks:
+                    start = toks.index("if")
+                    open_at = toks.index("(", start)
+                    close_at = operand_end(toks, open_at + 1, ())
+                    new = "".join(toks[:open_at + 1] + ["!("] +
+                                  toks[open_at + 1:close_at] + [")"] +
+                                  toks[close_at:])
+        elif name == "const":
+            for i in live:
+                value = literal_value(toks[i])
+                if value and value[0] > 1:
+                    width, signed, base, number = value
+                    number = number - 1 if number > 0 else number + 1
+                    new = "".join(toks[:i] +
+                                  [format_literal(width, signed, base, number)] +
+                                  toks[i + 1:])
+                    break
+                if re.fullmatch(r"\d+", toks[i]) and not (
+                        i + 1 < len(toks) and toks[i + 1].startswith("'")):
+                    number = int(toks[i])
+                    number = number - 1 if number > 0 else number + 1
+                    new = "".join(toks[:i] + [str(number)] + toks[i + 1:])
+                    break
+        elif name == "bit_flip":
+            flips = {"1'b1": "1'b0", "1'b0": "1'b1", "'0": "'1", "'1": "'0"}
+            for i in live:
+                if toks[i] in flips:
+                    new = "".join(toks[:i] + [flips[toks[i]]] + toks[i + 1:])
+                    break
+        elif name == "drop_term":
+            for i in live:
+                if toks[i] == "|" and binary_at(toks, i):
+                    end = operand_end(toks, i + 1,
+                                      ("|", "||", "&&", "?", ":"))
+                    start = i
+                    while start > 0 and toks[start - 1].isspace():
+                        start -= 1
+                    new = "".join(toks[:start] + toks[end:])
+                    break
+        elif name == "swap_arms":
+            for i in live:
+                if toks[i] == "?":
+                    colon = operand_end(toks, i + 1, (":",))
+                    if colon >= len(toks) or toks[colon] != ":":
+                        break
+                    end = operand_end(toks, colon + 1, ("?",))
+                    first = "".join(toks[i + 1:colon]).strip()
+                    second = "".join(toks[colon + 1:end]).strip()
+                    new = "".join(toks[:i + 1]) + " " + second + " : " + \
+                        first + "".join(toks[end:])
+                    break
+        elif name == "bitand_bitor":
+            new = swap("&", "|", binary=False)
+        elif name == "shift_plus":
+            for i in live:
+                if toks[i] in ("<<", ">>", ">>>", "<<<"):
+                    j = i + 1
+                    while j < len(toks) and toks[j].isspace():
+                        j += 1
+                    end = j + 1
+                    if toks[j] == "(":
+                        end = operand_end(toks, j + 1, ()) + 1
+                    amount = "".join(toks[j:end])
+                    new = "".join(toks[:j]) + f"({amount} + 1)" + \
+                        "".join(toks[end:])
+                    break
+        if new is not None and new != text:
+            return name, new
+    return None
+
+
+def candidates(unit):
+    path = ROOT / unit
+    lines = path.read_text().splitlines()
+    clean = strip_comments(lines)
+    rows = []
+    in_body = False
+    in_decl = False
+    in_header = False
+    blocks = []
+    for number, (raw, (text, skipped)) in enumerate(zip(lines, clean), 1):
+        words = [t for t in tokens(text) if not t.isspace()]
+        if skipped or not words:
+            continue
+        in_reset = "reset" in blocks
+        build = next((BLOCK_BUILD[b] for b in blocks if b in BLOCK_BUILD),
+                     "default")
+        for i, word in enumerate(words):
+            if word == "end" and blocks:
+                blocks.pop()
+            elif word == "begin":
+                label = ""
+                if i + 2 < len(words) and words[i + 1] == ":":
+                    label = words[i + 2]
+                elif re.search(r"\bif\s*\(\s*!\s*i_rst_n\s*\)", text):
+                    label = "reset"
+                blocks.append(label)
+        if words[0] == "module":
+            in_header = True
+            continue
+        if in_header:
+            if text.strip() == ");":
+                in_header = False
+                in_body = True
+            continue
+        if words[0] == "endmodule":
+            in_body = False
+        if not in_body:
+            continue
+        # A wrong reset value is mostly overwritten before use, so the
+        # assignments of a reset branch are left out of the pool.
+        if in_reset:
+            continue
+        if in_decl:
+            in_decl = not text.rstrip().endswith(";")
+            continue
+        if is_declaration(words):
+            in_decl = not text.rstrip().endswith(";")
+            continue
+        if words[0] in ("for", "always_ff", "always_comb") or words[0] in (
+                ".", ")", "(") or "genvar" in words or words[-1] == "(":
+            continue
+        if ":" in words and any(w.startswith("g_") for w in words):
+            continue
+        toks = tokens(text)
+        split = statement_split(toks)
+        if split is None:
+            continue
+        lhs = "".join(toks[:split]) if split else ""
+        if re.search(r"\bunused", lhs):
+            continue
+        picked = mutate(text, split)
+        if picked is None:
+            continue
+        operator, new = picked
+        rhs = [t for t in toks[split:] if not t.isspace()]
+        control = (split == 0 or any(
+            t in ("==", "!=", "<", ">", ">=", "&&", "||", "!") or
+            (t == "<=" and split) for t in rhs) or
+                   bool(CONTROL_NAME.search(lhs)))
+        rows.append({
+            "unit": unit,
+            "line": number,
+            "class": "control" if control else "data",
+            "operator": operator,
+            "old": raw.strip(),
+            "new": new.strip() if raw.strip() == text.strip() else None,
+            "build": build,
+            "text": text,
+        })
+    for row in rows:
+        if row["new"] is None:
+            # a trailing comment stays on the mutated line
+            comment = row["old"][len(row["text"].strip()):]
+            row["new"] = mutate(row["text"], statement_split(
+                tokens(row["text"])))[1].strip() + comment
+        del row["text"]
+    return rows
+
+
+def shuf(keys, count):
+    command = (f"shuf -n {count} --random-source=<(yes {SEED_WORD})")
+    result = subprocess.run(["bash", "-c", command],
+                            input="\n".join(keys) + "\n",
+                            capture_output=True,
+                            text=True,
+                            check=True)
+    return result.stdout.split()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", action="store_true",
+                        help="print the eligible lines and stop")
+    parser.add_argument("--write", action="store_true",
+                        help="write the table, which must not exist yet")
+    opts = parser.parse_args()
+
+    pool = []
+    for unit in UNITS:
+        if (ROOT / unit).exists():
+            pool += candidates(unit)
+        else:
+            print(f"{unit} is missing and is left out of the draw",
+                  file=sys.stderr)
+    if opts.list:
+        for row in pool:
+            print(f"{row['class']:7} {row['unit']}:{row['line']} {row['build']} "
+                  f"{row['operator']:12} {row['old']}  ->  {row['new']}")
+        counts = {c: sum(r["class"] == c for r in pool)
+                  for c in ("control", "data")}
+        print(f"{len(pool)} eligible lines, {counts}")
+        return 0
+
+    by_key = {f"{r['unit']}:{r['line']}": r for r in pool}
+    drawn = []
+    for cls in ("control", "data"):
+        keys = [k for k, r in by_key.items() if r["class"] == cls]
+        drawn += [by_key[k] for k in shuf(keys, PER_CLASS)]
+
+    out = [HEADER]
+    for number, row in enumerate(drawn, 1):
+        fields = [
+            f"m{number:02d}", row["unit"], str(row["line"]), row["class"],
+            row["operator"], row["old"], row["new"], UNITS[row["unit"]],
+            row["build"]
+        ]
+        out.append("\t".join(fields) + "\n")
+    if opts.write:
+        if TABLE.exists():
+            sys.exit(f"{TABLE.name} exists, and a later draw only adds rows")
+        TABLE.write_text("".join(out))
+        print(f"wrote {len(drawn)} rows")
+    else:
+        sys.stdout.write("".join(out))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
