@@ -1,0 +1,28 @@
+# Commands of the team's tools, kept here so the rest of the flow names none
+
+# Simulator
+# Every run starts from a random state over the whole testbench, drawn
+# from the test seed. The compile step only parses and elaborates, so a
+# build error is caught once per testbench and build.
+SIM_CMD := poppy sim
+SIM_OPTS := --timescale 1ns/1ps
+export CLM_SIM_sim_COMPILE := $(SIM_CMD) --lint-only $(SIM_OPTS) {files} --top {top} {dpi}
+export CLM_SIM_sim_RUN := $(SIM_CMD) $(SIM_OPTS) {files} --top {top} {dpi} \
+  --seed {seed} --two-state=random:{seed} --two-state-module {top} \
+  --cache {obj}/cache {plusargs}
+
+# Synthesis lint
+# The macro models are black boxes here. A missing module, a latch, a
+# combinational loop, an undriven or a multiply driven net is refused.
+ELAB_CMD := gatesyn lint
+ELAB_OPTS := --top clm_top --rules chip --no-latches
+elab_cmd = $(ELAB_CMD) $(ELAB_OPTS) $(addprefix --blackbox ,$(1)) -f $(2)
+
+# Versions, for tools/README.rst
+tool-versions:
+	@poppy --version
+	@gatesyn --version
+	@laypnr -version
+	@eqcheck --version
+
+.PHONY: tool-versions
