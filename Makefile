@@ -1,0 +1,151 @@
+# Clematis-dToF build, lint and test flow
+
+.DEFAULT_GOAL := all
+
+include tools/tools.mk
+
+BUILDS_ALL := default ch1 ch4 ch32 spads4 spads12 win8 zones1 zones3
+BUILDS ?= $(BUILDS_ALL)
+SIMS ?= sim verilator
+TESTS ?=
+TEST_LIST ?= dv/tests.txt
+KNOWN_LIST ?= dv/known_failures.txt
+COVER_DIRS ?= dv/top
+SEED ?= 0
+TIMEOUT ?= 3600
+FORMAL_TIMEOUT ?= 600
+JOBS ?= $(shell nproc)
+OUT := build
+
+# Synthesis targets
+-include tools/synth.mk
+
+RTL_LIST := rtl/clm_rtl.f
+RTL_FILES := $(wildcard rtl/*.sv rtl/macros/*.sv)
+MACRO_MODULES := $(basename $(notdir $(wildcard rtl/macros/*.sv)))
+SV_FILES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
+FORMAL_ROOT ?= dv/formal
+SBY_FILES := $(sort $(wildcard $(FORMAL_ROOT)/*/*.sby))
+FORMAL_TARGETS := $(patsubst $(FORMAL_ROOT)/%.sby,formal-%,$(SBY_FILES))
+LINT_WAIVERS := rtl/clm_lint.vlt
+
+# Verilator, for the test runner
+# A DPI source is compiled as C first, because Verilator would take it as C++
+VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
+VLT_DPI := { test -z '{dpi}' || cc -c -O2 -fPIC -I$(VLT_ROOT)/include/vltstd \
+  -o {dpi_obj} {dpi}; }
+VLT_COMPILE := $(VLT_DPI) && verilator --binary --assert --timing -Wno-fatal \
+  --x-assign unique --x-initial unique --timescale 1ns/1ps --build-jobs 2 \
+  {files} {dpi_obj} --top-module {top} -Mdir {obj} -o sim
+export CLM_SIM_verilator_COMPILE := $(VLT_COMPILE)
+export CLM_SIM_verilator_RUN := {obj}/sim +verilator+rand+reset+2 \
+  +verilator+seed+{seed} {plusargs}
+export CLM_SIM_coverage_COMPILE := $(VLT_COMPILE) --coverage-line
+export CLM_SIM_coverage_RUN := {obj}/sim +verilator+rand+reset+2 \
+  +verilator+seed+{seed} +verilator+coverage+file+{work}/coverage.dat \
+  {plusargs}
+
+RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --seed $(SEED) \
+  --timeout $(TIMEOUT) \
+  --list $(TEST_LIST) --known $(KNOWN_LIST) \
+  $(if $(TESTS),--tests '$(TESTS)') $(if $(BUILDS),--builds '$(BUILDS)')
+
+.PHONY: all ci lint elab test formal coverage clean
+.PHONY: lint-files lint-format $(FORMAL_TARGETS)
+
+all: lint elab
+
+# The test summary is printed last, because CI reads its closing line
+ci:
+	@status=0; \
+	$(MAKE) -k lint elab formal || status=1; \
+	$(MAKE) test || status=1; \
+	exit $$status
+
+# Lint
+lint: lint-files lint-format $(addprefix lint-verilator-,$(BUILDS)) \
+  $(addprefix lint-slang-,$(BUILDS))
+
+# Every RTL source must be named in the file list, and every entry must exist
+lint-files:
+	@status=0; \
+	for file in $(RTL_FILES); do \
+	  grep -qx "$$file" $(RTL_LIST) || { echo "$$file is missing from $(RTL_LIST)"; status=1; }; \
+	done; \
+	for file in $$(grep -v '^\s*$$' $(RTL_LIST)); do \
+	  test -f "$$file" || { echo "$(RTL_LIST) names $$file, which does not exist"; status=1; }; \
+	done; \
+	test $$status = 0 && echo "lint-files: ok"; exit $$status
+
+lint-format:
+	@status=0; \
+	for file in $(SV_FILES); do \
+	  verible-verilog-format --verify "$$file" >/dev/null 2>&1 || { echo "$$file needs formatting"; status=1; }; \
+	done; \
+	test $$status = 0 && echo "lint-format: ok"; exit $$status
+
+lint-verilator-%: rtl/build_%.f
+	@mkdir -p $(OUT)/lint
+	@verilator --lint-only -Wall --top-module clm_top $(LINT_WAIVERS) -f $< \
+	  > $(OUT)/lint/verilator_$*.log 2>&1 \
+	  && echo "$@: ok" \
+	  || { grep -E '^%(Warning|Error)' $(OUT)/lint/verilator_$*.log | sort | uniq | head -40; \
+	       echo "$@: FAILED, see $(OUT)/lint/verilator_$*.log"; exit 1; }
+
+lint-slang-%: rtl/build_%.f
+	@mkdir -p $(OUT)/lint
+	@slang --top clm_top -Werror -f $< > $(OUT)/lint/slang_$*.log 2>&1 \
+	  && echo "$@: ok" \
+	  || { grep -E 'error|warning' $(OUT)/lint/slang_$*.log | head -40; \
+	       echo "$@: FAILED, see $(OUT)/lint/slang_$*.log"; exit 1; }
+
+# Synthesis lint of the whole design in every build
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%: rtl/build_%.f
+	@mkdir -p $(OUT)/elab
+	@$(call elab_cmd,$(MACRO_MODULES),$<) > $(OUT)/elab/$*.log 2>&1 \
+	  && echo "$@: ok ($$(grep -c '^Warning' $(OUT)/elab/$*.log) warnings, see $(OUT)/elab/$*.log)" \
+	  || { grep -iE 'error|warning' $(OUT)/elab/$*.log | head -40; \
+	       echo "$@: FAILED, see $(OUT)/elab/$*.log"; exit 1; }
+
+# Simulation in both simulators, from dv/tests.txt
+test:
+	@$(RUN_TESTS) --sims '$(SIMS)' --out $(OUT)/test
+
+# Proofs, each in its own work folder; one that does not end in PASS fails
+formal: $(FORMAL_TARGETS)
+	@test -n "$(SBY_FILES)" || { echo "formal: no proof found in $(FORMAL_ROOT)"; exit 1; }
+
+$(FORMAL_TARGETS): formal-%: $(FORMAL_ROOT)/%.sby
+	@work=$(CURDIR)/$(OUT)/formal/$(subst /,_,$*); \
+	mkdir -p $(OUT)/formal; \
+	( cd $(dir $<) && timeout $(FORMAL_TIMEOUT) sby -f -d $$work $(notdir $<) ) \
+	  > $$work.log 2>&1; \
+	if [ $$? = 0 ] && grep -q '^PASS' $$work/status 2>/dev/null; then \
+	  echo "PASS  $<"; \
+	else \
+	  echo "FAIL  $< (see $$work.log)"; exit 1; \
+	fi
+
+# Line and branch coverage of the top-level tests, default build
+coverage:
+	@rm -rf $(OUT)/coverage
+	@python3 dv/run_tests.py --jobs $(JOBS) --seed $(SEED) --timeout $(TIMEOUT) \
+	  --list $(TEST_LIST) --known $(KNOWN_LIST) --dirs '$(COVER_DIRS)' \
+	  $(if $(TESTS),--tests '$(TESTS)') \
+	  --builds default --sims coverage --out $(OUT)/coverage \
+	  || echo "coverage: some runs failed, and the figures include them"
+	@verilator_coverage --write-info $(OUT)/coverage/merged.info \
+	  $$(find $(OUT)/coverage -name coverage.dat)
+	@awk -F'[:,]' \
+	  '/^SF:/ { rtl = ($$2 ~ /(^|\/)rtl\//) } \
+	   rtl && /^DA:/ { lines++; if ($$3 > 0) lines_hit++ } \
+	   rtl && /^BRDA:/ { branches++; if ($$5 != "-" && $$5 > 0) branches_hit++ } \
+	   END { if (!lines) { print "coverage: no RTL line recorded"; exit 1 } \
+	         printf "line coverage %.1f%% (%d of %d)\n", 100 * lines_hit / lines, lines_hit, lines; \
+	         printf "branch coverage %.1f%% (%d of %d)\n", 100 * branches_hit / (branches ? branches : 1), branches_hit, branches }' \
+	  $(OUT)/coverage/merged.info
+
+clean:
+	rm -rf $(OUT)

@@ -1,0 +1,2 @@
++define+CLM_NUM_CH=1
+-f rtl/clm_rtl.f

@@ -1,0 +1,1 @@
+-f rtl/clm_rtl.f

@@ -1,0 +1,2 @@
++define+CLM_SPADS=4
+-f rtl/clm_rtl.f

@@ -1,0 +1,2 @@
++define+CLM_ZONES=1
+-f rtl/clm_rtl.f

@@ -1,0 +1,2 @@
++define+CLM_ZONES=3
+-f rtl/clm_rtl.f
