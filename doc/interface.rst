@@ -392,8 +392,9 @@ The apply also reloads the LFSR with the seed.
 Interrupts
 ~~~~~~~~~~
 
-``LINE`` is set when the last beat of a line is accepted. ``DONE`` is set
-when ``BUSY`` falls. ``DMA`` and ``STAT`` belong to units that are not built
+``LINE`` reads 1 from the second cycle after the cycle in which the last
+beat of a line is accepted. ``DONE`` reads 1 from the cycle after the first
+cycle in which ``BUSY`` reads 0. ``DMA`` and ``STAT`` belong to units that are not built
 yet and stay zero. ``o_irq`` is the registered OR of the status bits that are
 enabled, so it rises in the cycle after a bit and its enable are both set.
 

@@ -131,9 +131,9 @@ module clm_fe
   always_comb begin
     for (int s = 0; s < SPADS; s++) begin
       logic [2*SUB-1:0] pair;
-      logic [2*SUB-1:0] shifted;
+      logic [  SUB-1:0] shifted;
       pair    = {hit_r[s], hit_prev_r[s]};
-      shifted = pair >> shift_r;
+      shifted = SUB'(pair >> shift_r);
       aligned[s] = shifted[SUB-1:0] & keep & {SUB{i_ch_cfg.mask[s] & active_r}};
     end
   end

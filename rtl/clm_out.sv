@@ -25,7 +25,6 @@ module clm_out
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_PTR_W = 2;
   localparam int unsigned BANKS = (NUM_CH > 1) ? LANES : 1;
-  localparam int unsigned BANK_W = 1;
 
   // Beats of one line held by each bank, even channels in bank 0
   function automatic int unsigned bank_line(int unsigned bank);

@@ -462,7 +462,7 @@ module clm_peak
       thr_go_r <= root_busy_r && (root_left_r == 1);
       if (box_go_r) begin
         root_busy_r <= 1'b1;
-        root_left_r <= ROOT_STEPS;
+        root_left_r <= $bits(root_left_r)'(ROOT_STEPS);
       end else if (root_busy_r) begin
         root_left_r <= root_left_r - 1'b1;
         if (root_left_r == 1) begin
@@ -548,7 +548,7 @@ module clm_peak
     sort_valid_nxt = sort_valid_r;
     sort_pos_nxt   = sort_pos_r;
     for (int i = 0; i + 1 < ZONES; i++) begin
-      if ((i % 2) == (sort_pass_r % 2)) begin
+      if ((i % 2) == int'(sort_pass_r[0])) begin
         if ({!sort_valid_r[i], sort_pos_r[i]} > {!sort_valid_r[i+1], sort_pos_r[i+1]}) begin
           sort_valid_nxt[i]   = sort_valid_r[i+1];
           sort_pos_nxt[i]     = sort_pos_r[i+1];
@@ -581,7 +581,7 @@ module clm_peak
   always_ff @(posedge i_clk) begin
     if (decide) begin
       for (int z = 0; z < ZONES; z++) begin
-        sort_valid_r[z] <= (picks[z].y != '0) && ({picks[z].y, 8'd0} > THR_W'(thr_r));
+        sort_valid_r[z] <= (picks[z].y != '0) && (THR_W'({picks[z].y, 8'd0}) > THR_W'(thr_r));
         sort_pos_r[z]   <= picks[z].pos;
       end
     end else if (sort_busy_r) begin
@@ -640,6 +640,10 @@ module clm_peak
       budget_r <= budget_r + 1'b1;
     end
   end
+
+  // Scan port and spare window bin are not needed by the single-pass search
+  logic unused_peak;
+  assign unused_peak = ^{i_scan_valid, i_scan_data, second, third, win_r[BOX_MAX-1]};
 
   a_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -184,7 +184,7 @@ package clm_pkg;
   // Active per-channel configuration
   typedef struct packed {
     logic [SPADS-1:0] mask;
-    logic [T0_W-1:0] t0;
+    logic [T0_W-1:0]  t0;
     logic [CAL_W-1:0] cal;
   } ch_cfg_t;
 

@@ -3,53 +3,53 @@
 module clm_top
   import clm_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // SPAD sampler
-    input  logic [NUM_CH-1:0][SPADS-1:0][SUB-1:0] i_spad_hit,
+    input logic [NUM_CH-1:0][SPADS-1:0][SUB-1:0] i_spad_hit,
 
     // Laser driver
-    output logic                                 o_laser_fire,
-    output logic [SUB_W-1:0]                     o_laser_phase,
+    output logic             o_laser_fire,
+    output logic [SUB_W-1:0] o_laser_phase,
 
     // APB4 registers
-    input  logic                                 i_psel,
-    input  logic                                 i_penable,
-    input  logic                                 i_pwrite,
-    input  logic [APB_ADDR_W-1:0]                i_paddr,
-    input  logic [APB_DATA_W-1:0]                i_pwdata,
-    input  logic [APB_DATA_W/8-1:0]              i_pstrb,
-    input  logic [2:0]                           i_pprot,
-    output logic [APB_DATA_W-1:0]                o_prdata,
-    output logic                                 o_pready,
-    output logic                                 o_pslverr,
+    input  logic                    i_psel,
+    input  logic                    i_penable,
+    input  logic                    i_pwrite,
+    input  logic [  APB_ADDR_W-1:0] i_paddr,
+    input  logic [  APB_DATA_W-1:0] i_pwdata,
+    input  logic [APB_DATA_W/8-1:0] i_pstrb,
+    input  logic [             2:0] i_pprot,
+    output logic [  APB_DATA_W-1:0] o_prdata,
+    output logic                    o_pready,
+    output logic                    o_pslverr,
 
     // AXI4-Stream records
-    output logic                                 o_tvalid,
-    input  logic                                 i_tready,
-    output logic [BEAT_W-1:0]                    o_tdata,
-    output logic                                 o_tlast,
+    output logic              o_tvalid,
+    input  logic              i_tready,
+    output logic [BEAT_W-1:0] o_tdata,
+    output logic              o_tlast,
 
     // AXI4 histogram write master
-    output logic                                 o_awvalid,
-    input  logic                                 i_awready,
-    output logic [AXI_ADDR_W-1:0]                o_awaddr,
-    output logic [7:0]                           o_awlen,
-    output logic [2:0]                           o_awsize,
-    output logic [1:0]                           o_awburst,
-    output logic [3:0]                           o_awcache,
-    output logic [2:0]                           o_awprot,
-    output logic                                 o_wvalid,
-    input  logic                                 i_wready,
-    output logic [AXI_DATA_W-1:0]                o_wdata,
-    output logic [AXI_DATA_W/8-1:0]              o_wstrb,
-    output logic                                 o_wlast,
-    input  logic                                 i_bvalid,
-    output logic                                 o_bready,
-    input  logic [1:0]                           i_bresp,
+    output logic                    o_awvalid,
+    input  logic                    i_awready,
+    output logic [  AXI_ADDR_W-1:0] o_awaddr,
+    output logic [             7:0] o_awlen,
+    output logic [             2:0] o_awsize,
+    output logic [             1:0] o_awburst,
+    output logic [             3:0] o_awcache,
+    output logic [             2:0] o_awprot,
+    output logic                    o_wvalid,
+    input  logic                    i_wready,
+    output logic [  AXI_DATA_W-1:0] o_wdata,
+    output logic [AXI_DATA_W/8-1:0] o_wstrb,
+    output logic                    o_wlast,
+    input  logic                    i_bvalid,
+    output logic                    o_bready,
+    input  logic [             1:0] i_bresp,
 
-    output logic                                 o_irq
+    output logic o_irq
 );
 
   // Reset distribution
@@ -72,46 +72,46 @@ module clm_top
   assign port_rst_n = i_rst_n & rst_n;
 
   // Configuration and control
-  cfg_t                                cfg;
-  walk_t                               walk;
-  ch_cfg_t   [NUM_CH-1:0]              ch_cfg;
-  logic                                cnt_clr;
-  logic                                upd_pending;
-  logic                                enable;
-  logic                                enable_clr;
-  logic                                apply;
-  logic                                busy;
-  logic                                run_done;
-  logic [IRQ_W-1:0]                    irq_event;
-  shot_t                               shot;
+  cfg_t                                               cfg;
+  walk_t                                              walk;
+  ch_cfg_t    [NUM_CH-1:0]                            ch_cfg;
+  logic                                               cnt_clr;
+  logic                                               upd_pending;
+  logic                                               enable;
+  logic                                               enable_clr;
+  logic                                               apply;
+  logic                                               busy;
+  logic                                               run_done;
+  logic       [ IRQ_W-1:0]                            irq_event;
+  shot_t                                              shot;
 
   // Channel side
-  logic      [NUM_CH-1:0][31:0]        singles;
-  logic      [NUM_CH-1:0][31:0]        accepts;
-  logic      [NUM_CH-1:0]              zone_load;
-  zone_set_t [NUM_CH-1:0]              zones;
-  logic      [NUM_CH-1:0][AMB_W-1:0]   ambient;
-  logic      [NUM_CH-1:0]              fine_ready;
-  fine_info_t [NUM_CH-1:0]             fine_info;
-  logic      [NUM_CH-1:0]              fine_done;
-  logic      [NUM_CH-1:0][ZONE_W-1:0]  rd_zone;
-  logic      [NUM_CH-1:0][ZONE_IDX_W-1:0] rd_idx_a;
-  logic      [NUM_CH-1:0][ZONE_IDX_W-1:0] rd_idx_b;
-  logic      [NUM_CH-1:0][LANE_BINS-1:0][BIN_W-1:0] rd_bins_a;
-  logic      [NUM_CH-1:0][LANE_BINS-1:0][BIN_W-1:0] rd_bins_b;
-  logic      [NUM_CH-1:0]              dma_gnt;
-  logic      [NUM_CH-1:0]              dma_valid;
-  logic      [NUM_CH-1:0][WORD_W-1:0]  dma_data;
-  logic      [NUM_CH-1:0][1:0]         bank_readable;
-  logic      [NUM_CH-1:0][1:0]         bank_lost;
+  logic       [NUM_CH-1:0][          31:0]            singles;
+  logic       [NUM_CH-1:0][          31:0]            accepts;
+  logic       [NUM_CH-1:0]                            zone_load;
+  zone_set_t  [NUM_CH-1:0]                            zones;
+  logic       [NUM_CH-1:0][     AMB_W-1:0]            ambient;
+  logic       [NUM_CH-1:0]                            fine_ready;
+  fine_info_t [NUM_CH-1:0]                            fine_info;
+  logic       [NUM_CH-1:0]                            fine_done;
+  logic       [NUM_CH-1:0][    ZONE_W-1:0]            rd_zone;
+  logic       [NUM_CH-1:0][ZONE_IDX_W-1:0]            rd_idx_a;
+  logic       [NUM_CH-1:0][ZONE_IDX_W-1:0]            rd_idx_b;
+  logic       [NUM_CH-1:0][ LANE_BINS-1:0][BIN_W-1:0] rd_bins_a;
+  logic       [NUM_CH-1:0][ LANE_BINS-1:0][BIN_W-1:0] rd_bins_b;
+  logic       [NUM_CH-1:0]                            dma_gnt;
+  logic       [NUM_CH-1:0]                            dma_valid;
+  logic       [NUM_CH-1:0][    WORD_W-1:0]            dma_data;
+  logic       [NUM_CH-1:0][           1:0]            bank_readable;
+  logic       [NUM_CH-1:0][           1:0]            bank_lost;
 
   // Record side
-  logic      [LANES-1:0]               res_valid;
-  lane_res_t [LANES-1:0]               res;
-  logic                                rng_busy;
-  logic                                credit;
-  logic                                line_written;
-  logic                                line_sent;
+  logic       [ LANES-1:0]                            res_valid;
+  lane_res_t  [ LANES-1:0]                            res;
+  logic                                               rng_busy;
+  logic                                               credit;
+  logic                                               line_written;
+  logic                                               line_sent;
 
   clm_regs u_regs (
       .i_clk        (i_clk),

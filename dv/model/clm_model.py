@@ -553,6 +553,9 @@ def run_line(event_file_path, out_path):
         for z in range(zones):
             out.append("beat %016x" % pack_beat(c, z, res["echoes"][z]))
     for c, res in enumerate(results):
+        out.append("singles %d %d" % (c, res["singles"]))
+        out.append("accepts %d %d" % (c, res["accepts"]))
+    for c, res in enumerate(results):
         for z in range(zones):
             value = res["floats"][z]
             text = "nan" if math.isnan(value) else repr(value)

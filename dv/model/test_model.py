@@ -488,6 +488,10 @@ def small_line():
     # width 2, conf 2839 >> 8 = 11, range (805 << 8) + 128 = 206208
     beat = (1 << 56) | (206208 << 32) | (5678 << 15) | (2 << 8) | 11
     assert [line for line in lines if line.startswith("beat")] == ["beat %016x" % beat]
+    # passed hits: two in every shot except shot 4, where SPAD 3 is masked;
+    # the hit at 50 lies before the gate
+    assert "singles 0 11" in lines
+    assert "accepts 0 5" in lines
     value = float([line for line in lines if line.startswith("range_float")][0].split()[3])
     assert abs(value - 805.5) < 1e-9
 

@@ -25,6 +25,13 @@ module clm_tb_laser_mon
   bit dither_en = 0;
   int line_len = RST_KC + RST_KF;
 
+  // Settings of an update requested in mid-line, taken at the next line start
+  bit pending = 0;
+  logic [15:0] pending_seed;
+  bit pending_dither_en;
+  int pending_len;
+  longint first_fire_after = -1;
+
   bit in_reset = 1;
   longint next_slot = -1;
   bit slot_open = 0;
@@ -46,6 +53,24 @@ module clm_tb_laser_mon
     line_len = kc + kf;
   endfunction
 
+  // Called by the test when it writes an update in mid-line. The period must
+  // stay the same, because the slot where the apply lands is not known here.
+  function void request(int seed, bit enable, int kc, int kf);
+    if (shot_in_line == 0) fail("update request outside a line");
+    pending = 1;
+    pending_seed = 16'(seed);
+    pending_dither_en = enable;
+    pending_len = kc + kf;
+  endfunction
+
+  function logic [15:0] slot_state();
+    return (pending && shot_in_line == 0) ? pending_seed : state;
+  endfunction
+
+  function bit slot_dither_en();
+    return (pending && shot_in_line == 0) ? pending_dither_en : dither_en;
+  endfunction
+
   always @(negedge i_clk) begin
     if (i_rst_n !== 1'b1) begin
       if (i_fire !== 1'b0) fail($sformatf("cycle %0d: fire during reset", i_cycle));
@@ -61,11 +86,12 @@ module clm_tb_laser_mon
         line_len = RST_KC + RST_KF;
         slot_open = 0;
         shot_in_line = 0;
+        pending = 0;
       end
 
       if (i_cycle == next_slot) begin
         slots++;
-        expected_dither = dither_en ? int'(state[7:0]) : 0;
+        expected_dither = slot_dither_en() ? int'(slot_state() & 16'hFF) : 0;
         expected_fire = i_cycle + (expected_dither >> 3);
         slot_open = 1;
         next_slot = i_cycle + period;
@@ -86,6 +112,14 @@ module clm_tb_laser_mon
           fail($sformatf("cycle %0d: pulses %0d fine bins apart", i_cycle, pulse - last_pulse));
         if (shot_in_line != 0 && slots != last_shot_slot + 1)
           fail($sformatf("cycle %0d: line shot %0d not in the next slot", i_cycle, shot_in_line));
+        // No line starts while an update is pending, so this shot follows the apply
+        if (pending && shot_in_line == 0) begin
+          state = pending_seed;
+          dither_en = pending_dither_en;
+          line_len = pending_len;
+          pending = 0;
+          first_fire_after = i_cycle;
+        end
         state = (state >> 1) ^ (state[0] ? LFSR_TAPS : 16'h0);
         slot_open = 0;
         shot_in_line = (shot_in_line + 1) % line_len;

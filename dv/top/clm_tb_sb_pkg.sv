@@ -27,6 +27,8 @@ package clm_tb_sb_pkg;
     int guard[NUM_CH][ZONES];
     int fhist[NUM_CH][ZONES][ZONE_BINS];
     logic [BEAT_W-1:0] beats[$];
+    longint singles[NUM_CH];
+    longint accepts[NUM_CH];
 
     function new(int index, clm_tb_cfg cfg);
       this.index = index;
@@ -35,6 +37,10 @@ package clm_tb_sb_pkg;
       foreach (chist[c, w]) chist[c][w] = '0;
       foreach (fhist[c, z, i]) fhist[c][z][i] = 0;
       foreach (guard[c, z]) guard[c][z] = 0;
+      foreach (singles[c]) begin
+        singles[c] = -1;
+        accepts[c] = -1;
+      end
     endfunction
 
     function void draw(clm_tb_spad_model spad);
@@ -126,6 +132,12 @@ package clm_tb_sb_pkg;
         end else if (kind == "fhist") begin
           if ($sscanf(text, "fhist %d %d %d %d", c, z, i, value) != 4) return {"bad line: ", text};
           fhist[c][z][i] = value;
+        end else if (kind == "singles" || kind == "accepts") begin
+          longint count;
+          if ($sscanf(text, "%s %d %d", kind, c, count) != 3 || c < 0 || c >= NUM_CH)
+            return {"bad line: ", text};
+          if (kind == "singles") singles[c] = count;
+          else accepts[c] = count;
         end else if (kind == "beat") begin
           if ($sscanf(text, "beat %h", word) != 1) return {"bad line: ", text};
           beats.push_back(word);
@@ -136,6 +148,8 @@ package clm_tb_sb_pkg;
       $fclose(fd);
       if (beats.size() != LINE_BEATS)
         return $sformatf("%0d beats, expected %0d", beats.size(), LINE_BEATS);
+      foreach (singles[c])
+      if (singles[c] < 0 || accepts[c] < 0) return $sformatf("no counts for channel %0d", c);
       return "";
     endfunction
 
@@ -172,7 +186,13 @@ package clm_tb_sb_pkg;
     int fine_checks = 0;
     int beats_seen = 0;
     int lines_done = 0;
+    int lines_since_reset = 0;
     int shots = 0;
+    longint line_end_cycle = -1;
+
+    // Counter totals of the started lines since the last reset or clear
+    longint singles_total[NUM_CH] = '{default: 0};
+    longint accepts_total[NUM_CH] = '{default: 0};
     bit ready_always = 1;
     longint zone_latency_max = -1;
     longint record_latency_max = -1;
@@ -197,6 +217,15 @@ package clm_tb_sb_pkg;
       started = 0;
       reserved = 0;
       returned = 0;
+      lines_since_reset = 0;
+      counters_clear();
+    endfunction
+
+    function void counters_clear();
+      foreach (singles_total[c]) begin
+        singles_total[c] = 0;
+        accepts_total[c] = 0;
+      end
     endfunction
 
     // Draw a line, run the model on it and queue it for driving
@@ -241,6 +270,10 @@ package clm_tb_sb_pkg;
         reserved += NUM_CH;
         line.parity = started % 2;
         started++;
+        for (int c = 0; c < NUM_CH; c++) begin
+          singles_total[c] += line.singles[c];
+          accepts_total[c] += line.accepts[c];
+        end
         for (int c = 0; c < NUM_CH; c++) begin
           zone_q[c].push_back(line);
           fine_q[c].push_back(line);
@@ -458,6 +491,8 @@ package clm_tb_sb_pkg;
       if (beat_index % ZONES == ZONES - 1) returned++;
       if (line_end) begin
         lines_done++;
+        lines_since_reset++;
+        line_end_cycle = cycle;
         if (ready_always) begin
           if (line.fine_end < 0)
             fail($sformatf("line %0d: last beat before its last shot", line.index));

@@ -142,6 +142,81 @@ module tb_top;
     reset_sampled = rst_n !== 1'b1;
   end
 
+  // Cycle of the last APB access phase, for reads that are timed
+  longint access_cycle = -1;
+  always @(negedge clk) if (apb.psel === 1'b1 && apb.penable === 1'b1) access_cycle = cycle;
+
+  // Interrupt model, exact for LINE, DMA and STAT. DONE follows BUSY, which
+  // has no port, so the model stops comparing while DONE is enabled.
+  bit irq_check = 0;
+  bit irq_compared = 0;
+  logic [3:0] irq_status_model = '0;
+  logic [3:0] irq_enable_model = '0;
+  logic irq_model = 1'b0;
+  logic done_enabled_before = 1'b0;
+  logic line_event_d = 1'b0;
+  always @(negedge clk) begin
+    if (rst_n !== 1'b1) begin
+      irq_status_model = '0;
+      irq_enable_model = '0;
+      irq_model = 1'b0;
+      done_enabled_before = 1'b0;
+      line_event_d = 1'b0;
+    end else begin
+      logic [3:0] status_next;
+      logic apb_access;
+      apb_access = apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1;
+
+      if (irq_check && !irq_enable_model[1] && !done_enabled_before) begin
+        irq_compared = 1;
+        if (irq !== irq_model)
+          sb.fail($sformatf(
+                  "cycle %0d: o_irq %b, expected %b (status %04b enable %04b)",
+                  cycle,
+                  irq,
+                  irq_model,
+                  irq_status_model,
+                  irq_enable_model
+                  ));
+      end
+      irq_model = |(irq_status_model & irq_enable_model);
+      done_enabled_before = irq_enable_model[1];
+
+      // Register reads against the model, DONE aside
+      if (irq_check && apb_access && apb.pwrite === 1'b0) begin
+        if (apb.paddr == APB_ADDR_W'(clm_tb_reg(
+                "IRQ_STATUS", 0
+            )) && ({apb.prdata[31:2], apb.prdata[0]} !==
+                   {28'h0, irq_status_model[3:2], irq_status_model[0]}))
+          sb.fail($sformatf(
+                  "cycle %0d: IRQ_STATUS reads %08h, model %04b with DONE unknown",
+                  cycle,
+                  apb.prdata,
+                  irq_status_model
+                  ));
+        if (apb.paddr == APB_ADDR_W'(clm_tb_reg(
+                "IRQ_ENABLE", 0
+            )) && apb.prdata !== 32'(irq_enable_model))
+          sb.fail(
+              $sformatf(
+              "cycle %0d: IRQ_ENABLE reads %08h, model %04b", cycle, apb.prdata, irq_enable_model));
+      end
+
+      status_next = irq_status_model;
+      if (apb_access && apb.pwrite === 1'b1 && apb.pstrb[0] === 1'b1) begin
+        if (apb.paddr == APB_ADDR_W'(clm_tb_reg("IRQ_STATUS", 0)))
+          status_next = status_next & ~apb.pwdata[3:0];
+        if (apb.paddr == APB_ADDR_W'(clm_tb_reg("IRQ_ENABLE", 0)))
+          irq_enable_model = apb.pwdata[3:0];
+      end
+      // LINE reads 1 from the second cycle after the last beat is accepted
+      if (line_event_d) status_next[0] = 1'b1;
+      line_event_d = tvalid === 1'b1 && tready === 1'b1 && tlast === 1'b1;
+      status_next[3:2] = 2'b00;
+      irq_status_model = status_next;
+    end
+  end
+
   // Verification access points of every channel
   for (genvar c = 0; c < NUM_CH; c++) begin : g_obs
     bit   ready_seen = 0;
@@ -217,6 +292,13 @@ module tb_top;
   endtask
 
   task automatic configure(clm_tb_cfg c);
+    stage(c);
+    apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
+    u_laser.apply(c.period, c.seed, c.dither_en, c.kc, c.kf);
+  endtask
+
+  // Staging writes only
+  task automatic stage(clm_tb_cfg c);
     c.clamp_all();
     apb.write(clm_tb_reg("LINE", 0), c.kc | (c.kf << 8));
     apb.write(clm_tb_reg("PERIOD", 0), c.period);
@@ -231,8 +313,55 @@ module tb_top;
       apb.write(clm_tb_reg("CH_T0", ch), c.t0[ch]);
       apb.write(clm_tb_reg("CH_CAL", ch), c.cal[ch] & 'hFFFF);
     end
-    apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
-    u_laser.apply(c.period, c.seed, c.dither_en, c.kc, c.kf);
+  endtask
+
+  // A read that also returns the cycle of its access phase
+  task automatic read_timed(int addr, output logic [31:0] data, output longint when);
+    apb.read(addr, data);
+    when = access_cycle;
+  endtask
+
+  function automatic int status_lines(logic [31:0] status);
+    return int'(status[31:16]);
+  endfunction
+
+  task automatic check_counters(string where);
+    for (int c = 0; c < NUM_CH; c++) begin
+      logic [31:0] singles;
+      logic [31:0] accepts;
+      apb.read(clm_tb_reg("CH_SINGLES", c), singles);
+      apb.read(clm_tb_reg("CH_ACCEPTS", c), accepts);
+      if (singles !== 32'(sb.singles_total[c]))
+        sb.fail($sformatf(
+                "%s: channel %0d SINGLES %0d, model %0d", where, c, singles, sb.singles_total[c]));
+      if (accepts !== 32'(sb.accepts_total[c]))
+        sb.fail($sformatf(
+                "%s: channel %0d ACCEPTS %0d, model %0d", where, c, accepts, sb.accepts_total[c]));
+    end
+  endtask
+
+  task automatic check_status(string where, bit busy, bit pending);
+    logic [31:0] status;
+    apb.read(clm_tb_reg("STATUS", 0), status);
+    if (status[0] !== busy || status[1] !== pending || status_lines(
+            status
+        ) != (sb.lines_since_reset & 'hFFFF) || status[15:2] !== '0)
+      sb.fail($sformatf(
+              "%s: STATUS %08h, expected BUSY %0b UPD_PENDING %0b LINES %0d",
+              where,
+              status,
+              busy,
+              pending,
+              sb.lines_since_reset & 'hFFFF
+              ));
+  endtask
+
+  task automatic wait_quiet(int slots);
+    int fires;
+    fires = u_laser.fires;
+    repeat (slots * cfg.period) @(posedge clk);
+    if (u_laser.fires != fires)
+      sb.fail($sformatf("%0d shots after the run had ended", u_laser.fires - fires));
   endtask
 
   // Draw and model the lines, then start a counted run
@@ -539,6 +668,398 @@ module tb_top;
     run_lines(1);
   endtask
 
+  task automatic test_counters();
+    cfg_random_channels();
+    foreach (cfg.mask[c]) cfg.mask[c] = $urandom_range(1, (1 << SPADS) - 1);
+    cfg.blank = $urandom_range(50, 600);
+    check_counters("after reset");
+    scene_returns(2, 10.0, 2.5, 2.0e-3);
+    run_lines(2);
+    check_counters("after two lines");
+    for (int c = 0; c < NUM_CH; c++)
+      if (sb.singles_total[c] == 0 || sb.accepts_total[c] == 0)
+        sb.fail($sformatf("channel %0d: the scene gave no singles or no accepts", c));
+
+    apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_CNT_CLR", 0));
+    sb.counters_clear();
+    apb.check(clm_tb_reg("CTRL", 0), 0);
+    check_counters("after CNT_CLR");
+
+    scene_returns(2, 10.0, 2.5, 2.0e-3);
+    run_lines(1);
+    check_counters("after a line past CNT_CLR");
+  endtask
+
+  task automatic test_irq_status();
+    int irq_addr;
+    int enable_addr;
+    longint rise;
+    longint busy_last;
+    longint busy_gone;
+    clm_tb_line last_line;
+    irq_addr = clm_tb_reg("IRQ_STATUS", 0);
+    enable_addr = clm_tb_reg("IRQ_ENABLE", 0);
+    irq_check = 1;
+
+    // Register behaviour while idle
+    apb.check(irq_addr, 0);
+    apb.check(enable_addr, 0);
+    apb.write(enable_addr, 32'hFFFF_FFF0);
+    apb.check(enable_addr, 0);
+    apb.write(enable_addr, 32'h0000_000D);
+    apb.check(enable_addr, 32'h0000_000D);
+    apb.write(irq_addr, 32'hFFFF_FFFF);
+    apb.check(irq_addr, 0);
+    check_status("idle after reset", 0, 0);
+
+    // LINE, DMA and STAT enabled, o_irq compared every cycle
+    cfg_random_channels();
+    scene_returns(ZONES, 10.0, 2.5);
+    run_lines(2, 0);
+    wait_fires(2);
+    check_status("first line running", 1, 0);
+    // IRQ_STATUS reads are compared with the model as the first line ends
+    while (sb.lines_done < 1) begin
+      logic [31:0] data;
+      apb.read(irq_addr, data);
+    end
+    repeat (4) @(posedge clk);
+    if (irq !== 1'b1) sb.fail("o_irq low after the first line");
+    while (u_laser.fires <= cfg.kc + cfg.kf) @(posedge clk);
+    check_status("second line running", 1, 0);
+    apb.write(irq_addr, 32'h1);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) sb.fail("o_irq still high after LINE was cleared");
+    wait_idle();
+    check_status("after the run", 0, 0);
+    apb.check(irq_addr, 32'h3);
+
+    // DONE alone
+    apb.write(enable_addr, 32'h2);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b1) sb.fail("o_irq low with DONE set and enabled");
+    apb.write(irq_addr, 32'h1);
+    apb.check(irq_addr, 32'h2);
+    if (irq !== 1'b1) sb.fail("o_irq fell when LINE was cleared under DONE");
+    apb.write(irq_addr, 32'h2);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) sb.fail("o_irq still high after DONE was cleared");
+    apb.check(irq_addr, 0);
+
+    // DONE of a one-line run, from the end of the last gate to the last beat
+    scene_returns(ZONES, 10.0, 2.5);
+    run_lines(1, 0);
+    last_line = sb.drive_q[sb.drive_q.size()-1];
+    rise = -1;
+    fork
+      while (!sb.idle() || irq === 1'b0) begin
+        @(negedge clk);
+        if (irq === 1'b1 && rise < 0) rise = cycle;
+        if (cycle > watchdog - 10) break;
+      end
+      // BUSY polled from the first shot
+      begin
+        logic [31:0] status;
+        longint when;
+        wait_fires(1);
+        do begin
+          read_timed(clm_tb_reg("STATUS", 0), status, when);
+          if (status[0] === 1'b1) busy_last = when;
+        end while (status[0] === 1'b1 && cycle < watchdog - 10);
+        busy_gone = when;
+      end
+    join
+    $display("BUSY read 1 in cycle %0d and 0 in cycle %0d, last beat in cycle %0d", busy_last,
+             busy_gone, sb.line_end_cycle);
+    $display("DONE: o_irq rose %0d cycles after the last gate, %0d after the last beat",
+             rise - last_line.fine_end, rise - sb.line_end_cycle);
+    // BUSY falls in (busy_last, busy_gone], DONE reads 1 from the next cycle
+    // and o_irq follows a cycle after that
+    if (rise < 0) sb.fail("DONE never raised o_irq");
+    else if (rise <= sb.line_end_cycle) sb.fail("DONE set before the last beat was accepted");
+    else if (rise < busy_last + 3 || rise > busy_gone + 2)
+      sb.fail($sformatf(
+              "DONE raised o_irq in cycle %0d, BUSY fell between cycles %0d and %0d",
+              rise,
+              busy_last,
+              busy_gone
+              ));
+    apb.check(irq_addr, 32'h3);
+    check_status("after the one-line run", 0, 0);
+    apb.write(enable_addr, 0);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) sb.fail("o_irq high with every enable clear");
+    if (!irq_compared) sb.fail("o_irq was never compared with the model");
+  endtask
+
+  task automatic test_line_count();
+    int length;
+    longint read_cycle[$];
+    logic [31:0] read_data[$];
+    longint last_fire;
+    cfg_random_channels();
+    scene_returns(2, 10.0, 2.5);
+    run_lines(3, 0);
+    length = cfg.kc + cfg.kf;
+
+    // Poll CTRL across the last shot
+    wait_fires(3 * length - 1);
+    forever begin
+      logic [31:0] data;
+      longint when;
+      read_timed(clm_tb_reg("CTRL", 0), data, when);
+      read_cycle.push_back(when);
+      read_data.push_back(data);
+      if (data[0] !== 1'b1 || read_cycle.size() > 2000) break;
+    end
+    last_fire = u_laser.last_fire_cycle;
+    if (u_laser.fires != 3 * length)
+      sb.fail($sformatf(
+              "EN read %08h after %0d shots of %0d", read_data[$], u_laser.fires, 3 * length));
+    foreach (read_cycle[i]) begin
+      bit expected;
+      expected = read_cycle[i] <= last_fire;
+      if (read_data[i] !== 32'(expected))
+        sb.fail($sformatf(
+                "CTRL read in cycle %0d reads %08h, last shot in cycle %0d",
+                read_cycle[i],
+                read_data[i],
+                last_fire
+                ));
+    end
+    $display("EN first read 0 %0d cycles after the last shot", read_cycle[$] - last_fire);
+
+    wait_idle();
+    wait_quiet(3);
+    apb.check(clm_tb_reg("CTRL", 0), 0);
+    check_status("after three lines", 0, 0);
+
+    // A second run after EN cleared itself
+    scene_returns(2, 10.0, 2.5);
+    run_lines(2);
+    wait_quiet(3);
+    apb.check(clm_tb_reg("CTRL", 0), 0);
+    check_status("after two more lines", 0, 0);
+  endtask
+
+  task automatic test_disable_mid_line();
+    int length;
+    int skipped;
+    int enable;
+    enable = clm_tb_reg("CTRL_EN", 0);
+    cfg_random_channels();
+    cfg.line_count = 0;
+    length = cfg.kc + cfg.kf;
+
+    // EN cleared in the second line of an endless run
+    scene_returns(2, 10.0, 2.5);
+    repeat (2) sb.make_line(cfg, spad);
+    configure(cfg);
+    apb.write(clm_tb_reg("CTRL", 0), enable);
+    wait_fires(length + 2);
+    apb.write(clm_tb_reg("CTRL", 0), 0);
+    apb.check(clm_tb_reg("CTRL", 0), 0);
+    wait_idle();
+    wait_quiet(3);
+    check_status("after EN cleared", 0, 0);
+
+    // EN cleared and set again within a line, then cleared in the next
+    scene_returns(2, 10.0, 2.5);
+    repeat (2) sb.make_line(cfg, spad);
+    apb.write(clm_tb_reg("CTRL", 0), enable);
+    wait_fires(2);
+    skipped = u_laser.skipped;
+    apb.write(clm_tb_reg("CTRL", 0), 0);
+    apb.write(clm_tb_reg("CTRL", 0), enable);
+    wait_fires(length - 1);
+    if (u_laser.skipped != skipped)
+      sb.fail($sformatf("%0d slots passed between the lines", u_laser.skipped - skipped));
+    wait_fires(1);
+    apb.write(clm_tb_reg("CTRL", 0), 0);
+    wait_idle();
+    wait_quiet(3);
+    check_status("after the second stop", 0, 0);
+  endtask
+
+  task automatic test_update_busy();
+    int enable;
+    int update;
+    enable = clm_tb_reg("CTRL_EN", 0);
+    update = clm_tb_reg("CTRL_UPDATE", 0);
+    for (int pass = 0; pass < 2; pass++) begin
+      clm_tb_line first;
+      logic [31:0] status;
+      longint when;
+      longint pending_seen;
+      longint applied_seen;
+      int beats_before;
+
+      cfg_random_channels();
+      cfg.line_count = 3;
+      scene_returns(ZONES, 10.0, 2.5);
+      sb.make_line(cfg, spad);
+      first = sb.drive_q[sb.drive_q.size()-1];
+      configure(cfg);
+
+      // Settings of the next two lines, same period and line count
+      cfg.seed = $urandom_range(1, 65535);
+      cfg.kc = $urandom_range(2, 6);
+      cfg.kf = $urandom_range(2, 6);
+      cfg.coinc_n = $urandom_range(1, 3);
+      cfg.window = $urandom_range(4, WIN_MAX);
+      cfg.holdoff = $urandom_range(8, 16);
+      cfg.blank = $urandom_range(0, 100);
+      cfg.boxcar = $urandom_range(1, 4);
+      foreach (cfg.t0[c]) cfg.t0[c] = $urandom_range(0, 1023);
+      cfg.randomize_cal();
+      scene_returns(ZONES, 10.0, 2.5);
+      repeat (2) sb.make_line(cfg, spad);
+
+      // In the second pass the sink takes nothing, so the apply cannot wait for it
+      if (pass) u_sink.set_stall((first.cfg.kc + first.cfg.kf + cfg.kc + cfg.kf + 4) * cfg.period);
+      beats_before = sb.beats_seen;
+      u_laser.first_fire_after = -1;
+      apb.write(clm_tb_reg("CTRL", 0), enable);
+      wait_fires(2);
+      stage(cfg);
+      u_laser.request(cfg.seed, cfg.dither_en, cfg.kc, cfg.kf);
+      apb.write(clm_tb_reg("CTRL", 0), enable | update);
+      apb.check(clm_tb_reg("CTRL", 0), enable | update);
+      check_status("update requested", 1, 1);
+
+      // Poll until the apply
+      pending_seen = -1;
+      applied_seen = -1;
+      for (int i = 0; i < 40000 && applied_seen < 0; i++) begin
+        read_timed(clm_tb_reg("STATUS", 0), status, when);
+        if (status[1] === 1'b1) pending_seen = when;
+        else applied_seen = when;
+        if (status[1] === 1'b1 && u_laser.first_fire_after >= 0)
+          sb.fail($sformatf("cycle %0d: a line started with the update pending", when));
+      end
+      if (applied_seen < 0) begin
+        sb.fail("the update was never applied");
+      end else begin
+        $display("apply seen between cycles %0d and %0d, %0d cycles after the last gate",
+                 pending_seen, applied_seen, applied_seen - first.fine_end);
+        if (pending_seen < first.fine_end)
+          sb.fail("the update was applied before the last gate of the running line ended");
+        if (pass && sb.beats_seen != beats_before)
+          sb.fail("the sink took a beat although it was stalled");
+      end
+      while (u_laser.first_fire_after < 0 && cycle < watchdog - 10) @(posedge clk);
+      if (u_laser.first_fire_after <= pending_seen)
+        sb.fail($sformatf(
+                "a line started in cycle %0d, update pending until %0d",
+                u_laser.first_fire_after,
+                pending_seen
+                ));
+      apb.check(clm_tb_reg("COINC", 0), cfg.coinc_n | (cfg.window << 8) | (cfg.holdoff << 16));
+      apb.check(clm_tb_reg("LINE", 0), cfg.kc | (cfg.kf << 8));
+      apb.check(clm_tb_reg("CTRL", 0), enable);
+
+      wait_idle();
+      u_sink.set_always();
+      check_status("after the run", 0, 0);
+    end
+  endtask
+
+  // Staged writes of the global settings, raw, after the channel settings
+  task automatic stage_raw(int line, int period, int dither, int coinc, int blank, int peak,
+                           int count);
+    stage(cfg);
+    apb.write(clm_tb_reg("LINE", 0), line);
+    apb.write(clm_tb_reg("PERIOD", 0), period);
+    apb.write(clm_tb_reg("LINE_COUNT", 0), count);
+    apb.write(clm_tb_reg("DITHER", 0), dither);
+    apb.write(clm_tb_reg("COINC", 0), coinc);
+    apb.write(clm_tb_reg("BLANK", 0), blank);
+    apb.write(clm_tb_reg("PEAK", 0), peak);
+    apb.check(clm_tb_reg("LINE", 0), line);
+    apb.check(clm_tb_reg("PERIOD", 0), period);
+    apb.check(clm_tb_reg("DITHER", 0), dither);
+    apb.check(clm_tb_reg("COINC", 0), coinc);
+    apb.check(clm_tb_reg("BLANK", 0), blank);
+    apb.check(clm_tb_reg("PEAK", 0), peak);
+    apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
+  endtask
+
+  // Check the clamped values, then run one line on them
+  task automatic run_clamped();
+    int dither_en;
+    dither_en = clm_tb_reg("DITHER_EN", 0);
+    cfg.line_count = 1;
+    apb.check(clm_tb_reg("LINE", 0), cfg.kc | (cfg.kf << 8));
+    apb.check(clm_tb_reg("PERIOD", 0), cfg.period);
+    apb.check(clm_tb_reg("DITHER", 0), cfg.seed | (cfg.dither_en ? dither_en : 0));
+    apb.check(clm_tb_reg("COINC", 0), cfg.coinc_n | (cfg.window << 8) | (cfg.holdoff << 16));
+    apb.check(clm_tb_reg("BLANK", 0), cfg.blank);
+    apb.check(clm_tb_reg("PEAK", 0), cfg.boxcar | (cfg.cfar_k << 8) | (cfg.min_sep << 16));
+    check_status("after the apply", 0, 0);
+    u_laser.apply(cfg.period, cfg.seed, cfg.dither_en, cfg.kc, cfg.kf);
+    sb.make_line(cfg, spad);
+    apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
+    wait_idle();
+    check_counters("after the clamped line");
+  endtask
+
+  task automatic test_clamp_apply();
+    int dither_en;
+    dither_en = clm_tb_reg("DITHER_EN", 0);
+    cfg_random_channels();
+
+    // Low side: KC 0, KF 0, P 100, SEED 0, N 0, WINDOW 1, HOLDOFF 3, BOXCAR 0, MIN_SEP 2
+    scene_returns(1, 10.0, 2.5, 2.0e-3);
+    stage_raw(0, 100, dither_en, 1 << 8 | 3 << 16, 20, 'h30 << 8 | 2 << 16, 1);
+    cfg.kc = 1;
+    cfg.kf = 1;
+    cfg.period = 960;
+    cfg.seed = 1;
+    cfg.dither_en = 1;
+    cfg.coinc_n = 1;
+    cfg.window = 2;
+    cfg.holdoff = 8;
+    cfg.blank = 20;
+    cfg.boxcar = 1;
+    cfg.cfar_k = 'h30;
+    cfg.min_sep = 8;
+    run_clamped();
+
+    // High side on solid hits: N 31, WINDOW 63, HOLDOFF 40, BOXCAR 7
+    scene_clear();
+    for (int c = 0; c < NUM_CH; c++) spad.scene[c].solid = 1;
+    stage_raw(2 | 2 << 8, 960, 'h1234, 31 | 63 << 8 | 40 << 16, 0, 7 | 'h30 << 8 | 16 << 16, 1);
+    cfg.kc = 2;
+    cfg.kf = 2;
+    cfg.seed = 'h1234;
+    cfg.dither_en = 0;
+    cfg.coinc_n = SPADS;
+    cfg.window = WIN_MAX;
+    cfg.holdoff = 32;
+    cfg.blank = 0;
+    cfg.boxcar = 4;
+    cfg.min_sep = 16;
+    run_clamped();
+
+    // BLANK past the gate on bright ambient
+    scene_clear();
+    for (int c = 0; c < NUM_CH; c++) begin
+      spad.scene[c].ambient   = 0.25;
+      spad.scene[c].dead_bins = 2;
+    end
+    stage_raw(1 | 1 << 8, 960, 'h0042, 1 | 8 << 8 | 8 << 16, 'h1FFF, 2 | 'h30 << 8 | 16 << 16, 1);
+    cfg.kc = 1;
+    cfg.kf = 1;
+    cfg.seed = 'h42;
+    cfg.coinc_n = 1;
+    cfg.window = 8;
+    cfg.holdoff = 8;
+    cfg.blank = GATE_BINS - 1;
+    cfg.boxcar = 2;
+    run_clamped();
+    if (sb.singles_total[0] == 0) sb.fail("no hit passed in the last gate bin");
+  endtask
+
   initial begin
     int seed;
     int errors;
@@ -570,23 +1091,29 @@ module tb_top;
     repeat (4) @(posedge clk);
 
     case (test_name)
-      "top_line":            test_line();
-      "top_window_straddle": test_window_straddle();
-      "top_t0_prev":         test_t0_prev();
-      "top_edge_bins":       test_edge_bins();
-      "top_close_returns":   test_close_returns();
-      "top_sunlight":        test_sunlight();
-      "top_mid_gate":        test_mid_gate();
-      "top_reset_stream":    test_reset_stream();
-      "top_reset_shot":      test_reset_shot();
-      "top_wide_return":     test_wide_return();
-      "top_dark":            test_dark();
-      "top_period_bytes":    test_period_bytes();
-      "top_zone_latency":    test_zone_latency();
-      "top_record_latency":  test_record_latency();
-      "top_backpressure":    test_backpressure();
-      "top_dense":           test_dense();
-      default:               sb.fail({"unknown test ", test_name});
+      "top_line":             test_line();
+      "top_window_straddle":  test_window_straddle();
+      "top_t0_prev":          test_t0_prev();
+      "top_edge_bins":        test_edge_bins();
+      "top_close_returns":    test_close_returns();
+      "top_sunlight":         test_sunlight();
+      "top_mid_gate":         test_mid_gate();
+      "top_reset_stream":     test_reset_stream();
+      "top_reset_shot":       test_reset_shot();
+      "top_wide_return":      test_wide_return();
+      "top_dark":             test_dark();
+      "top_period_bytes":     test_period_bytes();
+      "top_zone_latency":     test_zone_latency();
+      "top_record_latency":   test_record_latency();
+      "top_backpressure":     test_backpressure();
+      "top_dense":            test_dense();
+      "top_counters":         test_counters();
+      "top_irq_status":       test_irq_status();
+      "top_line_count":       test_line_count();
+      "top_disable_mid_line": test_disable_mid_line();
+      "top_update_busy":      test_update_busy();
+      "top_clamp_apply":      test_clamp_apply();
+      default:                sb.fail({"unknown test ", test_name});
     endcase
 
     sb.final_check();
