@@ -26,7 +26,7 @@ Findings of the first review
        after the holdoff. A wide return produced ghost copies of the echo.
      - A hit at or before the last blocked position is spent and never counts
        again, so each accept marks the arrival of the Nth fresh SPAD.
-     - COVER_DR1
+     - ``coinc_dr1``, ``coinc_wide`` and the coincidence proof, ``top_wide_return``
    * - DR-2
      - major
      - With a minimum separation of 8 and peaks of 60, 50 and 45 at bins 14,
@@ -35,14 +35,14 @@ Findings of the first review
      - Greedy selection over local maxima, exact for one to three zones. The
        zone finder runs the whole selection in one pass over the final-shot
        tap, so it needs no scan of the bank.
-     - COVER_DR2
+     - ``clm_peak_directed`` (both cases, one to three zones), ``clm_peak_random``, ``top_close_returns``
    * - DR-3
      - major
      - Holdoff 8 blocked nine positions, so a channel could not accept in
        every cycle and the full-rate histogram target could not be run.
      - The holdoff is the spacing between accepts. The dead time after an
        accept is H = holdoff - 1 bins, which is what the pileup sum covers.
-     - COVER_DR3
+     - ``coinc_sunlight``, ``top_sunlight``, ``top_dense`` (every build)
    * - DR-4
      - minor
      - Behind a return detected on every shot no shot is live (D = 0).
@@ -50,21 +50,21 @@ Findings of the first review
        centroid one bin late.
      - D = 0 gives r = 0 without a flag. Only D > 0 with every live shot
        detected saturates.
-     - COVER_DR4
+     - ``rng_lane_ranging`` (saturated pixels with nothing live behind them)
    * - DR-5
      - major
      - With the reset distributed through registers, the stream and write
        channel valids stayed high for two cycles after the reset pin fell.
      - Port handshake flops and the laser pin take the reset pin directly and
        stay closed until the last reset stage has ended.
-     - COVER_DR5
+     - ``top_reset_stream``, ``top_mid_gate``, ``regs_apb`` (access in the first cycle after reset)
    * - DR-6
      - minor
      - A reset 200 cycles after a shot, then an immediate enable, fired the
        next shot 208 cycles after the previous one, and the old shot's return
        showed as a false echo.
      - The shot timer runs a full period after reset before the first slot.
-     - COVER_DR6
+     - ``top_reset_shot``, ``seq_schedule``
    * - DR-7
      - major
      - The second ranging stage needed about 40 cycles a zone, which put the
@@ -73,7 +73,7 @@ Findings of the first review
      - The peak is tracked in the first stage, the zone buffer is double, the
        width is read eight bins a cycle, and every stage takes a zone every
        16 cycles.
-     - COVER_DR7
+     - ``top_record_latency``, ``top_line`` (default build)
    * - DR-8
      - major
      - 32 channels needed 768 cycles of lane time, and the plan had excused
@@ -81,13 +81,13 @@ Findings of the first review
      - The lanes stream only the 64 data bins. The fine histogram counts the
        guard's dead-time sum during the fine phase, and a second read port
        supplies the bins leaving the dead-time window.
-     - COVER_DR8
+     - ``top_record_latency`` and ``top_line`` in every build, ``rng_lane_ranging`` (lane latency)
    * - DR-9
      - major
      - With 32 channels and one shot per phase, reading one coarse word a
        cycle took 3,072 cycles, longer than the idle bank stays readable.
      - The readout takes two channels' banks a cycle, 128 bits a cycle.
-     - COVER_DR9
+     - Not built yet. The histogram readout unit comes later, and the test plan holds its case.
 
 Findings of the second review
 -----------------------------
@@ -109,7 +109,7 @@ Findings of the second review
        late.
      - A saturated bin takes r = ln(2D), and bins with fewer than Kf/16 live
        shots are left out of the peak search. The saturation flag is kept.
-     - COVER_DR10
+     - ``rng_lane_ranging`` (the failing case itself), model self-checks
    * - DR-11
      - major
      - In the dark, a single noise count gives zero ambient and a threshold of
@@ -117,7 +117,7 @@ Findings of the second review
        empty fine histogram as 0/0 and reported a valid echo.
      - A zone needs a peak strictly above the threshold, and an echo whose
        ambient-subtracted five-bin sum is zero is not valid.
-     - COVER_DR11
+     - ``top_dark``, ``clm_peak_directed`` (single count), ``rng_lane_ranging`` (empty zone)
    * - DR-12
      - major
      - When one end of a zone lies outside the gate, below the blanking limit
@@ -125,11 +125,11 @@ Findings of the second review
        16-bin ambient mean was halved, which biased weak echoes.
      - An edge group is used only when all its bins are inside the gate,
        unblanked and live. With one usable group its own mean is taken.
-     - COVER_DR12
+     - ``rng_lane_ranging`` (zones clipped at both gate edges and by the blanking limit), ``top_edge_bins``
    * - DR-13
      - major
      - A field that spans two bytes, such as the shot period was clamped at each byte
        write, so two byte writes from 960 to 1040 stored 1216 without error.
      - Staging keeps bytes as written. Clamping happens at the apply, and the
        clamped value is written back to staging.
-     - COVER_DR13
+     - ``regs_apb`` (the two byte writes), ``top_period_bytes``, ``top_clamp_apply``

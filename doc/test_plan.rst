@@ -1,0 +1,99 @@
+Test plan
+=========
+
+The block is verified against one transaction-level reference model, written
+in Python from the interface specification (``dv/model/clm_model.py``). It
+computes the coarse and fine histograms, the zone decisions and every record
+bit for bit in fixed point, and the ranges again in double precision. The
+top-level testbench drives the block from a behavioural SPAD array, writes
+each line's events to a file, runs the model on that file during the
+simulation and compares every record, zone set and histogram as it appears.
+The hardest units (coincidence, zone finder, ranging lane) have testbenches of
+their own against the same model. The coincidence detector is also proved
+against a one-position-per-step model by k-induction.
+
+Every test runs from a random initial state with assertions on, in the
+simulator and in Verilator, and stops on a cycle watchdog. ``make test`` runs
+the list in ``dv/tests.txt``, and each figure below is printed by the test as
+a ``MEASURE`` line.
+
+Unit tests
+----------
+
+==================== ==================== =====================================================
+Test                 Unit                 What it shows
+==================== ==================== =====================================================
+fe_align             clm_fe               Gate alignment for T0 of 0, 7, 8 and 1023 at every sub-phase, SPAD mask, blanking
+coinc_straddle       clm_coinc            Windows that straddle a cycle boundary
+coinc_dr1            clm_coinc            One hit with a window wider than the holdoff is accepted once
+coinc_wide           clm_coinc            Returns wider than the holdoff, no ghost accept
+coinc_extremes       clm_coinc            N of 1 and of SPADS, every window and holdoff at its limits
+coinc_sunlight       clm_coinc            Every SPAD in every bin: an accept in every cycle at holdoff 8
+coinc_random         clm_coinc            Random hits at several densities, counters and their clear
+clm_chist_accum      clm_chist            Read-modify-write over several shots, lazy clear, both banks, tap, readout port
+clm_chist_full       clm_chist            255 coarse shots with an accept in every cycle
+clm_peak_directed    clm_peak             Both greedy-selection review cases, edge bins, close returns, empty and single-count histograms
+clm_peak_random      clm_peak             Random histograms against the model in one to three zones, decision time
+fhist_counting       clm_fhist            Overlapping and clipped zones, guard sums, clear, read and release
+rng_lane_ranging     clm_rng              2,000 synthetic pixels, saturation, clipped zones, empty and invalid zones, zone rate
+seq_schedule         clm_seq              Slot timing after reset, dither sequence, line count, credit hold, apply timing
+out_stream           clm_out              Lane results in scrambled order, beat order, TLAST, stability, credits
+regs_apb             clm_regs             Every register, reset values, strobes, clamping at apply, PSLVERR, W1C, first access after reset
+mutant_seq_final     clm_seq              End of a counted run, added for a surviving mutant
+==================== ==================== =====================================================
+
+Top-level tests
+---------------
+
+======================= ===============================================================
+Test                    What it shows
+======================= ===============================================================
+top_line                A normal line with two returns, every record against the model
+top_window_straddle     Coincidence windows across cycle boundaries through the whole block
+top_t0_prev             A time-zero offset that moves events into the previous cycle
+top_edge_bins           Returns at the first and the last coarse bin, fine zone clipped by the gate
+top_close_returns       Cover-glass and wall returns closer than the minimum separation
+top_sunlight            Full sunlight firing every sub-phase
+top_mid_gate            A register write and a reset in mid-gate
+top_reset_stream        A reset in mid-stream, no handshake during reset, access in the first cycle after it
+top_reset_shot          A reset shortly after a shot, then an immediate enable: pulse spacing, no false echo
+top_wide_return         A wide return gives no ghost echo
+top_dark                A dark channel with a single noise count gives no valid echo
+top_period_bytes        The shot period changed by two byte writes
+top_counters            SINGLES and ACCEPTS against the model, and their clear
+top_irq_status          IRQ_STATUS, IRQ_ENABLE, o_irq and STATUS, cycle by cycle
+top_line_count          A counted run stops after its lines and clears EN
+top_disable_mid_line    EN cleared in mid-line finishes the line
+top_update_busy         An update written during a run is applied at the drained line boundary
+top_clamp_apply         Out-of-range settings are clamped at the apply
+======================= ===============================================================
+
+Targets
+-------
+
+================================================= ======================= ==========
+Target                                            Test                    Builds
+================================================= ======================= ==========
+Zone decision within 160 cycles of the gate end   top_zone_latency        all
+Last record within 640 cycles of the gate end     top_record_latency      all
+No record lost at 50 % ready, laser held instead  top_backpressure        all
+Both histograms exact with every channel          top_dense               all
+accepting in every cycle
+99 % of ranges within 1/16 fine bin of the double rng_lane_ranging        all
+model, every result bit-exact
+================================================= ======================= ==========
+
+Planned
+-------
+
+The histogram readout and the statistics unit are not built yet. Their tests
+are planned as follows.
+
+* Readout at 32 channels with one coarse and one fine shot a line into a
+  ready memory: the capture completes before the bank is reclaimed, with no
+  overrun (two channels' banks read every cycle).
+* An error response in mid-capture: the outstanding writes drain, no new
+  burst starts, and the status and address are reported with the interrupt.
+* A bank reclaimed during a slow capture: overrun status on the same path.
+* Statistics periods: counters copied and cleared at the period end, and the
+  alarm interrupts at their thresholds.
