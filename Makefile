@@ -50,7 +50,7 @@ RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --seed $(SEED) \
   --list $(TEST_LIST) --known $(KNOWN_LIST) \
   $(if $(TESTS),--tests '$(TESTS)') $(if $(BUILDS),--builds '$(BUILDS)')
 
-.PHONY: all ci lint elab test formal coverage clean
+.PHONY: all ci lint elab test formal mutants coverage clean
 .PHONY: lint-files lint-format $(FORMAL_TARGETS)
 
 all: lint elab
@@ -59,6 +59,7 @@ all: lint elab
 ci:
 	@status=0; \
 	$(MAKE) -k lint elab formal || status=1; \
+	$(MAKE) mutants || status=1; \
 	$(MAKE) test || status=1; \
 	exit $$status
 
@@ -127,6 +128,10 @@ $(FORMAL_TARGETS): formal-%: $(FORMAL_ROOT)/%.sby
 	else \
 	  echo "FAIL  $< (see $$work.log)"; exit 1; \
 	fi
+
+# Planted faults, each in a copy of the tree, against the tests named in its row
+mutants:
+	@python3 dv/mutants/run.py --jobs 4 $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)')
 
 # Line and branch coverage of the top-level tests, default build
 coverage:

@@ -1,0 +1,308 @@
+#!/usr/bin/env python3
+"""Applies the mutants of mutants.tsv to copies of the tree and runs their tests."""
+
+import argparse
+import concurrent.futures
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+COPY = ["rtl", "dv", "include", "tools", "Makefile"]
+FIELDS = ["id", "unit", "line", "class", "operator", "old", "new", "test",
+          "build"]
+
+# Survivors that were settled, by id, with the reason
+WAIVED = {
+    "m11": "one extra zero pad bin into a window cleared by the restart",
+    "m25": "two more sort passes, still inside the zone decision bound",
+}
+EQUIVALENT = {
+    "m26": "feeds only the third pick, absent below three zones",
+    "m29": "feeds only the third pick, absent below three zones",
+    "m30": "the default value is overwritten whenever it is read",
+}
+
+# Tests written for survivors, run with the row's own tests
+ADDED_TESTS = {"m05": "mutant_seq_final"}
+
+# What a testbench prints when its checks fail, the cycle watchdog included
+TB_FAIL = re.compile(r"^(ERROR|FATAL|TEST FAILED).*$", re.MULTILINE)
+
+SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
+RESULT = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+(\S+) .*$", re.MULTILINE)
+
+
+def read_table():
+    rows = []
+    for number, line in enumerate(TABLE.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        values = line.split("\t")
+        if len(values) != len(FIELDS):
+            sys.exit(f"{TABLE.name}:{number}: expected {len(FIELDS)} fields")
+        rows.append(dict(zip(FIELDS, values)))
+    return rows
+
+
+def make_copy(dest):
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    for name in COPY:
+        src = ROOT / name
+        if src.is_dir():
+            shutil.copytree(src, dest / name,
+                            ignore=shutil.ignore_patterns("__pycache__"))
+        elif src.exists():
+            shutil.copy2(src, dest / name)
+
+
+def apply(row, dest):
+    """Puts the fault in the copy. Returns (line used, error or None)."""
+    path = dest / row["unit"]
+    if not path.exists():
+        return None, "unit gone"
+    lines = path.read_text().split("\n")
+    number = int(row["line"])
+    # The line may have moved since the draw, if its text is still unique
+    if not (number <= len(lines) and lines[number - 1].strip() == row["old"]):
+        matches = [i + 1 for i, l in enumerate(lines) if l.strip() == row["old"]]
+        if len(matches) != 1:
+            return None, ("line gone" if not matches else
+                          f"old text on {len(matches)} lines")
+        number = matches[0]
+    text = lines[number - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    if row["new"] == row["old"]:
+        return number, "mutant equals the original"
+    lines[number - 1] = indent + row["new"]
+    path.write_text("\n".join(lines))
+    return number, None
+
+
+def run_make(dest, tests, build, timeout):
+    command = ["make", "-C", str(dest), "test", f"TESTS={tests}",
+               f"BUILDS={build}", "SIMS=sim", "JOBS=1",
+               f"TIMEOUT={timeout}"]
+    log = dest / "mutant.log"
+    with open(log, "w") as out:
+        out.write("$ " + " ".join(command) + "\n")
+        out.flush()
+        subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
+                       stdin=subprocess.DEVNULL)
+    return log.read_text(errors="replace")
+
+
+def verdict(text, dest):
+    """killed, survived, no-build, time-out or error, and the detail."""
+    summary = SUMMARY.search(text)
+    if not summary:
+        return "error", "no test summary in the log"
+    results = RESULT.findall(text)
+    if not results:
+        return "error", "no test result in the log"
+    fails = [line for line in text.splitlines()
+             if line.startswith(("FAIL", "XPASS"))]
+    if "compile" in " ".join(fails):
+        return "no-build", fails[0]
+    if any("time-out" in line for line in fails):
+        return "time-out", next(l for l in fails if "time-out" in l)
+    if int(summary.group(2)) > 0:
+        # a kill needs a failed check in the log, not a crash of the run
+        for line in fails:
+            log = re.search(r"; (\S+run\.log)\)$", line)
+            if log and (dest / log.group(1)).exists():
+                found = TB_FAIL.search((dest / log.group(1)).read_text(
+                    errors="replace"))
+                if found:
+                    return "killed", f"{line.split()[1]}: {found.group(0)}"
+        return "error", fails[0] if fails else "failed without a check"
+    return "survived", f"{summary.group(1)} passed"
+
+
+def run_row(row, timeout, baseline):
+    dest = WORK / row.get("dir", row["id"])
+    start = time.time()
+    make_copy(dest)
+    if baseline:
+        number, error = int(row["line"]), None
+    else:
+        number, error = apply(row, dest)
+    if error:
+        return row, "not applied", error, time.time() - start
+    status, detail = verdict(run_make(dest, row["test"], row["build"],
+                                      timeout), dest)
+    if not baseline and number != int(row["line"]):
+        detail += f" (line moved to {number})"
+    return row, status, detail, time.time() - start
+
+
+def strip_assertions(text):
+    """Drops the concurrent assertions, which the proof reader refuses."""
+    lines = text.split("\n")
+    start = next((i for i, l in enumerate(lines)
+                  if re.match(r"\s*a_\w+\s*:\s*$", l)), None)
+    end = max(i for i, l in enumerate(lines) if l.startswith("endmodule"))
+    if start is not None:
+        lines = lines[:start] + lines[end:]
+    return "\n".join(lines)
+
+
+def prove(row, build, strategy, nomatch, timeout):
+    """Equivalence of the unit against its mutant, in one build."""
+    work = WORK / "eqy" / f"{row['id']}_{build}"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    make_copy(work / "tree")
+    _, error = apply(row, work / "tree")
+    if error:
+        return "not applied", error
+    module = Path(row["unit"]).stem
+    defines = " ".join(
+        "-D " + d for d in re.findall(r"\+define\+(\S+)",
+                                     (ROOT / f"rtl/build_{build}.f").read_text()))
+    for side, src in (("gold", ROOT / row["unit"]),
+                      ("gate", work / "tree" / row["unit"])):
+        (work / f"{side}.sv").write_text(strip_assertions(src.read_text()))
+    sections = []
+    for side in ("gold", "gate"):
+        sections.append(
+            f"[{side}]\nread_slang -D SYNTHESIS {defines} "
+            f"{ROOT / 'rtl/clm_pkg.sv'} {work / (side + '.sv')} --top {module}\n"
+            f"prep -top {module}\nmemory_map\nopt_clean\n")
+    if nomatch:
+        lines = [f"[match {module}]"]
+        for name in nomatch.split(","):
+            lines += [f"gold-nomatch {name}", f"gate-nomatch {name}"]
+        sections.append("\n".join(lines) + "\n")
+    if strategy == "sby":
+        sections.append("[strategy sby]\nuse sby\ndepth 20\nengine smtbmc yices\n")
+    else:
+        sections.append("[strategy sat]\nuse sat\ndepth 5\n")
+    config = work / f"{row['id']}.eqy"
+    config.write_text("\n".join(sections))
+    log = work / "eqy.log"
+    with open(log, "w") as out:
+        try:
+            code = subprocess.run(["eqy", "-f", config.name, "-d", "run"],
+                                  cwd=work, stdout=out,
+                                  stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return "undecided", f"time-out after {timeout} s ({log})"
+    text = log.read_text(errors="replace")
+    if code == 0 and "Successfully proved designs equivalent" in text and \
+            re.search(r"DONE \(PASS, rc=0\)", text):
+        return "proved", str(log)
+    return "not proved", f"exit {code} ({log})"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*", help="mutant ids, all by default")
+    parser.add_argument("--units", default="",
+                        help="run only the rows of these units (clm_fe ...)")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--tests", default="",
+                        help="run these tests instead of each row's own")
+    parser.add_argument("--build", default="",
+                        help="run in this build instead of each row's own")
+    parser.add_argument("--baseline", action="store_true",
+                        help="run each row's tests on the unchanged tree")
+    parser.add_argument("--prove", action="store_true",
+                        help="prove each mutant equivalent to the unit")
+    parser.add_argument("--strategy", default="sat", choices=["sat", "sby"])
+    parser.add_argument("--nomatch", default="",
+                        help="signals the proof must not cut at")
+    opts = parser.parse_args()
+    if opts.jobs > 4:
+        sys.exit("at most 4 mutants at once")
+
+    rows = read_table()
+    if opts.ids:
+        unknown = set(opts.ids) - {r["id"] for r in rows}
+        if unknown:
+            sys.exit(f"unknown mutant {' '.join(sorted(unknown))}")
+        rows = [r for r in rows if r["id"] in opts.ids]
+    if opts.units:
+        units = set(opts.units.replace(",", " ").split())
+        rows = [r for r in rows if Path(r["unit"]).stem in units]
+    for row in rows:
+        if row["id"] in ADDED_TESTS:
+            row["test"] += "," + ADDED_TESTS[row["id"]]
+        if opts.tests:
+            row["test"] = opts.tests
+        if opts.build:
+            row["build"] = opts.build
+        if opts.tests or opts.build:
+            row["dir"] = row["id"] + "_probe"
+    probe = bool(opts.tests or opts.build)
+    if opts.baseline:
+        # one run per test set and build
+        seen = {}
+        for row in rows:
+            key = (row["test"], row["build"])
+            seen.setdefault(key, dict(row, id="base_" + str(len(seen))))
+        rows = list(seen.values())
+    if not rows:
+        print("no mutant selected")
+        return 1
+
+    start = time.time()
+    WORK.mkdir(parents=True, exist_ok=True)
+    if opts.prove:
+        status = 0
+        for row in rows:
+            result, detail = prove(row, row["build"], opts.strategy,
+                                   opts.nomatch, opts.timeout)
+            print(f"{row['id']:8} {result:11} {row['build']} {detail}")
+            status |= result != "proved"
+        print(f"run time {time.time() - start:.0f} s")
+        return status
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
+        futures = [pool.submit(run_row, r, opts.timeout, opts.baseline)
+                   for r in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, status, detail, seconds = future.result()
+            if opts.baseline and status == "survived":
+                status = "passed"
+            results.append((row, status, detail, seconds))
+            print(f"{row['id']:8} {status:11} {row['unit']}:{row['line']} "
+                  f"{row['build']} {seconds:.0f} s ({detail})", flush=True)
+
+    results.sort(key=lambda r: r[0]["id"])
+    name = "baseline" if opts.baseline else "probe" if probe else "results"
+    with open(WORK / f"{name}.tsv", "w") as out:
+        for row, status, detail, seconds in results:
+            out.write(f"{row['id']}\t{status}\t{seconds:.0f}\t{detail}\n")
+
+    counts = {}
+    for _, status, _, _ in results:
+        counts[status] = counts.get(status, 0) + 1
+    print(f"run time {time.time() - start:.0f} s")
+    print(", ".join(f"{n} {s}" for s, n in sorted(counts.items())))
+
+    if opts.baseline:
+        return 0 if counts.get("passed", 0) == len(results) else 1
+    open_rows = [
+        row["id"] for row, status, _, _ in results
+        if status != "killed" and not (status == "survived" and (
+            row["id"] in WAIVED or row["id"] in EQUIVALENT))
+    ]
+    if open_rows:
+        print(f"not killed and not settled: {' '.join(open_rows)}")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

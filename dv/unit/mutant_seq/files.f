@@ -1,0 +1,1 @@
+dv/unit/mutant_seq/tb_mutant_seq.sv
