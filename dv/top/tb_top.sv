@@ -818,7 +818,8 @@ module tb_top;
               "EN read %08h after %0d shots of %0d", read_data[$], u_laser.fires, 3 * length));
     foreach (read_cycle[i]) begin
       bit expected;
-      expected = read_cycle[i] <= last_fire;
+      // EN reads 0 from the second cycle after the last shot fires
+      expected = read_cycle[i] <= last_fire + 1;
       if (read_data[i] !== 32'(expected))
         sb.fail($sformatf(
                 "CTRL read in cycle %0d reads %08h, last shot in cycle %0d",
