@@ -670,7 +670,9 @@ module tb_top;
 
   task automatic test_counters();
     cfg_random_channels();
-    foreach (cfg.mask[c]) cfg.mask[c] = $urandom_range(1, (1 << SPADS) - 1);
+    // Random masks, keeping enough SPADs for a coincidence on every channel
+    foreach (cfg.mask[c])
+      cfg.mask[c] = $urandom_range(1, (1 << SPADS) - 1) | ((1 << (2 * cfg.coinc_n)) - 1);
     cfg.blank = $urandom_range(50, 600);
     check_counters("after reset");
     scene_returns(2, 10.0, 2.5, 2.0e-3);
