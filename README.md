@@ -1,34 +1,47 @@
 # Clematis-dToF
 
 Clematis-dToF is a direct time-of-flight ranging processor for a SiPM line
-receiver. Every channel turns its sampled SPAD hits into coarse and fine
-histograms, corrects them for pileup and finds up to `ZONES` echoes per
-line. The records leave on an AXI4-Stream port, and the block is set up
-through APB4 registers. It is written in SystemVerilog for 384 MHz on ASAP7.
+receiver. Every channel applies N-of-M coincidence to its sampled SPAD hits,
+builds a coarse histogram over the whole range gate, picks up to `ZONES`
+returns, and builds a fine histogram around each of them. Two shared ranging
+lanes correct the fine histograms for pileup and find each echo's range to
+1/256 of a fine bin. The records leave in channel order on an AXI4-Stream
+port, and the block is set up through APB4 registers. It is written in
+SystemVerilog for 384 MHz on ASAP7.
 
 ```
-               +-------------------------- clm_chan (x NUM_CH) ---------------------------+
- i_spad_hit -->| clm_fe --> clm_coinc --> clm_chist --> clm_peak --> clm_fhist             |
-               +---------------------------------------------------------------|---------+
-                                                                               | zones, bins
-   APB4 <---> clm_regs          clm_seq --> o_laser_fire                       v
-                                                                         clm_rng (ranging lanes)
-                                                                               |
-                                                                               v
-                                                     AXI4-Stream <------- clm_out
+                 +----------------------- clm_chan (x NUM_CH) -----------------------+
+  i_spad_hit --->| clm_fe -> clm_coinc -+-> clm_chist -> clm_peak --(zone bases)--+   |
+                 |                      |                                         v   |
+                 |                      +-----------------------------------> clm_fhist|
+                 +--------------------------------------------------------------|----+
+                        ^ shots                                                 | bins
+  o_laser_fire <--- clm_seq <--- credits ---+                                   v
+                        ^                   |                          clm_rng (two lanes)
+  APB4 <--------> clm_regs (settings)       |                                   |
+                                            +------- clm_out <------------------+
+                                                        |
+                                                        v
+                                                   AXI4-Stream
 ```
 
 ## Features
 
-- `NUM_CH` receiver channels of `SPADS` SPADs each, sampled in eight fine bins per cycle
-- N-of-M coincidence over a window of up to `WIN_MAX` fine bins
-- Coarse and fine histograms, with Coates pileup correction
-- Up to `ZONES` echoes per channel and line
-- Records on AXI4-Stream, registers on APB4, interrupt output
+- `NUM_CH` channels of `SPADS` SPADs, each sampled in eight 325.5 ps fine bins per cycle
+- Per-channel time-zero offset, SPAD enable mask, range gate and near-field blanking
+- N-of-M coincidence at all eight positions of a cycle, window up to `WIN_MAX` fine bins, holdoff 8 to 32
+- 768-bin coarse histogram in two SRAM banks, with lazy clear
+- Zone decision by trimmed-mean ambient, CFAR threshold, boxcar and exact greedy selection of up to three returns
+- Fine histogram of 96 bins per zone, with the dead-time sum of the guard bins
+- Coates pileup correction, ambient subtraction, five-bin centroid, width, intensity, confidence, walk and calibration
+- Laser schedule with per-shot pseudorandom dither, held while the output FIFO lacks room for a line
+- Staged settings applied at drained line boundaries, clamped at the apply
 
-The ports, registers and record fields are specified in the Clematis-dToF
-interface specification (`doc/interface.rst`). The C register header is
-`include/clm_regs.h`.
+The ports, registers, record format and every rule the block follows are in
+the interface specification, `doc/interface.rst`. The design itself is
+described in `doc/design.rst`, the test plan is `doc/test_plan.rst`, and the
+findings of the design review are in `doc/design_review.rst`. The C register
+header is `include/clm_regs.h`.
 
 ## Builds
 
@@ -53,24 +66,28 @@ does not name.
 
 ## Building and testing
 
-The flow needs GNU Make, Python 3 with NumPy, Verilator, slang, Verible and
-SymbiYosys. The commands of the simulator and of synthesis are kept in
-`tools/`, whose README gives their versions and which tool runs each step.
-
-The test command, which CI runs as well, is:
+The flow needs GNU Make, Python 3 with NumPy and SciPy, Verilator, slang,
+Verible, SymbiYosys and the team's simulator and synthesis tools. The
+commands of the team's tools are kept in `tools/`, whose README gives their
+versions and which tool runs each step. `.ci/run` installs the packages it
+needs and runs the test command:
 
 ```
 make -j$(nproc) ci
 ```
 
-| Target          | What it does                                                                       |
-|-----------------|------------------------------------------------------------------------------------|
-| `make lint`     | file list check, Verible format check, Verilator `-Wall` and slang on every build |
-| `make elab`     | synthesis lint of every build, refusing latches, loops and undriven or multiply driven nets |
-| `make test`     | every test of `dv/tests.txt` in the simulator and in Verilator                    |
-| `make formal`   | every proof `dv/formal/*/*.sby`                                                    |
-| `make coverage` | line and branch coverage of the top-level tests in the default build (Verilator)   |
-| `make ci`       | lint, elab and formal, then test                                                  |
+| Target             | What it does                                                                          |
+|--------------------|---------------------------------------------------------------------------------------|
+| `make lint`        | file list check, Verible format check, Verilator `-Wall` and slang on every build    |
+| `make elab`        | synthesis lint of every build, refusing latches, loops and undriven or multiply driven nets |
+| `make test`        | every test of `dv/tests.txt`, in the simulator and in Verilator                      |
+| `make formal`      | every proof `dv/formal/*/*.sby`                                                       |
+| `make mutants`     | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the tree           |
+| `make ci`          | lint, elab, formal and mutants, then test                                             |
+| `make coverage`    | line and branch coverage of the top-level tests in the default build (not in CI)     |
+| `make synth`       | synthesis and timing of `clm_top` at `SYNTH_BUILD` (default `ch4`)                    |
+| `make synth-full`  | synthesis and timing of `clm_top` in the default build                                |
+| `make synth-units` | synthesis and timing of each unit alone                                               |
 
 A subset runs with `TESTS`, `BUILDS` and `SIMS`, for example
 `make test TESTS=top_line BUILDS=ch1 SIMS=verilator`. The simulators are
@@ -83,15 +100,72 @@ A test passes only if the simulator exits with 0 and its log holds
 per test, build and simulator, and closes with the line `N passed, N failed`.
 Known failures are listed in `dv/known_failures.txt`. They still run and are
 reported as XFAIL, and a listed test that passes fails the run, so the list
-stays current.
+stays current. The list is empty today.
 
 ## Measured results
 
+Every figure was printed by a test or a tool run on the current RTL. The
+latency figures are the largest over the tests that measure them, at one
+seed per test.
+
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
-|        |        |          |             |
+| Zone decision after the last coarse gate's end | 160 cycles | 28 to 30 cycles in every build | `make test` (`top_zone_latency` and others) |
+| Last record after the last fine gate's end, sink ready | 640 cycles | default 293, ch1 68, ch4 101, ch32 547, spads4 249, spads12 292, win8 290, zones1 153, zones3 389 | `make test` (`top_record_latency` and others) |
+| Sink ready at random 50 % | no record lost, laser held | no record lost, no shot fired without room, every build | `make test` (`top_backpressure`) |
+| Every channel accepting in every cycle of every gate | both histograms exact | exact in every build | `make test` (`top_dense`) |
+| Ranges within 1/16 fine bin of the double-precision model, 2,000 pixels | 99 % | 99.6 % to 99.9 % per build | `make test` (`rng_lane_ranging`) |
+| Records bit-exact to the fixed-point model | every record | every record of every test | `make test` |
+| Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
+| Planted faults | 30, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +44 ps estimated with wires, +63 ps ideal clock, 770k cells | `make synth-full` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +64 ps estimated, +143 ps ideal clock, 230k cells | `make synth` |
+
+A full `make ci` took 20 minutes on eight cores, most of it in
+Verilator builds (686 test runs).
 
 ## Known issues
 
-- The RTL is being completed, and `make lint` reports Verible formatting
-  differences and Verilator warnings in several units.
+- The histogram readout (`clm_dma`) and the statistics unit (`clm_stat`) are
+  not built. The AXI4 write master is held idle, the `DMA` and `STAT`
+  interrupt bits stay zero, and the readout case of the design review (32
+  channels, one shot a phase) has no test yet. The coarse accumulator's
+  readout port is built and tested at unit level only. It grants free cycles
+  whether or not the bank is readable, and with no release input its lost
+  flag pulses about every other line, so the readout unit must follow
+  `o_bank_readable` itself.
+- Place and route (`make pnr`), the equivalence check of a routed netlist,
+  and the gate-level test of the synthesized netlist have not been run.
+  Synthesis times setup at the slow corner only, and hold and the fast
+  corner are not checked. The port delays in `syn/clm_top.sdc` (a fifth of
+  the period on each side) are our own assumption. At 230k cells even the
+  4-channel build is far past the size that the router takes whole, so a
+  layout will have to go unit by unit or at one channel.
+- Line and branch coverage has not been measured. `make coverage` exists and
+  is not part of CI.
+- Only the coincidence detector has a proof. The proofs of a single increment
+  per accept across bank swaps, of the zone-decision bound and of stream
+  stability under backpressure are not written. Related concurrent
+  assertions (stream stability, one write per coarse word per shot, the
+  decision budget) run in every simulation.
+- Mutants: no line of `clm_coinc`, `clm_out` or `clm_rng` was drawn, so the
+  draw says nothing about their tests. Row m11 is waived on an argument about
+  the tap protocol that the equivalence checker could not prove, and m25
+  (the zone set loads two cycles later, inside the bound) is waived as well.
+- The 640-cycle record bound holds in every shipped build. By the design's
+  own estimate, a build of more than 24 channels with three zones would miss
+  it.
+- The zone finder does not use the coarse bank's scan port, because it
+  finishes the greedy selection in one pass over the final-shot tap.
+- Synthesis lint warns of array reads that could pass the end in three
+  circular buffers (`clm_out`, `clm_fhist`, `clm_rng_lane`). Their pointers
+  wrap before the end by construction, which is asserted in simulation but
+  not proved.
+- The top-level testbench compares counters only when the block is idle,
+  knows the moment of an apply to within a few cycles, and does not check a
+  counter clear or an interrupt clear that collides with its event, nor an
+  update written in the apply cycle. These are covered at unit level by the
+  register testbench.
+- While a channel waits for its lane, its fine-histogram read port shows the
+  reads of the channel being ranged. The reads are harmless, but they let a
+  read-coverage check pass on reads meant for another channel.
