@@ -87,6 +87,43 @@ package clm_tb_cfg_pkg;
       end
       foreach (cal[c]) cal[c] = int'($urandom_range(0, 2000)) - 1000;
     endfunction
+
+    // Whole legal configuration, the period and the line count aside
+    function void draw_random();
+      int small_n;
+      small_n = SPADS < 4 ? SPADS : 4;
+      kc = $urandom_range(1, 8);
+      kf = $urandom_range(1, 8);
+      seed = $urandom_range(1, 65535);
+      dither_en = $urandom_range(0, 1);
+      coinc_n = $urandom_range(0, 1) ? $urandom_range(1, small_n) : $urandom_range(1, SPADS);
+      window = $urandom_range(2, WIN_MAX);
+      holdoff = $urandom_range(HOLDOFF_MIN, HOLDOFF_MAX);
+      blank = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(0, 800);
+      boxcar = $urandom_range(1, 4);
+      cfar_k = $urandom_range(0, 'h80);
+      min_sep = $urandom_range(8, 63);
+
+      // Masks keep at least N SPADs
+      foreach (mask[c]) begin
+        mask[c] = $urandom_range(0, 3) == 0 ? (1 << SPADS) - 1 : $urandom & ((1 << SPADS) - 1);
+        while ($countones(mask[c]) < coinc_n) mask[c] |= 1 << $urandom_range(0, SPADS - 1);
+        case ($urandom_range(
+            0, 9
+        ))
+          0: t0[c] = 0;
+          1: t0[c] = 1023;
+          default: t0[c] = $urandom_range(0, 1023);
+        endcase
+      end
+
+      // Smooth tables, or any 16-bit value
+      randomize_cal();
+      if ($urandom_range(0, 2) == 0)
+        foreach (walk[i]) walk[i] = int'($urandom_range(0, 65535)) - 32768;
+      if ($urandom_range(0, 2) == 0)
+        foreach (cal[c]) cal[c] = int'($urandom_range(0, 65535)) - 32768;
+    endfunction
   endclass
 
 endpackage

@@ -46,6 +46,13 @@ package clm_tb_spad_pkg;
     return count;
   endfunction
 
+  function automatic real log_uniform(real low, real high);
+    return low * $exp($ln(high / low) * uniform());
+  endfunction
+
+  // Ambient per SPAD and fine bin in full sunlight
+  localparam real SUNLIGHT = 0.25;
+
   // What one channel sees, per shot
   class clm_tb_scene;
     real ambient = 0.0;
@@ -66,6 +73,51 @@ package clm_tb_spad_pkg;
       return_pos.push_back(pos);
       return_sigma.push_back(sigma);
       return_photons.push_back(photons);
+    endfunction
+
+    // Returns anywhere in the gate, ambient from dark to full sunlight
+    function void draw_random(int t0, int max_returns);
+      return_pos.delete();
+      return_sigma.delete();
+      return_photons.delete();
+      fixed_coarse.delete();
+      fixed_fine.delete();
+      solid = 0;
+      case ($urandom_range(
+          0, 9
+      ))
+        0: ambient = 0.0;
+        1: ambient = SUNLIGHT;
+        default: ambient = log_uniform(1.0e-6, SUNLIGHT);
+      endcase
+      dead_bins = $urandom_range(1, 16);
+      crosstalk = $urandom_range(0, 1) ? 0.1 * uniform() : 0.0;
+      afterpulse = $urandom_range(0, 1) ? 0.05 * uniform() : 0.0;
+      afterpulse_min = $urandom_range(1, 100);
+      afterpulse_max = afterpulse_min + $urandom_range(0, 300);
+      repeat ($urandom_range(
+          0, max_returns
+      )) begin
+        int  gate;
+        real sigma;
+        case ($urandom_range(
+            0, 5
+        ))
+          0: gate = $urandom_range(0, 3);
+          1: gate = GATE_BINS - 1 - $urandom_range(0, 3);
+          default: gate = $urandom_range(0, GATE_BINS - 1);
+        endcase
+        sigma = $urandom_range(0, 3) == 0 ? log_uniform(3.0, 24.0) : log_uniform(0.3, 3.0);
+        add_return(real'(t0 + gate), sigma, log_uniform(0.3, 40.0));
+      end
+    endfunction
+
+    // Mean hits of one shot, for the run-time budget
+    function real mean_hits();
+      real rate;
+      rate = ambient / (1.0 + ambient * (dead_bins - 1));
+      mean_hits = SPADS * (GATE_BINS + 32) * rate;
+      foreach (return_photons[r]) mean_hits += return_photons[r];
     endfunction
   endclass
 

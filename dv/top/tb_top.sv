@@ -1063,6 +1063,203 @@ module tb_top;
     if (sb.singles_total[0] == 0) sb.fail("no hit passed in the last gate bin");
   endtask
 
+  // Constrained random run
+  // Mean hits of one line, above which a seed is thinned so that a run stays
+  // short. Lines are shortened first, then the brightest channel is dimmed.
+  localparam real RANDOM_LINE_HITS = 8.0e5;
+
+  function automatic real line_hits(clm_tb_cfg c);
+    line_hits = 0.0;
+    for (int ch = 0; ch < NUM_CH; ch++) line_hits += spad.scene[ch].mean_hits();
+    line_hits = line_hits * (c.kc + c.kf);
+  endfunction
+
+  function automatic void random_scene(clm_tb_cfg c);
+    real hits;
+    scene_clear();
+    for (int ch = 0; ch < NUM_CH; ch++) spad.scene[ch].draw_random(c.t0[ch], ZONES + 1);
+    hits = line_hits(c);
+    while (hits > RANDOM_LINE_HITS && c.kc + c.kf > 2) begin
+      if (c.kc > c.kf) c.kc--;
+      else c.kf--;
+      hits = line_hits(c);
+    end
+    while (hits > RANDOM_LINE_HITS) begin
+      int brightest;
+      brightest = 0;
+      for (int ch = 1; ch < NUM_CH; ch++)
+      if (spad.scene[ch].ambient > spad.scene[brightest].ambient) brightest = ch;
+      spad.scene[brightest].ambient = spad.scene[brightest].ambient / 2.0;
+      hits = line_hits(c);
+    end
+  endfunction
+
+  function automatic void print_random(string title, clm_tb_cfg c);
+    string text;
+    $display("%s: KC %0d KF %0d P %0d LINE_COUNT %0d SEED %04h DITHER_EN %0d", title, c.kc, c.kf,
+             c.period, c.line_count, c.seed, c.dither_en);
+    $display("  N %0d WINDOW %0d HOLDOFF %0d BLANK %0d BOXCAR %0d CFAR_K %02h MIN_SEP %0d",
+             c.coinc_n, c.window, c.holdoff, c.blank, c.boxcar, c.cfar_k, c.min_sep);
+    text = "  WALK";
+    foreach (c.walk[i]) text = {text, $sformatf(" %0d", c.walk[i])};
+    $display("%s", text);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      clm_tb_scene sc;
+      sc = spad.scene[ch];
+      text = $sformatf(
+          "  ch %0d: MASK %0h T0 %0d CAL %0d, ambient %.3g dead %0d crosstalk %.3f afterpulse %.3f (%0d to %0d)",
+          ch,
+          c.mask[ch],
+          c.t0[ch],
+          c.cal[ch],
+          sc.ambient,
+          sc.dead_bins,
+          sc.crosstalk,
+          sc.afterpulse,
+          sc.afterpulse_min,
+          sc.afterpulse_max
+      );
+      foreach (sc.return_pos[r])
+      text = {
+        text,
+        $sformatf(
+            ", return at gate %.0f sigma %.2f photons %.2f",
+            sc.return_pos[r] - c.t0[ch],
+            sc.return_sigma[r],
+            sc.return_photons[r]
+        )
+      };
+      $display("%s", text);
+    end
+  endfunction
+
+  task automatic wait_fire_total(int total);
+    while (u_laser.fires < total) @(posedge clk);
+  endtask
+
+  // Staged registers against the last applied settings
+  task automatic check_staged(clm_tb_cfg c);
+    apb.check(clm_tb_reg("LINE", 0), c.kc | (c.kf << 8));
+    apb.check(clm_tb_reg("PERIOD", 0), c.period);
+    apb.check(clm_tb_reg("LINE_COUNT", 0), c.line_count);
+    apb.check(clm_tb_reg("DITHER", 0), c.seed | (c.dither_en ? clm_tb_reg("DITHER_EN", 0) : 0));
+    apb.check(clm_tb_reg("COINC", 0), c.coinc_n | (c.window << 8) | (c.holdoff << 16));
+    apb.check(clm_tb_reg("BLANK", 0), c.blank);
+    apb.check(clm_tb_reg("PEAK", 0), c.boxcar | (c.cfar_k << 8) | (c.min_sep << 16));
+    foreach (c.walk[i]) apb.check(clm_tb_reg("WALK", i), c.walk[i] & 'hFFFF);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      apb.check(clm_tb_reg("CH_MASK", ch), c.mask[ch]);
+      apb.check(clm_tb_reg("CH_T0", ch), c.t0[ch]);
+      apb.check(clm_tb_reg("CH_CAL", ch), c.cal[ch] & 'hFFFF);
+    end
+  endtask
+
+  task automatic test_random();
+    clm_tb_cfg after;
+    clm_tb_cfg last;
+    int lines;
+    int update_line;
+    bit endless;
+    int length[$];
+    int first_fire[$];
+    int enable;
+    int fires;
+    int sink_mode;
+    int skipped;
+    int echoes;
+    clm_tb_line made[$];
+    logic [31:0] data;
+    enable = clm_tb_reg("CTRL_EN", 0);
+
+    // Run shape
+    lines = $urandom_range(2, 3);
+    update_line = $urandom_range(0, 2) == 0 ? $urandom_range(0, lines - 2) : -1;
+    endless = $urandom_range(0, 3) == 0;
+    $display("random run: %0d lines, %s, update %s", lines,
+             endless ? "endless run stopped by EN" : "counted run",
+             update_line < 0 ? "none" : $sformatf("in line %0d", update_line));
+
+    // Settings and scene of the first lines
+    cfg.draw_random();
+    cfg.period = $urandom_range(960, 1100);
+    cfg.line_count = endless ? 0 : lines;
+    random_scene(cfg);
+    cfg.clamp_all();
+    print_random("settings", cfg);
+    last  = cfg;
+    fires = 0;
+    for (int i = 0; i < lines; i++) begin
+      // The update keeps the period and the line count
+      if (i == update_line + 1 && update_line >= 0) begin
+        after = cfg.copy();
+        after.draw_random();
+        random_scene(after);
+        after.clamp_all();
+        print_random("settings after the update", after);
+        last = after;
+      end
+      first_fire.push_back(fires);
+      length.push_back(last.kc + last.kf);
+      fires += last.kc + last.kf;
+      sb.make_line(last, spad);
+      made.push_back(sb.drive_q[$]);
+    end
+
+    // Interrupts and settings
+    irq_check = 1;
+    apb.write(clm_tb_reg("IRQ_ENABLE", 0), $urandom & 'hD);
+    configure(cfg);
+    if (update_line >= 0) stage(after);
+
+    // Sink
+    sink_mode = $urandom_range(0, 9);
+    case (sink_mode)
+      0, 1, 2: $display("sink always ready");
+      3: begin
+        int stall;
+        stall = $urandom_range(2000, 40000);
+        $display("sink stalled for %0d cycles, then ready", stall);
+        u_sink.set_stall(stall);
+      end
+      default: begin
+        int percent;
+        percent = $urandom_range(2, 100);
+        $display("sink ready in %0d%% of cycles at random", percent);
+        u_sink.set_random(percent);
+      end
+    endcase
+
+    // Run, with the update and the stop written inside a line
+    fires   = u_laser.fires;
+    skipped = u_laser.skipped;
+    apb.write(clm_tb_reg("CTRL", 0), enable);
+    if (update_line >= 0) begin
+      wait_fire_total(fires + first_fire[update_line] + $urandom_range(1, length[update_line] - 1));
+      u_laser.request(after.seed, after.dither_en, after.kc, after.kf);
+      apb.write(clm_tb_reg("CTRL", 0), enable | clm_tb_reg("CTRL_UPDATE", 0));
+    end
+    if (endless) begin
+      wait_fire_total(fires + first_fire[lines-1] + $urandom_range(1, length[lines-1] - 1));
+      if (u_laser.shot_in_line == 0) sb.fail("testbench: EN cleared between lines");
+      apb.write(clm_tb_reg("CTRL", 0), 0);
+    end
+    wait_idle();
+    skipped = u_laser.skipped - skipped;
+    cfg = last;
+    wait_quiet(3);
+
+    // Registers after the run
+    apb.check(clm_tb_reg("CTRL", 0), 0);
+    check_status("after the random run", 0, 0);
+    check_counters("after the random run");
+    check_staged(last);
+    apb.read(clm_tb_reg("IRQ_STATUS", 0), data);
+    echoes = 0;
+    foreach (made[i]) for (int c = 0; c < NUM_CH; c++) echoes += made[i].valid_echoes(c);
+    $display("valid echoes %0d of %0d, slots passed without a shot in the run %0d", echoes,
+             lines * LINE_BEATS, skipped);
+  endtask
+
   initial begin
     int seed;
     int errors;
@@ -1116,6 +1313,7 @@ module tb_top;
       "top_disable_mid_line": test_disable_mid_line();
       "top_update_busy":      test_update_busy();
       "top_clamp_apply":      test_clamp_apply();
+      "top_random":           test_random();
       default:                sb.fail({"unknown test ", test_name});
     endcase
 
