@@ -118,6 +118,7 @@ seed per test.
 | Records bit-exact to the fixed-point model | every record | every record of every test | `make test` |
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
 | Planted faults | 30, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.3 % of lines (1680 of 1691), 99.1 % of branches (1258 of 1269), no exclusion | `make coverage` |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +44 ps estimated with wires, +63 ps ideal clock, 770k cells | `make synth-full` |
 | Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +64 ps estimated, +143 ps ideal clock, 230k cells | `make synth` |
 
@@ -141,8 +142,8 @@ Verilator builds (686 test runs).
   the period on each side) are our own assumption. At 230k cells even the
   4-channel build is far past the size that the router takes whole, so a
   layout will have to go unit by unit or at one channel.
-- Line and branch coverage has not been measured. `make coverage` exists and
-  is not part of CI.
+- Coverage is measured by `make coverage`, which is not part of CI yet, and
+  the test plan's cover points are not written as covergroups.
 - Only the coincidence detector has a proof. The proofs of a single increment
   per accept across bank swaps, of the zone-decision bound and of stream
   stability under backpressure are not written. Related concurrent
