@@ -15,6 +15,7 @@ SEED ?= 0
 TIMEOUT ?= 3600
 FORMAL_TIMEOUT ?= 600
 JOBS ?= $(shell nproc)
+COVER_MIN ?= 90
 OUT := build
 
 # Synthesis targets
@@ -60,6 +61,7 @@ ci:
 	@status=0; \
 	$(MAKE) -k lint elab formal || status=1; \
 	$(MAKE) mutants || status=1; \
+	$(MAKE) coverage || status=1; \
 	$(MAKE) test || status=1; \
 	exit $$status
 
@@ -136,21 +138,25 @@ mutants:
 # Line and branch coverage of the top-level tests, default build
 coverage:
 	@rm -rf $(OUT)/coverage
-	@python3 dv/run_tests.py --jobs $(JOBS) --seed $(SEED) --timeout $(TIMEOUT) \
+	@status=0; \
+	python3 dv/run_tests.py --jobs $(JOBS) --seed $(SEED) --timeout $(TIMEOUT) \
 	  --list $(TEST_LIST) --known $(KNOWN_LIST) --dirs '$(COVER_DIRS)' \
 	  $(if $(TESTS),--tests '$(TESTS)') \
 	  --builds default --sims coverage --out $(OUT)/coverage \
-	  || echo "coverage: some runs failed, and the figures include them"
-	@verilator_coverage --write-info $(OUT)/coverage/merged.info \
-	  $$(find $(OUT)/coverage -name coverage.dat)
-	@awk -F'[:,]' \
+	  || { echo "coverage: some runs failed, and the figures include them"; status=1; }; \
+	verilator_coverage --write-info $(OUT)/coverage/merged.info \
+	  $$(find $(OUT)/coverage -name coverage.dat) || status=1; \
+	awk -F'[:,]' -v least=$(COVER_MIN) \
 	  '/^SF:/ { rtl = ($$2 ~ /(^|\/)rtl\//) } \
 	   rtl && /^DA:/ { lines++; if ($$3 > 0) lines_hit++ } \
 	   rtl && /^BRDA:/ { branches++; if ($$5 != "-" && $$5 > 0) branches_hit++ } \
-	   END { if (!lines) { print "coverage: no RTL line recorded"; exit 1 } \
-	         printf "line coverage %.1f%% (%d of %d)\n", 100 * lines_hit / lines, lines_hit, lines; \
-	         printf "branch coverage %.1f%% (%d of %d)\n", 100 * branches_hit / (branches ? branches : 1), branches_hit, branches }' \
-	  $(OUT)/coverage/merged.info
+	   END { if (!lines || !branches) { print "coverage: no RTL line or branch recorded"; exit 1 } \
+	         line_pct = 100 * lines_hit / lines; branch_pct = 100 * branches_hit / branches; \
+	         printf "line coverage %.1f%% (%d of %d)\n", line_pct, lines_hit, lines; \
+	         printf "branch coverage %.1f%% (%d of %d)\n", branch_pct, branches_hit, branches; \
+	         if (line_pct < least || branch_pct < least) { printf "coverage: below %d%%\n", least; exit 1 } }' \
+	  $(OUT)/coverage/merged.info || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(OUT)

@@ -83,8 +83,8 @@ make -j$(nproc) ci
 | `make test`        | every test of `dv/tests.txt`, in the simulator and in Verilator                      |
 | `make formal`      | every proof `dv/formal/*/*.sby`                                                       |
 | `make mutants`     | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the tree           |
-| `make ci`          | lint, elab, formal and mutants, then test                                             |
-| `make coverage`    | line and branch coverage of the top-level tests in the default build (not in CI)     |
+| `make ci`          | lint, elab, formal, mutants and coverage, then test                                   |
+| `make coverage`    | line and branch coverage of the top-level tests in the default build, at least 90 %  |
 | `make synth`       | synthesis and timing of `clm_top` at `SYNTH_BUILD` (default `ch4`)                    |
 | `make synth-full`  | synthesis and timing of `clm_top` in the default build                                |
 | `make synth-units` | synthesis and timing of each unit alone                                               |
@@ -142,8 +142,8 @@ Verilator builds (686 test runs).
   the period on each side) are our own assumption. At 230k cells even the
   4-channel build is far past the size that the router takes whole, so a
   layout will have to go unit by unit or at one channel.
-- Coverage is measured by `make coverage`, which is not part of CI yet, and
-  the test plan's cover points are not written as covergroups.
+- The test plan's cover points are not written as covergroups, so coverage
+  is measured on lines and branches only.
 - Only the coincidence detector has a proof. The proofs of a single increment
   per accept across bank swaps, of the zone-decision bound and of stream
   stability under backpressure are not written. Related concurrent
