@@ -38,10 +38,10 @@ SystemVerilog for 384 MHz on ASAP7.
 - Staged settings applied at drained line boundaries, clamped at the apply
 
 The ports, registers, record format and every rule the block follows are in
-the interface specification, `doc/interface.rst`. The design itself is
-described in `doc/design.rst`, the test plan is `doc/test_plan.rst`, and the
-findings of the design review are in `doc/design_review.rst`. The C register
-header is `include/clm_regs.h`.
+the Clematis-dToF interface specification. The design itself is described in
+the design description, and the test plan and the design review's findings
+have documents of their own. All four are in `doc/`. The C register header
+is `include/clm_regs.h`.
 
 ## Builds
 
