@@ -1,0 +1,22 @@
+[options]
+# Bounded, 12 steps: the first beat can leave at step 8 and the first TLAST
+# at step 11, so this covers the first line only. Deeper runs exceed the
+# CI budget.
+mode bmc
+depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+# The packer's own properties use implications, which read_slang does not
+# take, so the unit is read without them and the harness on its own.
+read_slang --ignore-assertions -D CLM_NUM_CH=2 -D CLM_ZONES=2 -D SYNTHESIS clm_pkg.sv clm_ram_1r1w.sv clm_out.sv --top clm_out
+read_slang -D CLM_NUM_CH=2 -D CLM_ZONES=2 -D SYNTHESIS -D FORMAL -D ORDER_CHECKS clm_pkg.sv clm_out_stream_proof.sv --top clm_out_stream_proof
+prep -top clm_out_stream_proof
+
+[files]
+../../../rtl/clm_pkg.sv
+../../../rtl/clm_ram_1r1w.sv
+../../../rtl/clm_out.sv
+clm_out_stream_proof.sv

@@ -1,0 +1,267 @@
+// Record packer stream against its input contract and a stream-order model
+//
+// Reset comes from a pin through the same two-stage synchronizer as in the
+// top level, so the port reset leads the internal one by a cycle. Lines start
+// against the record credits as in the sequencer, each lane sends its own
+// channels of the oldest open line in echo order, and the sink stalls at
+// will. One slot, free but constant, has its payload followed end to end.
+module clm_out_stream_proof
+  import clm_pkg::*;
+(
+    input logic                  i_clk,
+    input logic                  i_pin_rst_n,
+    input logic                  i_line_start,
+    input logic      [LANES-1:0] i_res_valid,
+    input lane_res_t [LANES-1:0] i_res,
+    input logic                  i_tready,
+    input logic      [ CH_W-1:0] i_track_chan,
+    input logic      [      1:0] i_track_echo
+);
+
+  localparam int unsigned CREDITS = 2 * NUM_CH;
+
+  function automatic int unsigned lane_chans(int unsigned lane);
+    return (NUM_CH + 1 - lane) / 2;
+  endfunction
+
+  function automatic beat_t beat_of(lane_res_t res);
+    beat_t beat;
+    beat.chan      = 5'(res.chan);
+    beat.echo      = res.echo;
+    beat.valid     = res.valid;
+    beat.saturated = res.saturated;
+    beat.reserved  = 1'b0;
+    beat.range     = res.range;
+    beat.intensity = res.intensity;
+    beat.width     = res.width;
+    beat.conf      = res.conf;
+    return beat;
+  endfunction
+
+  // Reset synchronizer as in the top level
+  logic                  init_r = 1'b1;
+  logic [RST_STAGES-1:0] stage_r = '0;
+  logic                  rst_n;
+  logic                  port_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+    if (!i_pin_rst_n) begin
+      stage_r <= '0;
+    end else begin
+      stage_r <= {stage_r[RST_STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_n      = stage_r[RST_STAGES-1];
+  assign port_rst_n = i_pin_rst_n & rst_n;
+
+  // Packer
+  logic               credit;
+  logic               line_written;
+  logic               line_sent;
+  logic               tvalid;
+  logic  [BEAT_W-1:0] tdata;
+  logic               tlast;
+  beat_t              head;
+
+  clm_out u_dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_port_rst_n  (port_rst_n),
+      .i_res_valid   (i_res_valid),
+      .i_res         (i_res),
+      .o_credit      (credit),
+      .o_line_written(line_written),
+      .o_line_sent   (line_sent),
+      .o_tvalid      (tvalid),
+      .i_tready      (i_tready),
+      .o_tdata       (tdata),
+      .o_tlast       (tlast)
+  );
+
+  assign head = beat_t'(tdata);
+
+  // Tracked slot, constant after the first step
+  logic [CH_W-1:0] track_chan_r;
+  logic [     1:0] track_echo_r;
+
+  always_ff @(posedge i_clk) begin
+    track_chan_r <= i_track_chan;
+    track_echo_r <= i_track_echo;
+  end
+
+  always_comb begin
+    if (init_r) begin
+      assume (!i_pin_rst_n);
+    end else begin
+      assume (i_track_chan == track_chan_r);
+      assume (i_track_echo == track_echo_r);
+    end
+    assume (32'(i_track_chan) < NUM_CH);
+    assume (32'(i_track_echo) < ZONES);
+  end
+
+  // Record credits as the sequencer counts them
+  logic [CREDIT_W-1:0] credit_r;
+  logic                line_start;
+
+  assign line_start = i_line_start && rst_n && (credit_r >= CREDIT_W'(NUM_CH));
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      credit_r <= CREDIT_W'(CREDITS);
+    end else begin
+      credit_r <= credit_r + CREDIT_W'(credit) - (line_start ? CREDIT_W'(NUM_CH) : '0);
+    end
+  end
+
+  // Lane order, channels of the lane then echoes, oldest open line first
+  logic [LANES-1:0][     1:0] open_r;
+  logic [LANES-1:0]           parity_r;
+  logic [LANES-1:0][CH_W-1:0] chan_r;
+  logic [LANES-1:0][     1:0] echo_r;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic chan_last;
+    logic echo_last;
+
+    assign chan_last = (32'(chan_r[lane]) + 2 >= NUM_CH);
+    assign echo_last = (echo_r[lane] == 2'(ZONES - 1));
+
+    always_comb begin
+      if (i_res_valid[lane]) begin
+        assume (rst_n);
+        assume (lane_chans(lane) > 0);
+        assume (open_r[lane] != '0);
+        assume (i_res[lane].chan == chan_r[lane]);
+        assume (i_res[lane].echo == echo_r[lane]);
+        assume (i_res[lane].parity == parity_r[lane]);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!rst_n) begin
+        open_r[lane]   <= '0;
+        parity_r[lane] <= 1'b0;
+        chan_r[lane]   <= CH_W'(lane);
+        echo_r[lane]   <= '0;
+      end else begin
+        open_r[lane] <= open_r[lane] + 2'(line_start)
+            - 2'(i_res_valid[lane] && chan_last && echo_last);
+        if (i_res_valid[lane]) begin
+          echo_r[lane] <= echo_last ? '0 : echo_r[lane] + 1'b1;
+          if (echo_last) begin
+            chan_r[lane] <= chan_last ? CH_W'(lane) : chan_r[lane] + CH_W'(2);
+            if (chan_last) begin
+              parity_r[lane] <= ~parity_r[lane];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Payload of the tracked slot in each line parity
+  beat_t [1:0] track_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (i_res_valid[lane] && i_res[lane].chan == track_chan_r
+          && i_res[lane].echo == track_echo_r) begin
+        track_beat_r[i_res[lane].parity] <= beat_of(i_res[lane]);
+      end
+    end
+  end
+
+  // Stream order model
+  logic            out_parity_r;
+  logic [CH_W-1:0] out_chan_r;
+  logic [     1:0] out_echo_r;
+  logic            out_last;
+
+  assign out_last = (out_chan_r == CH_W'(NUM_CH - 1)) && (out_echo_r == 2'(ZONES - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!port_rst_n) begin
+      out_parity_r <= 1'b0;
+      out_chan_r   <= '0;
+      out_echo_r   <= '0;
+    end else if (tvalid && i_tready) begin
+      if (out_echo_r == 2'(ZONES - 1)) begin
+        out_echo_r <= '0;
+        if (out_chan_r == CH_W'(NUM_CH - 1)) begin
+          out_chan_r   <= '0;
+          out_parity_r <= ~out_parity_r;
+        end else begin
+          out_chan_r <= out_chan_r + 1'b1;
+        end
+      end else begin
+        out_echo_r <= out_echo_r + 1'b1;
+      end
+    end
+  end
+
+  // Stream state of the previous cycle
+  logic              stall_r = 1'b0;
+  logic              port_rst_q = 1'b1;
+  logic [BEAT_W-1:0] tdata_r;
+  logic              tlast_r;
+
+  always_ff @(posedge i_clk) begin
+    stall_r    <= port_rst_n && tvalid && !i_tready;
+    port_rst_q <= port_rst_n;
+    tdata_r    <= tdata;
+    tlast_r    <= tlast;
+  end
+
+  // Checks
+  always_comb begin
+    if (stall_r) begin
+      assert (tvalid);
+      assert (tdata == tdata_r);
+      assert (tlast == tlast_r);
+    end
+    if (!port_rst_q) begin
+      assert (!tvalid);
+    end
+  end
+
+  // Order and payload, bounded run only. Their induction did not finish
+  // within the time budget.
+`ifdef ORDER_CHECKS
+  always_comb begin
+    if (!init_r && tvalid) begin
+      assert (head.chan == 5'(out_chan_r));
+      assert (head.echo == out_echo_r);
+      assert (tlast == out_last);
+      if (out_chan_r == track_chan_r && out_echo_r == track_echo_r) begin
+        assert (head == track_beat_r[out_parity_r]);
+      end
+    end
+  end
+`endif
+
+`ifndef FORMAL
+  a_tvalid_hold :
+  assert property (@(posedge i_clk) disable iff (!port_rst_n)
+      tvalid && !i_tready |=> tvalid && $stable(
+      tdata
+  ) && $stable(
+      tlast
+  ));
+
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !port_rst_n |=> !tvalid);
+
+  a_beat_order :
+  assert property (@(posedge i_clk)
+      tvalid |-> head.chan == 5'(out_chan_r) && head.echo == out_echo_r && tlast == out_last);
+
+  a_tracked_payload :
+  assert property (@(posedge i_clk)
+      tvalid && out_chan_r == track_chan_r && out_echo_r == track_echo_r
+      |-> head == track_beat_r[out_parity_r]);
+`endif
+
+endmodule
