@@ -117,6 +117,8 @@ seed per test.
 | Ranges within 1/16 fine bin of the double-precision model, 2,000 pixels | 99 % | 99.6 % to 99.9 % per build | `make test` (`rng_lane_ranging`) |
 | Records bit-exact to the fixed-point model | every record | every record of every test | `make test` |
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
+| Stream held stable under backpressure, closed after a port reset (record packer, 2 channels) | proof | proved (property-directed reachability) | `make formal` |
+| Beat order, TLAST and payload of the record packer | proof | bounded check to depth 12 only, about one line | `make formal` |
 | Planted faults | 30, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.3 % of lines (1680 of 1691), 99.1 % of branches (1258 of 1269), no exclusion | `make coverage` |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +44 ps estimated with wires, +63 ps ideal clock, 770k cells | `make synth-full` |
@@ -144,11 +146,13 @@ Verilator builds (686 test runs).
   layout will have to go unit by unit or at one channel.
 - The test plan's cover points are not written as covergroups, so coverage
   is measured on lines and branches only.
-- Only the coincidence detector has a proof. The proofs of a single increment
-  per accept across bank swaps, of the zone-decision bound and of stream
-  stability under backpressure are not written. Related concurrent
-  assertions (stream stability, one write per coarse word per shot, the
-  decision budget) run in every simulation.
+- The proofs of a single increment per accept across bank swaps and of the
+  zone-decision bound are not written, and the record packer's beat order
+  is only checked to depth 12, which covers about one line and no buffer
+  wrap. Related concurrent assertions (one write per coarse word per shot,
+  the decision budget, beat order) run in every simulation. The packer's own
+  concurrent assertions are not part of its proof, because the proof tool
+  reads it with assertions ignored.
 - Mutants: no line of `clm_coinc`, `clm_out` or `clm_rng` was drawn, so the
   draw says nothing about their tests. Row m11 is waived on an argument about
   the tap protocol that the equivalence checker could not prove, and m25
