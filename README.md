@@ -150,7 +150,8 @@ Verilator builds (686 test runs).
   zone-decision bound are not written, and the record packer's beat order
   is only checked to depth 12, which covers about one line and no buffer
   wrap. Related concurrent assertions (one write per coarse word per shot,
-  the decision budget, beat order) run in every simulation. The packer's own
+  the decision budget) run in every simulation, and the testbenches check
+  the beat order against the model. The packer's own
   concurrent assertions are not part of its proof, because the proof tool
   reads it with assertions ignored.
 - Mutants: no line of `clm_coinc`, `clm_out` or `clm_rng` was drawn, so the
