@@ -66,6 +66,7 @@ top_line_count          A counted run stops after its lines and clears EN
 top_disable_mid_line    EN cleared in mid-line finishes the line
 top_update_busy         An update written during a run is applied at the drained line boundary
 top_clamp_apply         Out-of-range settings are clamped at the apply
+top_random              A whole random configuration, scene and sink per seed, with updates in mid-run
 ======================= ===============================================================
 
 Targets
@@ -82,6 +83,27 @@ accepting in every cycle
 99 % of ranges within 1/16 fine bin of the double rng_lane_ranging        all
 model, every result bit-exact
 ================================================= ======================= ==========
+
+Proofs
+------
+
+================================ =========================================================== ==============
+Proof                            Property                                                    Kind
+================================ =========================================================== ==============
+clm_coinc                        Events equal a one-position-per-step model, 4 SPADs,        k-induction
+                                 window up to 8, any N and holdoff, across cycle boundaries
+clm_out_stream                   Stream held stable while not ready, closed after a port     unbounded
+                                 reset, 2 channels
+clm_out_order                    Beats in channel and echo order, TLAST on the last beat,    bounded, 12
+                                 payload of one tracked slot
+================================ =========================================================== ==============
+
+Planted faults
+--------------
+
+Thirty one-line faults, drawn once across the units, are run against their
+own tests by ``make mutants``. The table and the fate of every survivor are
+kept with the mutation scripts.
 
 Planned
 -------
