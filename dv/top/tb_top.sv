@@ -297,22 +297,36 @@ module tb_top;
     u_laser.apply(c.period, c.seed, c.dither_en, c.kc, c.kf);
   endtask
 
+  // Staged register words of a configuration, in write order
+  typedef struct {
+    int addr;
+    logic [31:0] value;
+  } reg_word_t;
+
+  function automatic void staged_words(clm_tb_cfg c, ref reg_word_t words[$]);
+    words.delete();
+    words.push_back('{clm_tb_reg("LINE", 0), c.kc | (c.kf << 8)});
+    words.push_back('{clm_tb_reg("PERIOD", 0), c.period});
+    words.push_back('{clm_tb_reg("LINE_COUNT", 0), c.line_count});
+    words.push_back('{clm_tb_reg("DITHER", 0),
+                    c.seed | (c.dither_en ? clm_tb_reg("DITHER_EN", 0) : 0)});
+    words.push_back('{clm_tb_reg("COINC", 0), c.coinc_n | (c.window << 8) | (c.holdoff << 16)});
+    words.push_back('{clm_tb_reg("BLANK", 0), c.blank});
+    words.push_back('{clm_tb_reg("PEAK", 0), c.boxcar | (c.cfar_k << 8) | (c.min_sep << 16)});
+    foreach (c.walk[i]) words.push_back('{clm_tb_reg("WALK", i), c.walk[i] & 'hFFFF});
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      words.push_back('{clm_tb_reg("CH_MASK", ch), c.mask[ch]});
+      words.push_back('{clm_tb_reg("CH_T0", ch), c.t0[ch]});
+      words.push_back('{clm_tb_reg("CH_CAL", ch), c.cal[ch] & 'hFFFF});
+    end
+  endfunction
+
   // Staging writes only
   task automatic stage(clm_tb_cfg c);
+    reg_word_t words[$];
     c.clamp_all();
-    apb.write(clm_tb_reg("LINE", 0), c.kc | (c.kf << 8));
-    apb.write(clm_tb_reg("PERIOD", 0), c.period);
-    apb.write(clm_tb_reg("LINE_COUNT", 0), c.line_count);
-    apb.write(clm_tb_reg("DITHER", 0), c.seed | (c.dither_en ? clm_tb_reg("DITHER_EN", 0) : 0));
-    apb.write(clm_tb_reg("COINC", 0), c.coinc_n | (c.window << 8) | (c.holdoff << 16));
-    apb.write(clm_tb_reg("BLANK", 0), c.blank);
-    apb.write(clm_tb_reg("PEAK", 0), c.boxcar | (c.cfar_k << 8) | (c.min_sep << 16));
-    foreach (c.walk[i]) apb.write(clm_tb_reg("WALK", i), c.walk[i] & 'hFFFF);
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      apb.write(clm_tb_reg("CH_MASK", ch), c.mask[ch]);
-      apb.write(clm_tb_reg("CH_T0", ch), c.t0[ch]);
-      apb.write(clm_tb_reg("CH_CAL", ch), c.cal[ch] & 'hFFFF);
-    end
+    staged_words(c, words);
+    foreach (words[i]) apb.write(words[i].addr, words[i].value);
   endtask
 
   // A read that also returns the cycle of its access phase
@@ -1139,19 +1153,9 @@ module tb_top;
 
   // Staged registers against the last applied settings
   task automatic check_staged(clm_tb_cfg c);
-    apb.check(clm_tb_reg("LINE", 0), c.kc | (c.kf << 8));
-    apb.check(clm_tb_reg("PERIOD", 0), c.period);
-    apb.check(clm_tb_reg("LINE_COUNT", 0), c.line_count);
-    apb.check(clm_tb_reg("DITHER", 0), c.seed | (c.dither_en ? clm_tb_reg("DITHER_EN", 0) : 0));
-    apb.check(clm_tb_reg("COINC", 0), c.coinc_n | (c.window << 8) | (c.holdoff << 16));
-    apb.check(clm_tb_reg("BLANK", 0), c.blank);
-    apb.check(clm_tb_reg("PEAK", 0), c.boxcar | (c.cfar_k << 8) | (c.min_sep << 16));
-    foreach (c.walk[i]) apb.check(clm_tb_reg("WALK", i), c.walk[i] & 'hFFFF);
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      apb.check(clm_tb_reg("CH_MASK", ch), c.mask[ch]);
-      apb.check(clm_tb_reg("CH_T0", ch), c.t0[ch]);
-      apb.check(clm_tb_reg("CH_CAL", ch), c.cal[ch] & 'hFFFF);
-    end
+    reg_word_t words[$];
+    staged_words(c, words);
+    foreach (words[i]) apb.check(words[i].addr, words[i].value);
   endtask
 
   task automatic test_random();
