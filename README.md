@@ -124,7 +124,7 @@ seed per test.
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +44 ps estimated with wires, +63 ps ideal clock, 770k cells | `make synth-full` |
 | Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +64 ps estimated, +143 ps ideal clock, 230k cells | `make synth` |
 
-A full `make ci` took 38 minutes on eight cores, most of it in
+A full `make ci` took 26 to 38 minutes on eight cores, most of it in
 Verilator builds (704 test runs and the coverage run).
 
 ## Known issues
