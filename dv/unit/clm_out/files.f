@@ -1,1 +1,2 @@
+dv/common/clm_tb_reset.sv
 dv/unit/clm_out/tb_clm_out.sv

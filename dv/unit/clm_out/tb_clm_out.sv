@@ -7,22 +7,17 @@ module tb_clm_out;
 
   logic clk = 1'b0;
   logic rst_pin;
-  logic [RST_STAGES-1:0] rst_stage;
   logic rst_n;
   logic port_rst_n;
 
   always #5 clk = ~clk;
 
-  always_ff @(posedge clk) begin
-    if (!rst_pin) begin
-      rst_stage <= '0;
-    end else begin
-      rst_stage <= {rst_stage[RST_STAGES-2:0], 1'b1};
-    end
-  end
-
-  assign rst_n      = rst_stage[RST_STAGES-1];
-  assign port_rst_n = rst_pin & rst_n;
+  clm_tb_reset u_reset (
+      .i_clk       (clk),
+      .i_rst_pin   (rst_pin),
+      .o_rst_n     (rst_n),
+      .o_port_rst_n(port_rst_n)
+  );
 
   logic      [ LANES-1:0] res_valid;
   lane_res_t [ LANES-1:0] res;
