@@ -11,6 +11,7 @@ module clm_chan
     input  logic                                   i_cnt_clr,
     output logic       [          31:0]            o_singles,
     output logic       [          31:0]            o_accepts,
+    output stat_cnt_t                              o_stat_cnt,
     output logic                                   o_zone_load,
     output zone_set_t                              o_zones,
     output logic       [     AMB_W-1:0]            o_ambient,
@@ -46,15 +47,10 @@ module clm_chan
 
   gate_t                  gate;
   event_t                 event_s;
+  logic   [SINGLES_W-1:0] singles_inc;
   logic                   tap_valid;
   logic   [CH_ADDR_W-1:0] tap_addr;
   logic   [   WORD_W-1:0] tap_data;
-  logic                   bank_done;
-  logic                   scan_req;
-  logic   [CH_ADDR_W-1:0] scan_addr;
-  logic                   scan_done;
-  logic                   scan_valid;
-  logic   [   WORD_W-1:0] scan_data;
 
   clm_fe u_fe (
       .i_clk   (i_clk),
@@ -67,15 +63,25 @@ module clm_chan
   );
 
   clm_coinc u_coinc (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_cfg    (cfg_r),
-      .i_gate   (gate),
-      .i_cnt_clr(i_cnt_clr),
-      .o_event  (event_s),
-      .o_singles(o_singles),
-      .o_accepts(o_accepts)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (cfg_r),
+      .i_gate       (gate),
+      .i_cnt_clr    (i_cnt_clr),
+      .o_event      (event_s),
+      .o_singles    (o_singles),
+      .o_accepts    (o_accepts),
+      .o_singles_inc(singles_inc)
   );
+
+  // Statistics counts, aligned with the event beat
+  always_comb begin
+    o_stat_cnt         = '0;
+    o_stat_cnt.valid   = event_s.valid;
+    o_stat_cnt.parity  = event_s.phase.parity;
+    o_stat_cnt.accept  = event_s.hit;
+    o_stat_cnt.singles = singles_inc;
+  end
 
   clm_chist u_chist (
       .i_clk          (i_clk),
@@ -84,12 +90,6 @@ module clm_chan
       .o_tap_valid    (tap_valid),
       .o_tap_addr     (tap_addr),
       .o_tap_data     (tap_data),
-      .o_bank_done    (bank_done),
-      .i_scan_req     (scan_req),
-      .i_scan_addr    (scan_addr),
-      .i_scan_done    (scan_done),
-      .o_scan_valid   (scan_valid),
-      .o_scan_data    (scan_data),
       .i_dma_req      (i_dma_req),
       .i_dma_bank     (i_dma_bank),
       .i_dma_addr     (i_dma_addr),
@@ -101,21 +101,15 @@ module clm_chan
   );
 
   clm_peak u_peak (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (cfg_r),
-      .i_tap_valid (tap_valid),
-      .i_tap_addr  (tap_addr),
-      .i_tap_data  (tap_data),
-      .i_bank_done (bank_done),
-      .o_scan_req  (scan_req),
-      .o_scan_addr (scan_addr),
-      .o_scan_done (scan_done),
-      .i_scan_valid(scan_valid),
-      .i_scan_data (scan_data),
-      .o_zone_load (o_zone_load),
-      .o_zones     (o_zones),
-      .o_ambient   (o_ambient)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (cfg_r),
+      .i_tap_valid(tap_valid),
+      .i_tap_addr (tap_addr),
+      .i_tap_data (tap_data),
+      .o_zone_load(o_zone_load),
+      .o_zones    (o_zones),
+      .o_ambient  (o_ambient)
   );
 
   clm_fhist u_fhist (

@@ -5,7 +5,7 @@
 // of its bins, the eight increments are gathered while its bins pass, and the sum
 // is written two cycles after the last bin. The first coarse shot of a line skips
 // the read, which clears the bank lazily. Outside those two accumulator slots
-// the bank port serves the zone scan and then the histogram readout.
+// the bank port serves the histogram readout.
 module clm_chist
   import clm_pkg::*;
 (
@@ -16,13 +16,6 @@ module clm_chist
     output logic                   o_tap_valid,
     output logic   [CH_ADDR_W-1:0] o_tap_addr,
     output logic   [   WORD_W-1:0] o_tap_data,
-    output logic                   o_bank_done,
-    // zone scan port
-    input  logic                   i_scan_req,
-    input  logic   [CH_ADDR_W-1:0] i_scan_addr,
-    input  logic                   i_scan_done,
-    output logic                   o_scan_valid,
-    output logic   [   WORD_W-1:0] o_scan_data,
     // histogram readout port
     input  logic                   i_dma_req,
     input  logic                   i_dma_bank,
@@ -159,31 +152,14 @@ module clm_chist
 
   // Final-shot tap
   logic tap_last;
-  logic bank_done_r;
-  logic scan_bank_r;
 
   assign o_tap_valid = wr_valid_r && wr_last_r;
   assign o_tap_addr  = wr_addr_r;
   assign o_tap_data  = wr_data_r;
   assign tap_last    = o_tap_valid && (wr_addr_r == LAST_WORD);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bank_done_r <= 1'b0;
-      scan_bank_r <= 1'b0;
-    end else begin
-      bank_done_r <= tap_last;
-      if (tap_last) begin
-        scan_bank_r <= wr_bank_r;
-      end
-    end
-  end
-
-  assign o_bank_done = bank_done_r;
-
-  // Port arbitration, accumulator then scan then readout
+  // Port arbitration, accumulator then readout
   logic [BANKS-1:0] acc_use;
-  logic [BANKS-1:0] scan_use;
   logic [BANKS-1:0] dma_use;
   logic [BANKS-1:0] ram_en;
   logic [BANKS-1:0] ram_we;
@@ -191,24 +167,21 @@ module clm_chist
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      acc_use[b]  = (wr_valid_r && (wr_bank_r == 1'(b))) || (acc_rd && (event_r.phase.parity == 1'(b)));
-      scan_use[b] = i_scan_req && (scan_bank_r == 1'(b));
+      acc_use[b] = (wr_valid_r && (wr_bank_r == 1'(b))) || (acc_rd && (event_r.phase.parity == 1'(b)));
     end
   end
 
-  assign o_dma_gnt = i_dma_req && !acc_use[i_dma_bank] && !scan_use[i_dma_bank];
+  assign o_dma_gnt = i_dma_req && !acc_use[i_dma_bank];
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       dma_use[b] = o_dma_gnt && (i_dma_bank == 1'(b));
-      ram_en[b]  = i_rst_n && (acc_use[b] || scan_use[b] || dma_use[b]);
+      ram_en[b]  = i_rst_n && (acc_use[b] || dma_use[b]);
       ram_we[b]  = wr_valid_r && (wr_bank_r == 1'(b));
       if (ram_we[b]) begin
         ram_addr[b] = wr_addr_r;
       end else if (acc_rd && (event_r.phase.parity == 1'(b))) begin
         ram_addr[b] = word;
-      end else if (scan_use[b]) begin
-        ram_addr[b] = i_scan_addr;
       end else begin
         ram_addr[b] = i_dma_addr;
       end
@@ -229,47 +202,36 @@ module clm_chist
     );
   end
 
-  // Read data return, two cycles after the request
-  logic scan_rd_r;
-  logic scan_rd_bank_r;
+  // Read data return, two cycles after the grant
   logic dma_rd_r;
   logic dma_rd_bank_r;
-  logic scan_valid_r;
   logic dma_valid_r;
-  logic [WORD_W-1:0] scan_data_r;
   logic [WORD_W-1:0] dma_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scan_rd_r    <= 1'b0;
-      dma_rd_r     <= 1'b0;
-      scan_valid_r <= 1'b0;
-      dma_valid_r  <= 1'b0;
+      dma_rd_r    <= 1'b0;
+      dma_valid_r <= 1'b0;
     end else begin
-      scan_rd_r    <= i_scan_req;
-      dma_rd_r     <= o_dma_gnt;
-      scan_valid_r <= scan_rd_r;
-      dma_valid_r  <= dma_rd_r;
+      dma_rd_r    <= o_dma_gnt;
+      dma_valid_r <= dma_rd_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    scan_rd_bank_r <= scan_bank_r;
-    dma_rd_bank_r  <= i_dma_bank;
-    if (scan_rd_r) begin
-      scan_data_r <= rdata[scan_rd_bank_r];
-    end
+    dma_rd_bank_r <= i_dma_bank;
     if (dma_rd_r) begin
       dma_data_r <= rdata[dma_rd_bank_r];
     end
   end
 
-  assign o_scan_valid = scan_valid_r;
-  assign o_scan_data  = scan_data_r;
-  assign o_dma_valid  = dma_valid_r;
-  assign o_dma_data   = dma_data_r;
+  assign o_dma_valid = dma_valid_r;
+  assign o_dma_data  = dma_data_r;
 
   // Readable banks
+  // A bank opens for the readout once the zone decision has taken its last
+  // tap word, and closes at the first coarse gate of the next line of its
+  // parity.
   logic [BANKS-1:0] readable_r;
   logic [BANKS-1:0] lost_r;
   logic [BANKS-1:0] reclaim;
@@ -289,7 +251,7 @@ module clm_chist
         lost_r[b] <= reclaim[b] && readable_r[b];
         if (reclaim[b]) begin
           readable_r[b] <= 1'b0;
-        end else if (i_scan_done && (scan_bank_r == 1'(b))) begin
+        end else if (tap_last && (wr_bank_r == 1'(b))) begin
           readable_r[b] <= 1'b1;
         end
       end
@@ -313,12 +275,8 @@ module clm_chist
     end
   end
 
-  a_scan_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scan_req |-> !acc_use[scan_bank_r])
-  else $error("clm_chist: scan request collides with the accumulator");
-
   a_dma_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_gnt |-> !acc_use[i_dma_bank] && !scan_use[i_dma_bank])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_gnt |-> !acc_use[i_dma_bank])
   else $error("clm_chist: readout granted on a busy bank");
 
   a_one_access :
@@ -339,10 +297,6 @@ module clm_chist
   a_tap_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tap_valid && !shot_open_r |-> (o_tap_addr == '0))
   else $error("clm_chist: tap does not start at word 0");
-
-  a_bank_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bank_done |-> $past(tap_last))
-  else $error("clm_chist: bank done without the last tap");
 
   a_mask_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_beat && (slot != '0) |-> $past(

@@ -10,14 +10,15 @@
 module clm_coinc
   import clm_pkg::*;
 (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    input  cfg_t          i_cfg,
-    input  gate_t         i_gate,
-    input  logic          i_cnt_clr,
-    output event_t        o_event,
-    output logic   [31:0] o_singles,
-    output logic   [31:0] o_accepts
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  cfg_t                   i_cfg,
+    input  gate_t                  i_gate,
+    input  logic                   i_cnt_clr,
+    output event_t                 o_event,
+    output logic   [         31:0] o_singles,
+    output logic   [         31:0] o_accepts,
+    output logic   [SINGLES_W-1:0] o_singles_inc
 );
 
   // Earlier cycles a window can reach into
@@ -221,6 +222,8 @@ module clm_coinc
   end
 
   // Counters
+  assign o_singles_inc = singles_sum_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_cnt_clr) begin
       o_singles <= '0;

@@ -3,7 +3,7 @@
 // The tapped words are serialised into one coarse bin per cycle, which keeps
 // pace with the tap (eight bins per eight cycles), so the whole greedy peak
 // selection runs in a single pass while the last coarse shot streams in and
-// the bank scan port is not needed. Exactness comes from splitting every pick
+// the bank is never read back. Exactness comes from splitting every pick
 // at the running leader: a prefix machine on the peak stream delayed by S bins
 // holds the best pair left of the leader, and a suffix machine that restarts
 // when the leader moves holds the best pair right of it. The ambient path
@@ -18,12 +18,6 @@ module clm_peak
     input  logic                      i_tap_valid,
     input  logic      [CH_ADDR_W-1:0] i_tap_addr,
     input  logic      [   WORD_W-1:0] i_tap_data,
-    input  logic                      i_bank_done,
-    output logic                      o_scan_req,
-    output logic      [CH_ADDR_W-1:0] o_scan_addr,
-    output logic                      o_scan_done,
-    input  logic                      i_scan_valid,
-    input  logic      [   WORD_W-1:0] i_scan_data,
     output logic                      o_zone_load,
     output zone_set_t                 o_zones,
     output logic      [    AMB_W-1:0] o_ambient
@@ -608,21 +602,6 @@ module clm_peak
   assign o_zones     = zones_r;
   assign o_ambient   = ambient_r;
 
-  // Bank release, the scan port is not used
-  logic scan_done_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scan_done_r <= 1'b0;
-    end else begin
-      scan_done_r <= i_bank_done;
-    end
-  end
-
-  assign o_scan_req  = 1'b0;
-  assign o_scan_addr = '0;
-  assign o_scan_done = scan_done_r;
-
   // Checks
   logic [7:0] budget_r;
   logic       budget_run_r;
@@ -641,9 +620,9 @@ module clm_peak
     end
   end
 
-  // Scan port and spare window bin are not needed by the single-pass search
+  // The spare window bin is not needed by the single-pass search
   logic unused_peak;
-  assign unused_peak = ^{i_scan_valid, i_scan_data, second, third, win_r[BOX_MAX-1]};
+  assign unused_peak = ^{second, third, win_r[BOX_MAX-1]};
 
   a_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -86,6 +86,55 @@ package clm_pkg;
   localparam int unsigned AXI_ADDR_W = 32;
   localparam int unsigned AXI_DATA_W = 128;
 
+  // Histogram readout
+  localparam int unsigned DMA_BURST_MAX = 16;
+  localparam int unsigned DMA_OUTSTANDING = 8;
+  localparam int unsigned DMA_CH_BYTES = CH_WORDS * WORD_W / 8;
+  localparam int unsigned DMA_ALIGN_W = 4;
+
+  typedef enum logic [1:0] {
+    DMA_OK      = 2'd0,
+    DMA_SLVERR  = 2'd1,
+    DMA_DECERR  = 2'd2,
+    DMA_OVERRUN = 2'd3
+  } dma_err_e;
+
+  // Capture settings, taken at the arm
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] base;
+    logic [NUM_CH-1:0]     mask;
+  } dma_cfg_t;
+
+  typedef struct packed {
+    logic                  busy;
+    logic                  done;
+    dma_err_e              err;
+    logic [AXI_ADDR_W-1:0] addr;
+  } dma_status_t;
+
+  // Statistics
+  // A period holds at most 65535 lines of 510 shots. Singles can then reach
+  // 65535 x 510 x 768 x 16 x 8 and accepts 65535 x 510 x 768.
+  localparam int unsigned STAT_PERIOD_W = 16;
+  localparam int unsigned STAT_THR_W = 16;
+  localparam int unsigned STAT_SINGLES_W = 42;
+  localparam int unsigned STAT_ACCEPTS_W = 35;
+  localparam int unsigned STAT_NORET_W = 16;
+  localparam int unsigned STAT_SAT_W = 18;
+  localparam int unsigned STAT_COUNT_W = 16;
+
+  typedef struct packed {
+    logic [STAT_SINGLES_W-1:0] singles;
+    logic [STAT_ACCEPTS_W-1:0] accepts;
+    logic [STAT_NORET_W-1:0]   noret;
+    logic [STAT_SAT_W-1:0]     sat;
+  } stat_snap_t;
+
+  typedef struct packed {
+    logic [STAT_THR_W-1:0] sat;
+    logic [STAT_THR_W-1:0] noret;
+  } stat_thr_t;
+
   // Reset distribution depth
   localparam int unsigned RST_STAGES = 2;
 
@@ -124,6 +173,14 @@ package clm_pkg;
     logic [SUB_W-1:0] sub;
     phase_t phase;
   } event_t;
+
+  // Statistics counts of one channel, one per gate beat
+  typedef struct packed {
+    logic valid;
+    logic parity;
+    logic accept;
+    logic [SINGLES_W-1:0] singles;
+  } stat_cnt_t;
 
   // Zone decision of one channel, zones in range order
   typedef struct packed {
@@ -213,14 +270,32 @@ package clm_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_COINC = 12'h030;
   localparam logic [APB_ADDR_W-1:0] REG_BLANK = 12'h034;
   localparam logic [APB_ADDR_W-1:0] REG_PEAK = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_PERIOD = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_STATUS = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_ALARM_NORET = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_ALARM_SAT = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_DMA_BASE = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_DMA_MASK = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_DMA_CTRL = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] REG_DMA_STATUS = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] REG_DMA_ADDR = 12'h070;
   localparam logic [APB_ADDR_W-1:0] REG_WALK = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_CH = 12'h400;
   localparam int unsigned REG_CH_STRIDE = 32;
   localparam logic [4:0] REG_CH_MASK = 5'h00;
   localparam logic [4:0] REG_CH_T0 = 5'h04;
   localparam logic [4:0] REG_CH_CAL = 5'h08;
+  localparam logic [4:0] REG_CH_ALARM = 5'h0C;
   localparam logic [4:0] REG_CH_SINGLES = 5'h10;
   localparam logic [4:0] REG_CH_ACCEPTS = 5'h14;
+  localparam logic [APB_ADDR_W-1:0] REG_ST = 12'h800;
+  localparam logic [4:0] REG_ST_SINGLES_LO = 5'h00;
+  localparam logic [4:0] REG_ST_SINGLES_HI = 5'h04;
+  localparam logic [4:0] REG_ST_ACCEPTS_LO = 5'h08;
+  localparam logic [4:0] REG_ST_ACCEPTS_HI = 5'h0C;
+  localparam logic [4:0] REG_ST_NORET = 5'h10;
+  localparam logic [4:0] REG_ST_SAT = 5'h14;
+  localparam logic [4:0] REG_ST_AMBIENT = 5'h18;
 
   localparam logic [31:0] ID_VALUE = 32'h434C_4D01;
 

@@ -88,6 +88,7 @@ module clm_top
   // Channel side
   logic       [NUM_CH-1:0][          31:0]            singles;
   logic       [NUM_CH-1:0][          31:0]            accepts;
+  stat_cnt_t  [NUM_CH-1:0]                            stat_cnt;
   logic       [NUM_CH-1:0]                            zone_load;
   zone_set_t  [NUM_CH-1:0]                            zones;
   logic       [NUM_CH-1:0][     AMB_W-1:0]            ambient;
@@ -170,6 +171,7 @@ module clm_top
         .i_cnt_clr      (cnt_clr),
         .o_singles      (singles[ch]),
         .o_accepts      (accepts[ch]),
+        .o_stat_cnt     (stat_cnt[ch]),
         .o_zone_load    (zone_load[ch]),
         .o_zones        (zones[ch]),
         .o_ambient      (ambient[ch]),
@@ -249,7 +251,7 @@ module clm_top
 
   // Outputs kept for the readout and statistics units
   logic unused_ok;
-  assign unused_ok = ^{i_pprot, i_awready, i_wready, i_bvalid, i_bresp, zone_load, zones, ambient,
+  assign unused_ok = ^{i_pprot, i_awready, i_wready, i_bvalid, i_bresp, zone_load, zones, ambient, stat_cnt,
                        dma_gnt, dma_valid, dma_data, bank_readable, bank_lost, rng_busy};
 
 endmodule

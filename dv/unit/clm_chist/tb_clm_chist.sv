@@ -1,4 +1,4 @@
-// Coarse histogram testbench: accumulation, tap, scan port and readout port
+// Coarse histogram testbench: accumulation, tap and readout port
 module tb_clm_chist;
   import clm_pkg::*;
 
@@ -11,12 +11,6 @@ module tb_clm_chist;
   logic                   tap_valid;
   logic   [CH_ADDR_W-1:0] tap_addr;
   logic   [   WORD_W-1:0] tap_data;
-  logic                   bank_done;
-  logic                   scan_req;
-  logic   [CH_ADDR_W-1:0] scan_addr;
-  logic                   scan_done;
-  logic                   scan_valid;
-  logic   [   WORD_W-1:0] scan_data;
   logic                   dma_req;
   logic                   dma_bank;
   logic   [CH_ADDR_W-1:0] dma_addr;
@@ -33,12 +27,6 @@ module tb_clm_chist;
       .o_tap_valid    (tap_valid),
       .o_tap_addr     (tap_addr),
       .o_tap_data     (tap_data),
-      .o_bank_done    (bank_done),
-      .i_scan_req     (scan_req),
-      .i_scan_addr    (scan_addr),
-      .i_scan_done    (scan_done),
-      .o_scan_valid   (scan_valid),
-      .o_scan_data    (scan_data),
       .i_dma_req      (dma_req),
       .i_dma_bank     (dma_bank),
       .i_dma_addr     (dma_addr),
@@ -65,15 +53,14 @@ module tb_clm_chist;
   end
 
   // Reference histograms built from the stimulus
-  int unsigned              hist           [2] [GATE_CYCLES];
-  logic        [WORD_W-1:0] final_words    [2] [   CH_WORDS];
-  bit                       final_ok       [2];
-  bit                       scan_done_given[2];
+  int unsigned              hist         [2] [GATE_CYCLES];
+  logic        [WORD_W-1:0] final_words  [2] [   CH_WORDS];
+  bit                       final_ok     [2];
+  bit                       complete     [2];
   bit                       in_last_shot;
   bit                       acc_bank;
   bit                       acc_active;
   bit                       acc_first;
-  bit                       scan_bank;
 
   function automatic logic [WORD_W-1:0] ref_word(int b, int w);
     logic [WORD_W-1:0] word;
@@ -83,7 +70,7 @@ module tb_clm_chist;
     return word;
   endfunction
 
-  // Tap and bank-done monitor
+  // Tap and bank completion monitor
   int unsigned next_tap;
   int unsigned taps;
   int unsigned dones;
@@ -108,29 +95,24 @@ module tb_clm_chist;
         end
         next_tap = (next_tap + 1) % CH_WORDS;
       end
-      if (bank_done) begin
+      // The bank opens for the readout right after the tap of its last word
+      if (tap95_prev) begin
         dones++;
-        if (!tap95_prev) begin
-          $error("bank done not right after the tap of the last word");
+        if (readable[acc_bank] !== 1'b1) begin
+          $error("bank %0d not readable after the tap of its last word", acc_bank);
           errors++;
         end
         for (int w = 0; w < CH_WORDS; w++) begin
           final_words[acc_bank][w] = ref_word(acc_bank, w);
         end
         final_ok[acc_bank] = 1'b1;
-        scan_bank = acc_bank;
+        complete[acc_bank] = 1'b1;
       end
       tap95_prev = tap_valid && (tap_addr == CH_ADDR_W'(CH_WORDS - 1));
     end
   end
 
-  // Read returns, two cycles after the request or grant
-  logic                        scan_d1;
-  logic                        scan_d2;
-  logic        [CH_ADDR_W-1:0] scan_addr_d1;
-  logic        [CH_ADDR_W-1:0] scan_addr_d2;
-  logic                        scan_bank_d1;
-  logic                        scan_bank_d2;
+  // Read returns, two cycles after the grant
   logic                        dma_d1;
   logic                        dma_d2;
   logic                        dma_chk_d1;
@@ -139,46 +121,24 @@ module tb_clm_chist;
   logic                        dma_bank_d2;
   logic        [CH_ADDR_W-1:0] dma_addr_d1;
   logic        [CH_ADDR_W-1:0] dma_addr_d2;
-  int unsigned                 scans_checked;
   int unsigned                 dmas_checked;
   int unsigned                 grants;
-  int unsigned                 scan_reqs;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      scan_d1 <= 1'b0;
-      scan_d2 <= 1'b0;
       dma_d1 <= 1'b0;
       dma_d2 <= 1'b0;
       dma_chk_d1 <= 1'b0;
       dma_chk_d2 <= 1'b0;
     end else begin
-      scan_d1      <= scan_req;
-      scan_d2      <= scan_d1;
-      scan_addr_d1 <= scan_addr;
-      scan_addr_d2 <= scan_addr_d1;
-      scan_bank_d1 <= scan_bank;
-      scan_bank_d2 <= scan_bank_d1;
-      dma_d1       <= dma_gnt;
-      dma_d2       <= dma_d1;
-      dma_chk_d1   <= dma_gnt && readable[dma_bank] && final_ok[dma_bank];
-      dma_chk_d2   <= dma_chk_d1;
-      dma_bank_d1  <= dma_bank;
-      dma_bank_d2  <= dma_bank_d1;
-      dma_addr_d1  <= dma_addr;
-      dma_addr_d2  <= dma_addr_d1;
-
-      if (scan_valid !== scan_d2) begin
-        $error("scan valid %b, expected %b", scan_valid, scan_d2);
-        errors++;
-      end else if (scan_d2) begin
-        scans_checked++;
-        if (scan_data !== final_words[scan_bank_d2][scan_addr_d2]) begin
-          $error("scan word %0d data %h, expected %h", scan_addr_d2, scan_data,
-                 final_words[scan_bank_d2][scan_addr_d2]);
-          errors++;
-        end
-      end
+      dma_d1      <= dma_gnt;
+      dma_d2      <= dma_d1;
+      dma_chk_d1  <= dma_gnt && readable[dma_bank] && final_ok[dma_bank];
+      dma_chk_d2  <= dma_chk_d1;
+      dma_bank_d1 <= dma_bank;
+      dma_bank_d2 <= dma_bank_d1;
+      dma_addr_d1 <= dma_addr;
+      dma_addr_d2 <= dma_addr_d1;
 
       if (dma_valid !== dma_d2) begin
         $error("readout valid %b, expected %b", dma_valid, dma_d2);
@@ -193,21 +153,14 @@ module tb_clm_chist;
       end
 
       // Grant rules seen from outside
-      if (scan_req) begin
-        scan_reqs++;
-      end
       if (dma_gnt) begin
         grants++;
         if (!dma_req) begin
           $error("grant without a request");
           errors++;
         end
-        if (scan_req && (dma_bank == scan_bank)) begin
-          $error("readout granted against the scan");
-          errors++;
-        end
       end
-      if (dma_req && readable[dma_bank] && !(scan_req && (dma_bank == scan_bank)) && !dma_gnt) begin
+      if (dma_req && readable[dma_bank] && !dma_gnt) begin
         $error("readout of readable bank %0d refused", dma_bank);
         errors++;
       end
@@ -256,25 +209,6 @@ module tb_clm_chist;
     end
   end
 
-  // Scan of one finished bank, every word in random order
-  task automatic scan_bank_words();
-    int order[CH_WORDS];
-    for (int w = 0; w < CH_WORDS; w++) begin
-      order[w] = w;
-    end
-    order.shuffle();
-    for (int w = 0; w < CH_WORDS; w++) begin
-      scan_req  <= 1'b1;
-      scan_addr <= CH_ADDR_W'(order[w]);
-      @(posedge clk);
-      if ($urandom_range(3) == 0) begin
-        scan_req <= 1'b0;
-        repeat (1 + $urandom_range(2)) @(posedge clk);
-      end
-    end
-    scan_req <= 1'b0;
-  endtask
-
   // One gate of 768 beats
   task automatic gate(bit coarse, bit first, bit last, bit parity, int unsigned hit_pct);
     int unsigned b;
@@ -308,13 +242,12 @@ module tb_clm_chist;
   endtask
 
   // Reclaim check around the first coarse gate of a bank
-  task automatic line(int unsigned n, int unsigned kc, int unsigned kf, int unsigned hit_pct,
-                      bit give_done);
+  task automatic line(int unsigned n, int unsigned kc, int unsigned kf, int unsigned hit_pct);
     bit          parity;
     bit          was_readable;
     int unsigned lost_before;
     parity       = n[0];
-    was_readable = scan_done_given[parity];
+    was_readable = complete[parity];
     if (readable[parity] !== was_readable) begin
       $error("line %0d: bank %0d readable %b before reclaim, expected %b", n, parity,
              readable[parity], was_readable);
@@ -342,29 +275,7 @@ module tb_clm_chist;
                  lost_count[parity] - lost_before, was_readable ? 1 : 0);
           errors++;
         end
-        scan_done_given[parity] = 1'b0;
-      end
-      if (s == kc - 1) begin
-        fork
-          begin
-            wait (bank_done);
-            @(posedge clk);
-            repeat ($urandom_range(3)) @(posedge clk);
-            scan_bank_words();
-            repeat (2) @(posedge clk);
-            if (give_done) begin
-              scan_done <= 1'b1;
-              @(posedge clk);
-              scan_done <= 1'b0;
-              scan_done_given[parity] = 1'b1;
-              @(posedge clk);
-              if (readable[parity] !== 1'b1) begin
-                $error("line %0d: bank %0d not readable after scan done", n, parity);
-                errors++;
-              end
-            end
-          end
-        join_none
+        complete[parity] = 1'b0;
       end
       repeat (GAP) @(posedge clk);
       in_last_shot = 1'b0;
@@ -379,21 +290,17 @@ module tb_clm_chist;
   int unsigned lines;
   int unsigned kc_max;
   int unsigned pct;
-  bit          give;
 
   initial begin
     cycle             = 0;
     errors            = 0;
     rst_n             = 1'b0;
     ev                = '0;
-    scan_req          = 1'b0;
-    scan_addr         = '0;
-    scan_done         = 1'b0;
     next_tap          = 0;
     hammer            = 1'b0;
     hammer_denied_min = 0;
     final_ok          = '{default: 1'b0};
-    scan_done_given   = '{default: 1'b0};
+    complete          = '{default: 1'b0};
     if (!$value$plusargs("test=%s", test)) begin
       test = "clm_chist_accum";
     end
@@ -403,7 +310,7 @@ module tb_clm_chist;
 
     if (test == "clm_chist_full") begin
       // Every cycle accepted in 255 shots fills every bin
-      line(0, 255, 1, 100, 1'b1);
+      line(0, 255, 1, 100);
       for (int i = 0; i < GATE_CYCLES; i++) begin
         if (hist[0][i] != 255) begin
           $error("reference bin %0d is %0d", i, hist[0][i]);
@@ -419,9 +326,8 @@ module tb_clm_chist;
           1: pct = 30;
           default: pct = $urandom_range(100);
         endcase
-        give   = (n != 2);
         hammer = (n == 3) || (n == 4);
-        line(n, 1 + $urandom_range(kc_max - 1), 1 + $urandom_range(1), pct, give);
+        line(n, 1 + $urandom_range(kc_max - 1), 1 + $urandom_range(1), pct);
       end
       // Hammered shots must leave the accumulator its two slots per word
       if (hammer_grants == 0 || hammer_cycles - hammer_grants < hammer_denied_min) begin
@@ -432,22 +338,16 @@ module tb_clm_chist;
     end
     repeat (200) @(posedge clk);
 
-    if (scans_checked != scan_reqs) begin
-      $error("%0d scan requests, %0d returns", scan_reqs, scans_checked);
-      errors++;
-    end
-    if (dones == 0 || scans_checked == 0 || dmas_checked == 0) begin
-      $error("nothing checked: %0d bank done, %0d scans, %0d readouts", dones, scans_checked,
-             dmas_checked);
+    if (dones == 0 || dmas_checked == 0) begin
+      $error("nothing checked: %0d banks done, %0d readouts", dones, dmas_checked);
       errors++;
     end
     if (taps != dones * CH_WORDS) begin
       $error("%0d taps for %0d finished banks", taps, dones);
       errors++;
     end
-    $display(
-        "banks %0d, scans %0d, readouts checked %0d, grants %0d, hammered grants %0d of %0d cycles",
-        dones, scans_checked, dmas_checked, grants, hammer_grants, hammer_cycles);
+    $display("banks %0d, readouts checked %0d, grants %0d, hammered grants %0d of %0d cycles",
+             dones, dmas_checked, grants, hammer_grants, hammer_cycles);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -13,30 +13,20 @@ module tb_clm_peak;
   logic                      tap_valid;
   logic      [CH_ADDR_W-1:0] tap_addr;
   logic      [   WORD_W-1:0] tap_data;
-  logic                      bank_done;
-  logic                      scan_req;
-  logic      [CH_ADDR_W-1:0] scan_addr;
-  logic                      scan_done;
   logic                      zone_load;
   zone_set_t                 zones;
   logic      [    AMB_W-1:0] ambient;
 
   clm_peak u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_cfg       (cfg),
-      .i_tap_valid (tap_valid),
-      .i_tap_addr  (tap_addr),
-      .i_tap_data  (tap_data),
-      .i_bank_done (bank_done),
-      .o_scan_req  (scan_req),
-      .o_scan_addr (scan_addr),
-      .o_scan_done (scan_done),
-      .i_scan_valid(1'b0),
-      .i_scan_data ('0),
-      .o_zone_load (zone_load),
-      .o_zones     (zones),
-      .o_ambient   (ambient)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_cfg      (cfg),
+      .i_tap_valid(tap_valid),
+      .i_tap_addr (tap_addr),
+      .i_tap_data (tap_data),
+      .o_zone_load(zone_load),
+      .o_zones    (zones),
+      .o_ambient  (ambient)
   );
 
   initial begin
@@ -89,7 +79,6 @@ module tb_clm_peak;
   int unsigned              last_beat;
   int unsigned              waited;
   int unsigned              worst;
-  int unsigned              done_seen;
   int                       n;
 
   initial begin
@@ -101,7 +90,6 @@ module tb_clm_peak;
     tap_valid = 1'b0;
     tap_addr  = '0;
     tap_data  = '0;
-    bank_done = 1'b0;
 
     if (!$value$plusargs("dir=%s", dir)) begin
       $fatal(1, "TEST FAILED: no +dir");
@@ -150,20 +138,13 @@ module tb_clm_peak;
         tap_valid <= 1'b0;
         if (w == CH_WORDS - 1) begin
           last_beat = cycle - TAP_LATENCY;
-          bank_done <= 1'b1;
-          @(posedge clk);
-          bank_done <= 1'b0;
         end else begin
           repeat (7) @(posedge clk);
         end
       end
 
-      waited    = 0;
-      done_seen = 0;
+      waited = 0;
       while (!zone_load && waited < LOAD_TIMEOUT) begin
-        if (scan_done) begin
-          done_seen++;
-        end
         @(posedge clk);
         waited++;
       end
@@ -177,10 +158,6 @@ module tb_clm_peak;
       end
       if (cycle - last_beat > worst) begin
         worst = cycle - last_beat;
-      end
-      if (done_seen != 1) begin
-        $error("case %0d (%s): scan done pulsed %0d times", c, name, done_seen);
-        errors++;
       end
 
       if (zones.valid !== ZONES'(exp_valid)) begin
@@ -196,10 +173,6 @@ module tb_clm_peak;
       end
       if (ambient !== AMB_W'(exp_a8)) begin
         $error("case %0d (%s): ambient %0d, expected %0d", c, name, ambient, exp_a8);
-        errors++;
-      end
-      if (scan_req) begin
-        $error("case %0d (%s): unexpected scan request", c, name);
         errors++;
       end
       @(posedge clk);
