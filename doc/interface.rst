@@ -72,9 +72,10 @@ o_irq                   out   1                           Interrupt, active high
 fired in absolute fine bin ``8n + k``. A SPAD may be marked in any number of
 sub-phases of one cycle.
 
-The histogram readout master is not built yet. Its valid and ready outputs
-are held low, its other outputs at zero, and its inputs are ignored.
-``i_pprot`` is ignored.
+The histogram readout master is a write-only AXI4 master with 32-bit
+addresses and 128-bit data. It has no ID, lock, QoS, region or user signals
+(all IDs are zero to the interconnect), and it never reads. ``i_pprot`` is
+ignored.
 
 Laser timing and the shot schedule
 ----------------------------------
@@ -305,42 +306,189 @@ hold stable from the cycle ``o_tvalid`` rises until the beat is accepted.
 The last record of a line leaves within 640 cycles of the end of the line's
 last fine gate (the latest over the channels) while the sink is ready.
 
+Histogram readout
+-----------------
+
+The readout copies the coarse histograms of one line to memory through the
+AXI4 write master. Software writes a base address to ``DMA_BASE`` and a
+channel mask to ``DMA_MASK``, and then writes ``DMA_CTRL.ARM``. Base and mask
+are taken at the arm, so later writes to them only affect the next capture.
+
+The captured line is the first line whose last coarse shot fires (its
+``o_laser_fire`` cycle) after the access phase of the ARM write. For every
+channel *c* set in the mask, the coarse histogram of that line (768 bins of
+8 bits) is written to the 768 bytes starting at ``DMA_BASE + 768 * c``, bin
+*j* at byte offset *j*. Bytes outside the regions of masked channels are
+never written. The copy of a channel starts once its histogram is complete,
+that is after its last coarse gate of the line has been accumulated, and
+reads the idle bank only in cycles that ranging leaves free, so ranging
+never waits on the readout. The capture ends when every burst has received
+its response.
+
+Transfers
+~~~~~~~~~
+
+Every transfer is an INCR burst of 128-bit beats with ``AWSIZE = 4``,
+``AWBURST = 1``, ``AWCACHE = 0``, ``AWPROT = 0`` and all 16 ``WSTRB`` bits
+set. Each channel's region is cut into bursts in increasing address order:
+a burst starts where the previous one ended and has
+``min(16, beats left in the region, beats to the next 4 KB boundary)``
+beats, so no burst crosses a 4 KB boundary. Addresses wrap at 2^32, which is
+also a 4 KB boundary. Channels are copied in increasing channel order, two
+at a time, and the bursts of the two channels of a pair may interleave.
+
+* ``AWADDR`` and ``AWLEN`` of a burst are issued only when all of its data
+  is held inside the block, so a burst is never left without data.
+* W beats follow AW order. The first beat of a burst is never offered before
+  its AW, and ``o_wlast`` marks exactly the last beat of each burst.
+* At most 8 bursts are outstanding (AW accepted, response not yet taken).
+* ``o_bready`` is high whenever the master is out of reset.
+* ``o_awvalid`` with its payload, and ``o_wvalid`` with its payload, hold
+  stable until accepted.
+
+With a memory that accepts every beat at once, the copy moves 128 bits a
+cycle. A capture of 32 channels at one coarse and one fine shot a line and
+a shot period of 960 cycles completes before any bank is reclaimed.
+
+Status and errors
+~~~~~~~~~~~~~~~~~
+
+``DMA_STATUS.BUSY`` reads 1 from the cycle after the ARM access phase until
+the capture ends. At the end ``BUSY`` falls, ``DONE`` is set and
+``ERR`` shows how the capture ended, all in the same cycle, and the ``DMA``
+interrupt status bit reads 1 from the next cycle. A capture ends in the
+cycle after the handshake of its last write response, or, when it stops on
+an overrun with no burst outstanding, within a few cycles of the reclaim. An ARM clears ``DONE``,
+``ERR`` and ``DMA_ADDR``.
+
+========= ======== ===============================================================
+ERR       Name     Cause
+========= ======== ===============================================================
+0         OK       Every masked channel written
+1         SLVERR   A write response was SLVERR
+2         DECERR   A write response was DECERR
+3         OVERRUN  A masked channel's bank was reclaimed before its copy ended
+========= ======== ===============================================================
+
+On an error response no new burst is issued. Every burst already issued
+still sends all its beats and its response is taken, and only then does the
+capture end. ``DMA_ADDR`` holds the ``AWADDR`` of the burst that received
+the first error response.
+
+A channel's bank is reclaimed when the first coarse gate of the line two
+lines after the captured one opens on that channel. If that happens before
+every word of a masked channel has been read from the bank, the capture
+stops the same way with ``OVERRUN``, and ``DMA_ADDR`` holds the base of that
+channel's region, ``DMA_BASE + 768 * c`` (the lowest such channel when
+several are lost in one cycle). The first fault of a capture decides
+``ERR`` and ``DMA_ADDR``, and an error response wins over an overrun seen in
+the same cycle. Data not yet issued when a capture stops is dropped, and
+regions that were not completely written hold whatever was there before
+or a part of the new data.
+
+A memory that never answers holds the capture, with ``BUSY`` set, until
+reset. Ranging is never affected.
+
+Statistics
+----------
+
+Each channel keeps statistics over periods of lines. A period is
+``STAT_PERIOD`` lines long, and ``STAT_PERIOD = 0`` stops the statistics,
+with every period counter held at zero. A line counts in the period in which
+its last record is written into the output FIFO, and every count of that
+line counts there too, although its singles and accepts were measured
+earlier. So each period holds exactly the whole lines that it counts.
+
+========= ===================================================================
+Count     Events of a line, per channel
+========= ===================================================================
+SINGLES   Passed hits in every gate of the line, as the SINGLES register counts them
+ACCEPTS   Coincidence accepts in every gate of the line
+NORET     1 when none of the channel's ``ZONES`` echoes of the line is valid
+SAT       The number of the channel's echoes of the line that have SAT set
+========= ===================================================================
+
+The counters are wide enough for a period of 65535 lines of 510 shots with
+every SPAD firing in every sub-phase (SINGLES 42 bits, ACCEPTS 35 bits,
+NORET 16 bits and SAT 18 bits), so they cannot overflow. They wrap.
+
+When the line that completes a period is written, every channel's period
+counts, with that line included, are copied to its snapshot registers
+(``ST_*``) in one cycle, the period counters restart from zero, ``PERIODS``
+in ``STAT_STATUS`` counts up by one and the ``STAT`` interrupt status bit
+reads 1 from the next cycle. A snapshot stays until the next period end.
+A 64-bit count is read as two words, and software can read ``PERIODS``
+before and after to check that no period ended in between.
+
+``ST_AMBIENT`` holds the ambient per coarse bin of the channel's latest
+zone decision (``a8`` of the zone decision, 8 fraction bits), updated at
+every decision whatever the period.
+
+Alarms
+~~~~~~
+
+``CH_ALARM[c]`` holds two thresholds for channel *c*, one for NORET and one
+for SAT. A threshold of 0 turns its alarm off. At the end of every line
+that is counted, a channel whose period count of NORET (or SAT) moves from
+below its threshold to at or above it sets its bit in ``ALARM_NORET`` (or
+``ALARM_SAT``), and the ``STAT`` interrupt status bit reads 1 from the next
+cycle. An alarm bit stays set until software writes 1 to it, across period
+ends. The ``STAT`` interrupt bit covers both the period end and the alarms,
+and ``STAT_STATUS.PERIODS`` and the alarm registers tell them apart.
+
 Registers
 ---------
 
 Registers are 32 bits wide at byte offsets in a 4 KB window. Undefined bits
 read zero and ignore writes. Writes to read-only registers are ignored
 without error. An access to any offset not listed, including an offset whose two low bits
-are not zero, the channel blocks of channels at or above ``NUM_CH`` and the unused words of a channel
-block, completes with ``o_pslverr`` high, reads zero and changes nothing.
+are not zero, the channel and statistics blocks of channels at or above ``NUM_CH`` and the unused
+words of those blocks, completes with ``o_pslverr`` high, reads zero and changes nothing.
 
 The APB slave has no wait states: ``o_pready`` is high in every access phase
 except around reset. All byte strobes are honoured. A read returns the value
 stored at the time of its access phase.
 
-========== ============ ====== ==================================================
-Offset     Register     Access Fields
-========== ============ ====== ==================================================
-0x000      ID           RO     0x434C4D01
-0x004      BUILD        RO     [7:0] NUM_CH, [15:8] SPADS, [23:16] WIN_MAX, [27:24] ZONES
-0x008      CTRL         RW     [0] EN, [1] UPDATE, [2] CNT_CLR
-0x00C      STATUS       RO     [0] BUSY, [1] UPD_PENDING, [31:16] LINES
-0x010      IRQ_STATUS   W1C    [0] LINE, [1] DONE, [2] DMA, [3] STAT
-0x014      IRQ_ENABLE   RW     [3:0], one bit per IRQ_STATUS bit
-0x020      LINE         staged [7:0] KC, [15:8] KF
-0x024      PERIOD       staged [15:0] P
-0x028      LINE_COUNT   staged [15:0]
-0x02C      DITHER       staged [15:0] SEED, [16] DITHER_EN
-0x030      COINC        staged [4:0] N, [13:8] WINDOW, [21:16] HOLDOFF
-0x034      BLANK        staged [12:0] blanking limit in gate fine bins
-0x038      PEAK         staged [2:0] BOXCAR, [15:8] CFAR_K, [21:16] MIN_SEP
-0x080+4i   WALK[i]      staged [15:0] signed walk correction, i = 0 .. 31
-0x400+32c  CH_MASK[c]   staged [SPADS-1:0] SPAD enable
-0x404+32c  CH_T0[c]     staged [9:0] time zero in fine bins
-0x408+32c  CH_CAL[c]    staged [15:0] signed calibration offset
-0x410+32c  SINGLES[c]   RO     Passed hits, 32-bit wrapping
-0x414+32c  ACCEPTS[c]   RO     Coincidence accepts, 32-bit wrapping
-========== ============ ====== ==================================================
+========= ================ ====== ==========================================================
+Offset    Register         Access Fields
+========= ================ ====== ==========================================================
+0x000     ID               RO     0x434C4D01
+0x004     BUILD            RO     [7:0] NUM_CH, [15:8] SPADS, [23:16] WIN_MAX, [27:24] ZONES
+0x008     CTRL             RW     [0] EN, [1] UPDATE, [2] CNT_CLR
+0x00C     STATUS           RO     [0] BUSY, [1] UPD_PENDING, [31:16] LINES
+0x010     IRQ_STATUS       W1C    [0] LINE, [1] DONE, [2] DMA, [3] STAT
+0x014     IRQ_ENABLE       RW     [3:0], one bit per IRQ_STATUS bit
+0x020     LINE             staged [7:0] KC, [15:8] KF
+0x024     PERIOD           staged [15:0] P
+0x028     LINE_COUNT       staged [15:0]
+0x02C     DITHER           staged [15:0] SEED, [16] DITHER_EN
+0x030     COINC            staged [4:0] N, [13:8] WINDOW, [21:16] HOLDOFF
+0x034     BLANK            staged [12:0] blanking limit in gate fine bins
+0x038     PEAK             staged [2:0] BOXCAR, [15:8] CFAR_K, [21:16] MIN_SEP
+0x040     STAT_PERIOD      RW     [15:0] lines per statistics period
+0x044     STAT_STATUS      RO     [15:0] PERIODS, completed periods, wrapping
+0x048     ALARM_NORET      W1C    [NUM_CH-1:0] NORET alarm of each channel
+0x04C     ALARM_SAT        W1C    [NUM_CH-1:0] SAT alarm of each channel
+0x060     DMA_BASE         RW     [31:4] capture base address, [3:0] read zero
+0x064     DMA_MASK         RW     [NUM_CH-1:0] channels to capture
+0x068     DMA_CTRL         WO     [0] ARM, reads 0
+0x06C     DMA_STATUS       RO     [0] BUSY, [1] DONE, [5:4] ERR
+0x070     DMA_ADDR         RO     Failing address of the last capture
+0x080+4i  WALK[i]          staged [15:0] signed walk correction, i = 0 .. 31
+0x400+32c CH_MASK[c]       staged [SPADS-1:0] SPAD enable
+0x404+32c CH_T0[c]         staged [9:0] time zero in fine bins
+0x408+32c CH_CAL[c]        staged [15:0] signed calibration offset
+0x40C+32c CH_ALARM[c]      RW     [15:0] NORET threshold, [31:16] SAT threshold
+0x410+32c SINGLES[c]       RO     Passed hits, 32-bit wrapping
+0x414+32c ACCEPTS[c]       RO     Coincidence accepts, 32-bit wrapping
+0x800+32c ST_SINGLES_LO[c] RO     Snapshot of SINGLES, bits 31:0
+0x804+32c ST_SINGLES_HI[c] RO     Snapshot of SINGLES, bits 41:32 in [9:0]
+0x808+32c ST_ACCEPTS_LO[c] RO     Snapshot of ACCEPTS, bits 31:0
+0x80C+32c ST_ACCEPTS_HI[c] RO     Snapshot of ACCEPTS, bits 34:32 in [2:0]
+0x810+32c ST_NORET[c]      RO     [15:0] snapshot of NORET
+0x814+32c ST_SAT[c]        RO     [17:0] snapshot of SAT
+0x818+32c ST_AMBIENT[c]    RO     [23:0] latest ambient per coarse bin, 8 fraction bits
+========= ================ ====== ==========================================================
 
 Field details, with reset values and legal ranges:
 
@@ -369,6 +517,13 @@ WALK[i]      0       any          Signed, 8 fraction bits, fine bins
 CH_MASK      all 1   any          Bit s enables SPAD s
 CH_T0        0       0 to 1023    Time zero in fine bins
 CH_CAL       0       any          Signed, 8 fraction bits, fine bins
+STAT_PERIOD  0       any          Lines per statistics period, 0 stops the statistics
+CH_ALARM     0       any          A threshold of 0 turns its alarm off
+DMA_BASE     0       any          Bits 3:0 are zero, so the base is 16-byte aligned
+DMA_MASK     0       any          Bits at or above NUM_CH read zero
+ARM          \-       \-           Write 1 to arm a capture, reads 0
+DMA_STATUS   0       \-           BUSY, DONE and ERR of the last capture
+DMA_ADDR     0       \-           Failing address, valid when ERR is not 0
 ============ ======= ============ ===============================================
 
 Staged settings
@@ -394,8 +549,8 @@ Interrupts
 
 ``LINE`` reads 1 from the second cycle after the cycle in which the last
 beat of a line is accepted. ``DONE`` reads 1 from the cycle after the first
-cycle in which ``BUSY`` reads 0. ``DMA`` and ``STAT`` belong to units that are not built
-yet and stay zero. ``o_irq`` is the registered OR of the status bits that are
+cycle in which ``BUSY`` reads 0. ``DMA`` and ``STAT`` are set as the
+histogram readout and statistics sections say. ``o_irq`` is the registered OR of the status bits that are
 enabled, so it rises in the cycle after a bit and its enable are both set.
 
 Requests that meet
@@ -411,7 +566,19 @@ CNT_CLR while a counter counts                   The clear wins and that cycle's
 Register written in mid-gate                     Only staging changes, so the gate is not affected.
 EN written 0 in mid-line                         The line completes with all its records.
 EN written 0 and then 1 within one line          The line completes, and the run continues at the next slot.
-Zone scan and histogram readout on one bank      The scan wins. The readout is not built yet.
+ARM written while DMA_STATUS.BUSY reads 1         Ignored, and the running capture goes on. This includes an ARM in the last cycle of a capture.
+ARM with DMA_MASK of zero                        No transfer. DONE with ERR 0 reads from the second cycle after the access phase, with the DMA interrupt.
+ARM in the cycle a channel's bank completes      The captured line is chosen by its last coarse shot, so the bank completing changes nothing.
+DMA_BASE or DMA_MASK written during a capture    The capture keeps the values taken at its arm.
+DMA_STATUS read in the cycle it changes          The read returns the value before the change.
+Error response and overrun in the same cycle     The error response decides ERR and DMA_ADDR.
+Accumulator and readout on one coarse bank       The accumulator wins, and the readout waits for a free cycle.
+STAT_PERIOD written                              The period restarts. From the cycle after the access phase the line count and the period counts are zero, and a line written in that cycle counts in the new period.
+Period end in the cycle of a snapshot read       The read returns the old snapshot.
+Period end in the cycle of CNT_CLR               Independent. CNT_CLR clears only SINGLES and ACCEPTS.
+Period end in the cycle STAT_PERIOD is written   The period ends with its snapshot and interrupt, and the restart follows.
+Alarm raised in the cycle its bit is cleared     The alarm wins and the bit stays set.
+Event in the cycle its period count restarts     Counts wait in per-line counts until their line is written, so a restart or period end never loses or splits a line.
 ================================================ ================================================
 
 Error and limit cases
@@ -444,7 +611,12 @@ the reset leaves the pipeline they stay low up to and including cycle
 ``o_pready`` rises in cycle ``R + 3``. An APB access started in the first
 cycle after reset is therefore held with wait states until ``o_pready``
 rises. A sink on the record stream shares the block's reset, so
-a line cut by reset is discarded on both sides. The shot timer restarts, and
+a line cut by reset is discarded on both sides. The memory interconnect
+shares it as well, so a capture in flight is dropped. A burst cut by reset is
+discarded by the interconnect, no response is expected for it, and the memory
+may hold part of its data. The readout status, the statistics counters,
+snapshots, ``PERIODS`` and alarms clear with every other register, so a read
+in the first cycle after reset returns reset values. The shot timer restarts, and
 the first slot falls 961 cycles after ``i_rst_n`` rises.
 
 Verification access

@@ -15,6 +15,15 @@
 #define CLM_COINC             0x030u
 #define CLM_BLANK             0x034u
 #define CLM_PEAK              0x038u
+#define CLM_STAT_PERIOD       0x040u
+#define CLM_STAT_STATUS       0x044u
+#define CLM_ALARM_NORET       0x048u
+#define CLM_ALARM_SAT         0x04Cu
+#define CLM_DMA_BASE          0x060u
+#define CLM_DMA_MASK          0x064u
+#define CLM_DMA_CTRL          0x068u
+#define CLM_DMA_STATUS        0x06Cu
+#define CLM_DMA_ADDR          0x070u
 #define CLM_WALK(i)           (0x080u + 4u * (i))
 #define CLM_WALK_ENTRIES      32u
 
@@ -23,8 +32,19 @@
 #define CLM_CH_MASK(c)        (CLM_CH_BASE + CLM_CH_STRIDE * (c) + 0x00u)
 #define CLM_CH_T0(c)          (CLM_CH_BASE + CLM_CH_STRIDE * (c) + 0x04u)
 #define CLM_CH_CAL(c)         (CLM_CH_BASE + CLM_CH_STRIDE * (c) + 0x08u)
+#define CLM_CH_ALARM(c)       (CLM_CH_BASE + CLM_CH_STRIDE * (c) + 0x0Cu)
 #define CLM_CH_SINGLES(c)     (CLM_CH_BASE + CLM_CH_STRIDE * (c) + 0x10u)
 #define CLM_CH_ACCEPTS(c)     (CLM_CH_BASE + CLM_CH_STRIDE * (c) + 0x14u)
+
+#define CLM_ST_BASE           0x800u
+#define CLM_ST_STRIDE         0x20u
+#define CLM_ST_SINGLES_LO(c)  (CLM_ST_BASE + CLM_ST_STRIDE * (c) + 0x00u)
+#define CLM_ST_SINGLES_HI(c)  (CLM_ST_BASE + CLM_ST_STRIDE * (c) + 0x04u)
+#define CLM_ST_ACCEPTS_LO(c)  (CLM_ST_BASE + CLM_ST_STRIDE * (c) + 0x08u)
+#define CLM_ST_ACCEPTS_HI(c)  (CLM_ST_BASE + CLM_ST_STRIDE * (c) + 0x0Cu)
+#define CLM_ST_NORET(c)       (CLM_ST_BASE + CLM_ST_STRIDE * (c) + 0x10u)
+#define CLM_ST_SAT(c)         (CLM_ST_BASE + CLM_ST_STRIDE * (c) + 0x14u)
+#define CLM_ST_AMBIENT(c)     (CLM_ST_BASE + CLM_ST_STRIDE * (c) + 0x18u)
 
 #define CLM_ID_VALUE          0x434C4D01u
 
@@ -50,6 +70,23 @@
 #define CLM_IRQ_DONE              (1u << 1)
 #define CLM_IRQ_DMA               (1u << 2)
 #define CLM_IRQ_STAT              (1u << 3)
+
+/* STAT_STATUS and CH_ALARM */
+#define CLM_STAT_STATUS_PERIODS_MASK  0xFFFFu
+#define CLM_CH_ALARM_NORET_SHIFT      0
+#define CLM_CH_ALARM_SAT_SHIFT        16
+
+/* DMA */
+#define CLM_DMA_CTRL_ARM          (1u << 0)
+#define CLM_DMA_STATUS_BUSY       (1u << 0)
+#define CLM_DMA_STATUS_DONE       (1u << 1)
+#define CLM_DMA_STATUS_ERR_SHIFT  4
+#define CLM_DMA_STATUS_ERR_MASK   0x3u
+#define CLM_DMA_ERR_OK            0u
+#define CLM_DMA_ERR_SLVERR        1u
+#define CLM_DMA_ERR_DECERR        2u
+#define CLM_DMA_ERR_OVERRUN       3u
+#define CLM_DMA_CH_BYTES          768u
 
 /* LINE */
 #define CLM_LINE_KC_SHIFT         0

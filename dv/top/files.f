@@ -1,3 +1,4 @@
++incdir+dv/top
 dv/top/clm_tb_cfg_pkg.sv
 dv/top/clm_tb_spad_pkg.sv
 dv/top/clm_tb_sb_pkg.sv

@@ -16,8 +16,21 @@ module tb_top;
   logic [BEAT_W-1:0] tdata;
   logic tlast;
   logic awvalid;
+  logic awready;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
   logic wvalid;
+  logic wready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_DATA_W/8-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
   logic bready;
+  logic [1:0] bresp;
   logic irq;
 
   always #5 clk = ~clk;
@@ -55,21 +68,21 @@ module tb_top;
       .o_tdata      (tdata),
       .o_tlast      (tlast),
       .o_awvalid    (awvalid),
-      .i_awready    (1'b1),
-      .o_awaddr     (),
-      .o_awlen      (),
-      .o_awsize     (),
-      .o_awburst    (),
-      .o_awcache    (),
-      .o_awprot     (),
+      .i_awready    (awready),
+      .o_awaddr     (awaddr),
+      .o_awlen      (awlen),
+      .o_awsize     (awsize),
+      .o_awburst    (awburst),
+      .o_awcache    (awcache),
+      .o_awprot     (awprot),
       .o_wvalid     (wvalid),
-      .i_wready     (1'b1),
-      .o_wdata      (),
-      .o_wstrb      (),
-      .o_wlast      (),
-      .i_bvalid     (1'b0),
+      .i_wready     (wready),
+      .o_wdata      (wdata),
+      .o_wstrb      (wstrb),
+      .o_wlast      (wlast),
+      .i_bvalid     (bvalid),
       .o_bready     (bready),
-      .i_bresp      (2'b00),
+      .i_bresp      (bresp),
       .o_irq        (irq)
   );
 
@@ -212,7 +225,8 @@ module tb_top;
       // LINE reads 1 from the second cycle after the last beat is accepted
       if (line_event_d) status_next[0] = 1'b1;
       line_event_d = tvalid === 1'b1 && tready === 1'b1 && tlast === 1'b1;
-      status_next[3:2] = 2'b00;
+      status_next[2] = 1'b0;
+      status_next[3] = 1'b0;
       irq_status_model = status_next;
     end
   end
@@ -270,6 +284,10 @@ module tb_top;
   clm_tb_cfg cfg;
   clm_tb_spad_model spad;
   string test_name;
+
+  // Memory, tests and checks of the histogram readout and the statistics
+  `include "tb_top_dma.svh"
+  `include "tb_top_stat.svh"
 
   // Reset and register helpers
   task automatic hold_reset(int cycles, bit apb_at_release = 0);
@@ -1318,7 +1336,12 @@ module tb_top;
       "top_update_busy":      test_update_busy();
       "top_clamp_apply":      test_clamp_apply();
       "top_random":           test_random();
-      default:                sb.fail({"unknown test ", test_name});
+      default: begin
+        bit found;
+        dma_test(test_name, found);
+        if (!found) stat_test(test_name, found);
+        if (!found) sb.fail({"unknown test ", test_name});
+      end
     endcase
 
     sb.final_check();

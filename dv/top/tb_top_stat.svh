@@ -1,0 +1,5 @@
+// Statistics: tests and checks
+
+task automatic stat_test(string name, output bit found);
+  found = 0;
+endtask
