@@ -33,24 +33,27 @@ module clm_ram_1r1w #(
 
     assign o_rdata = rdata_r;
 
-  end else if (DEPTH <= MACRO_DEPTH && WIDTH == MACRO_WIDTH) begin : g_macro
+  end else if (DEPTH <= MACRO_DEPTH && WIDTH % MACRO_WIDTH == 0) begin : g_macro
+    // Wider words take several macros side by side, one per 64-bit slice
     logic [MACRO_ADDR_W-1:0] waddr;
     logic [MACRO_ADDR_W-1:0] raddr;
 
     assign waddr = MACRO_ADDR_W'(i_waddr);
     assign raddr = MACRO_ADDR_W'(i_raddr);
 
-    fakeregfile_128x64 u_macro (
-        .wclk     (i_clk),
-        .wen_in   (i_we),
-        .waddr_in (waddr),
-        .wdata_in (i_wdata),
-        .wmask_in ({MACRO_WIDTH{1'b1}}),
-        .rclk     (i_clk),
-        .ren_in   (i_re),
-        .raddr_in (raddr),
-        .rdata_out(o_rdata)
-    );
+    for (genvar slice = 0; slice < WIDTH / MACRO_WIDTH; slice++) begin : g_slice
+      fakeregfile_128x64 u_macro (
+          .wclk     (i_clk),
+          .wen_in   (i_we),
+          .waddr_in (waddr),
+          .wdata_in (i_wdata[slice*MACRO_WIDTH+:MACRO_WIDTH]),
+          .wmask_in ({MACRO_WIDTH{1'b1}}),
+          .rclk     (i_clk),
+          .ren_in   (i_re),
+          .raddr_in (raddr),
+          .rdata_out(o_rdata[slice*MACRO_WIDTH+:MACRO_WIDTH])
+      );
+    end
 
   end else begin : g_unsupported
     $error("clm_ram_1r1w: no storage for DEPTH %0d x WIDTH %0d", DEPTH, WIDTH);
