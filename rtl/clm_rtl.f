@@ -14,5 +14,6 @@ rtl/clm_rng.sv
 rtl/clm_seq.sv
 rtl/clm_regs.sv
 rtl/clm_out.sv
+rtl/clm_dma.sv
 rtl/clm_chan.sv
 rtl/clm_top.sv
