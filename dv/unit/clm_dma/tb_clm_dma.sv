@@ -114,7 +114,9 @@ module tb_clm_dma;
   int refuse_percent = 20;
   int awready_percent = 70;
   int wready_percent = 70;
+  int b_latency_min = 0;
   int b_latency_max = 6;
+  int most_outstanding = 0;
   int err_burst = -1;
   logic [1:0] err_resp = 2'b10;
   bit [NUM_CH-1:0] starve = '0;
@@ -391,7 +393,7 @@ module tb_clm_dma;
           int due;
           void'(w_queue.pop_front());
           w_beat = 0;
-          due = now + 1 + $urandom_range(0, b_latency_max);
+          due = now + 1 + $urandom_range(b_latency_min, b_latency_max);
           if (b_due.size() != 0 && due <= b_due[$]) due = b_due[$] + 1;
           b_wait.push_back(burst);
           b_due.push_back(due);
@@ -447,6 +449,7 @@ module tb_clm_dma;
         aw_queue.push_back(burst);
         w_queue.push_back(burst);
         outstanding++;
+        if (outstanding > most_outstanding) most_outstanding = outstanding;
         if (outstanding > int'(DMA_OUTSTANDING))
           fail($sformatf("%0d bursts outstanding", outstanding));
       end
@@ -723,7 +726,13 @@ module tb_clm_dma;
     schedule_on = 0;
   endtask
 
+  function automatic int min_int(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
   // Scenarios
+  int first_burst;
+
   initial begin
     int seed;
     dma_cfg_t c;
@@ -823,6 +832,19 @@ module tb_clm_dma;
       if (span > bound) fail($sformatf("full-speed copy took %0d cycles, bound %0d", span, bound));
     end
 
+    // Slow responses hold the outstanding bursts at their limit
+    b_latency_min = 100;
+    b_latency_max = 200;
+    most_outstanding = 0;
+    c = random_cfg(1);
+    c.mask = '1;
+    first_burst = bursts_accepted;
+    arm_capture(c);
+    wait_idle();
+    if (most_outstanding != min_int(DMA_OUTSTANDING, bursts_accepted - first_burst))
+      fail($sformatf("slow responses reached only %0d bursts outstanding", most_outstanding));
+    b_latency_min   = 0;
+
     // Error responses, then a clean capture
     refuse_percent  = 20;
     awready_percent = 60;
@@ -878,8 +900,15 @@ module tb_clm_dma;
     c = random_cfg(1);
     c.mask = '1;
     arm_capture(c);
+    // A memory that stops accepting holds both valids up into the reset
+    while (!(wvalid === 1'b1 && total_beats > 0) && capturing) @(posedge clk);
+    awready_percent = 0;
+    wready_percent  = 0;
     while (!(awvalid === 1'b1 && wvalid === 1'b1) && capturing) @(posedge clk);
+    if (!capturing) fail("capture ended before the reset");
     pulse_reset($urandom_range(1, 4));
+    awready_percent = 70;
+    wready_percent  = 70;
     @(posedge clk iff (u_reset.stage_r[0] === 1'b1 && rst_n !== 1'b1));
     origin = now + 40;
     line_base = line_base + 1000;
