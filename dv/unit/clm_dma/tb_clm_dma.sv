@@ -896,15 +896,21 @@ module tb_clm_dma;
     arm_capture(c);
     wait_idle();
 
-    // Reset in mid-burst, then an arm in the first cycle out of reset
+    // Reset in mid-burst, then an arm in the first cycle out of reset. The
+    // memory stops taking W beats and then AW, so both valids are held up
+    // into the reset.
     c = random_cfg(1);
     c.mask = '1;
+    wready_percent = 0;
     arm_capture(c);
-    // A memory that stops accepting holds both valids up into the reset
-    while (!(wvalid === 1'b1 && total_beats > 0) && capturing) @(posedge clk);
+    while (wvalid !== 1'b1 && capturing) @(posedge clk);
     awready_percent = 0;
-    wready_percent  = 0;
-    while (!(awvalid === 1'b1 && wvalid === 1'b1) && capturing) @(posedge clk);
+    for (int wait_cycles = 0; wait_cycles < 200; wait_cycles++) begin
+      @(posedge clk);
+      if (awvalid === 1'b1 && wvalid === 1'b1 && wait_cycles > 2) break;
+    end
+    if (awvalid !== 1'b1 || wvalid !== 1'b1)
+      fail("AWVALID and WVALID not both held before the reset");
     if (!capturing) fail("capture ended before the reset");
     pulse_reset($urandom_range(1, 4));
     awready_percent = 70;
