@@ -413,6 +413,79 @@ one beat per cycle, and its head drives ``o_tdata`` and ``o_tlast`` straight
 from flops. Beats per parity are counted as they are written, which gives the
 line-written pulse, and accepted beats give the credit and line-sent pulses.
 
+Histogram readout
+-----------------
+
+clm_dma copies the coarse histograms of one line to memory. An arm takes
+the base and mask and waits for the next last coarse shot, whose parity
+names the bank to copy. From then on each masked channel waits for a rising
+edge of its ``readable`` flag for that bank. We look for the edge rather than
+the level, because with one coarse shot a line the bank can still be
+readable from two lines back when the line is chosen.
+
+Two read streams do the copying, so a pair of channels is read at once, one
+64-bit word a cycle from each channel's own bank port. A stream that
+finishes its channel takes the lowest masked channel not yet taken, in the
+same cycle as its last grant, so it runs on without a gap. The region base
+``DMA_BASE + 768 * c`` and the beat where the region meets a 4 KB boundary
+are worked out for the next channel over four cycles after every take, and a
+stream only takes a channel once they have settled. The read data returns
+two cycles after the grant and is registered after the ``NUM_CH``:1 select.
+
+Each stream pairs its even and odd words into a 128-bit beat and cuts the
+beats into bursts as they pass. A burst ends after 16 beats, at the end of
+the region or at the 4 KB boundary, whichever comes first. Beats go into the
+stream's own half of a 64 by 128-bit buffer (two register-file macros side
+by side), which holds two full bursts per stream. A stream gets one word of
+credit for each free word of its half and requests only with credit left,
+so it can never overwrite a beat that has not yet been sent. Both streams
+share the buffer's single write port. A stream makes at most one beat every
+other cycle, so a beat that loses the port is written in the next cycle.
+
+When a burst's last beat is written, the burst joins its stream's queue of
+complete bursts, and only from there can it reach AW. The AW register takes
+the queue heads in turn, while fewer than 8 bursts are issued and not yet
+answered. An accepted burst enters an 8-entry list that W reads in order,
+so W beats always follow AW order and never start before their AW. B retires
+the list's entries in order, which also gives the address of a failing
+burst. The W data leaves from a three-entry queue behind the buffer's
+registered read port, as in clm_out, which keeps W at one beat a cycle.
+
+=========== ===================================================================
+Block       Work
+=========== ===================================================================
+Capture     Arm, choice of the line and its parity, readable edges, lost banks
+Allocator   Lowest untaken channel, its region base and 4 KB split point
+Streams     Two channels at a time, one word a cycle each, credit per stream
+Cutter      Beats from word pairs, burst ends at 16 beats, region end and 4 KB
+Buffer      64 x 128 bits, one half per stream, one write and one read a cycle
+AW          Complete bursts in turn, at most 8 outstanding
+W           Accepted bursts in AW order, three-entry output queue
+B           Response per accepted burst, first error and its address
+=========== ===================================================================
+
+With free banks and a ready memory, the two streams fill the buffer at 128
+bits a cycle and W drains it as fast. The memory side adds only the drain
+of the last bursts after the last read. With an odd channel count the last
+channel is read by one stream alone, at half the rate.
+
+A fault stops the capture, and the first one decides ``ERR`` and
+``DMA_ADDR``. An error response, or a lost flag on a masked channel that
+has had its edge but not all its reads, stops the streams and any new AW in
+the same cycle. An AW already offered stays until it is accepted, every
+accepted burst still sends its W beats, and the capture ends once the last
+response is taken. Complete bursts not yet offered are dropped. The
+overrun address is added up in the cycle after the fault, so an overrun
+with nothing outstanding ends two cycles after the lost flag. Reads of the
+bank can still be granted in the cycle of the lost flag, but their data
+never reaches AW.
+
+The AW, W and B valid and ready flops take the port reset, like the stream
+flops of clm_out. Everything else, including the status, takes the internal
+reset. A memory that never answers holds the capture with ``BUSY`` set, and
+ranging never waits for the readout, because the accumulator always wins
+the bank port.
+
 Register block
 --------------
 
