@@ -71,6 +71,11 @@ module clm_dma
     end
   endfunction
 
+  // A channel index, held at 0 in the one-channel build
+  function automatic logic [CH_W-1:0] chan(logic [CH_W-1:0] ch);
+    return (NUM_CH > 1) ? ch : '0;
+  endfunction
+
   // Byte offset of a channel region, 768 * c
   function automatic logic [AXI_ADDR_W-1:0] region_offset(logic [CH_W-1:0] ch);
     return (AXI_ADDR_W'(ch) << 9) + (AXI_ADDR_W'(ch) << 8);
@@ -166,7 +171,9 @@ module clm_dma
   logic [      PAGE_W:0] to_page;
 
   assign can_take = (state_r == S_COPY) && !stop_r && next_valid_r && (settle_r == 3'(SETTLE))
-      && ready_r[next_ch_r];
+      && ready_r[chan(
+      next_ch_r
+  )];
   assign to_page = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(next_region_r[11:DMA_ALIGN_W]);
 
   always_ff @(posedge i_clk) begin
@@ -212,7 +219,7 @@ module clm_dma
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      gnt[s]      = req_r[s] && i_rd_gnt[ch_r[s]];
+      gnt[s]      = req_r[s] && i_rd_gnt[chan(ch_r[s])];
       last_gnt[s] = gnt[s] && (word_r[s] == LAST_WORD);
     end
     take[0] = can_take && (!active_r[0] || last_gnt[0]);
@@ -322,7 +329,7 @@ module clm_dma
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      rd_word[s] = i_rd_data[ch_p2_r[s]];
+      rd_word[s] = i_rd_data[chan(ch_p2_r[s])];
       rd_beat[s] = OFF_W'(word_p2_r[s] >> 1);
     end
   end
@@ -853,6 +860,11 @@ module clm_dma
     assert property (@(posedge i_clk) disable iff (!i_port_rst_n) p2_r[s] |-> i_rd_valid[ch_p2_r[s]])
     else $error("clm_dma: read data of stream %0d missing", s);
   end
+
+  a_queue_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      32'(wq_head_r) < WQ_DEPTH && 32'(wq_tail_r) < WQ_DEPTH)
+  else $error("clm_dma: W queue pointer past its end");
 
   a_streams_apart :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
