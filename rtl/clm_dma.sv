@@ -866,9 +866,11 @@ module clm_dma
       32'(wq_head_r) < WQ_DEPTH && 32'(wq_tail_r) < WQ_DEPTH)
   else $error("clm_dma: W queue pointer past its end");
 
-  a_streams_apart :
-  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
-      NUM_CH > 1 && req_r[0] && req_r[1] |-> ch_r[0] != ch_r[1])
-  else $error("clm_dma: both streams on one channel");
+  if (NUM_CH > 1) begin : g_pair_sva
+    a_streams_apart :
+    assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+        req_r[0] && req_r[1] |-> ch_r[0] != ch_r[1])
+    else $error("clm_dma: both streams on one channel");
+  end
 
 endmodule
