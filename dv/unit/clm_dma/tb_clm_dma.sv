@@ -24,6 +24,8 @@ module tb_clm_dma;
 
   dma_cfg_t                                      cfg;
   logic                                          arm;
+  logic                                          arm_in;
+  bit                                            arm_while_busy = 0;
   dma_status_t                                   status;
   logic                                          irq_event;
   shot_t                                         shot;
@@ -57,7 +59,7 @@ module tb_clm_dma;
       .i_rst_n        (rst_n),
       .i_port_rst_n   (port_rst_n),
       .i_cfg          (cfg),
-      .i_arm          (arm),
+      .i_arm          (arm_in),
       .o_status       (status),
       .o_irq_event    (irq_event),
       .i_shot         (shot),
@@ -86,6 +88,9 @@ module tb_clm_dma;
       .o_bready       (bready),
       .i_bresp        (bresp)
   );
+
+  // An ARM in every cycle that reads BUSY, the last cycle of a capture included
+  assign arm_in = arm || (arm_while_busy && status.busy === 1'b1);
 
   // Cycle count; a posedge block sees the number of the cycle that ends
   int now = 0;
@@ -787,18 +792,20 @@ module tb_clm_dma;
       wait_idle();
     end
 
-    // ARM pulses and new settings during a capture are ignored
+    // ARM and new settings during a capture are ignored, up to the last
+    // cycle that reads BUSY
     c = random_cfg(1);
     arm_capture(c);
+    arm_while_busy = 1;
     repeat (20) begin
       repeat ($urandom_range(1, 60)) @(posedge clk);
-      if (!capturing || total_beats > 24 * $countones(c.mask)) break;
+      if (!capturing) break;
       cfg <= random_cfg(1);
-      arm <= 1'b1;
-      @(posedge clk);
-      arm <= 1'b0;
     end
-    wait_idle();
+    while (capturing) @(posedge clk);
+    arm_while_busy = 0;
+    repeat (5) @(posedge clk);
+    if (status.busy !== 1'b0 || status.done !== 1'b1) fail("ARM while busy started a capture");
 
     // Mask zero
     c = random_cfg(0);
