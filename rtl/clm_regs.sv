@@ -1,35 +1,50 @@
 // APB4 register file. Staged settings keep a staging copy for software and
 // an active copy for the units, and an apply from the sequencer clamps every
-// staging field to its legal range and copies it over. Accesses complete
-// without wait states, so reads are decoded in the access phase.
+// staging field to its legal range and copies it over. The readout and
+// statistics settings take effect at once, and their status is read straight
+// from those units. Accesses complete without wait states, so reads are
+// decoded in the access phase.
 module clm_regs
   import clm_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_port_rst_n,
-    input  logic                             i_psel,
-    input  logic                             i_penable,
-    input  logic                             i_pwrite,
-    input  logic    [  APB_ADDR_W-1:0]       i_paddr,
-    input  logic    [  APB_DATA_W-1:0]       i_pwdata,
-    input  logic    [APB_DATA_W/8-1:0]       i_pstrb,
-    output logic    [  APB_DATA_W-1:0]       o_prdata,
-    output logic                             o_pready,
-    output logic                             o_pslverr,
-    input  logic                             i_apply,
-    output logic                             o_upd_pending,
-    output logic                             o_enable,
-    input  logic                             i_enable_clr,
-    input  logic                             i_busy,
-    input  logic    [       IRQ_W-1:0]       i_irq_event,
-    output logic                             o_irq,
-    output cfg_t                             o_cfg,
-    output walk_t                            o_walk,
-    output ch_cfg_t [      NUM_CH-1:0]       o_ch_cfg,
-    output logic                             o_cnt_clr,
-    input  logic    [      NUM_CH-1:0][31:0] i_singles,
-    input  logic    [      NUM_CH-1:0][31:0] i_accepts
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_port_rst_n,
+    input  logic                                       i_psel,
+    input  logic                                       i_penable,
+    input  logic                                       i_pwrite,
+    input  logic        [   APB_ADDR_W-1:0]            i_paddr,
+    input  logic        [   APB_DATA_W-1:0]            i_pwdata,
+    input  logic        [ APB_DATA_W/8-1:0]            i_pstrb,
+    output logic        [   APB_DATA_W-1:0]            o_prdata,
+    output logic                                       o_pready,
+    output logic                                       o_pslverr,
+    input  logic                                       i_apply,
+    output logic                                       o_upd_pending,
+    output logic                                       o_enable,
+    input  logic                                       i_enable_clr,
+    input  logic                                       i_busy,
+    input  logic        [        IRQ_W-1:0]            i_irq_event,
+    output logic                                       o_irq,
+    output cfg_t                                       o_cfg,
+    output walk_t                                      o_walk,
+    output ch_cfg_t     [       NUM_CH-1:0]            o_ch_cfg,
+    output logic                                       o_cnt_clr,
+    input  logic        [       NUM_CH-1:0][     31:0] i_singles,
+    input  logic        [       NUM_CH-1:0][     31:0] i_accepts,
+    output dma_cfg_t                                   o_dma_cfg,
+    output logic                                       o_dma_arm,
+    input  dma_status_t                                i_dma_status,
+    output logic        [STAT_PERIOD_W-1:0]            o_stat_period,
+    output logic                                       o_stat_restart,
+    output stat_thr_t   [       NUM_CH-1:0]            o_stat_thr,
+    output logic        [       NUM_CH-1:0]            o_alarm_clr_noret,
+    output logic        [       NUM_CH-1:0]            o_alarm_clr_sat,
+    input  stat_snap_t  [       NUM_CH-1:0]            i_stat_snap,
+    input  logic        [       NUM_CH-1:0][AMB_W-1:0] i_stat_ambient,
+    input  logic        [       NUM_CH-1:0]            i_alarm_noret,
+    input  logic        [       NUM_CH-1:0]            i_alarm_sat,
+    input  logic        [ STAT_COUNT_W-1:0]            i_stat_periods
 );
 
   typedef logic [APB_DATA_W-1:0] word_t;
@@ -46,7 +61,11 @@ module clm_regs
 
   localparam logic [FINE_W-1:0] BLANK_MAX = FINE_W'(GATE_BINS - 1);
   localparam logic [4:0] WALK_PAGE = 5'b00001;
-  localparam logic [1:0] CH_PAGE = 2'b01;
+  localparam logic [1:0] CH_PAGE = REG_CH[11:10];
+  localparam logic [1:0] ST_PAGE = REG_ST[11:10];
+
+  // The address holds a 5-bit channel index whatever the build
+  localparam int unsigned CH_SLOTS = 32;
 
   localparam word_t BUILD_VALUE = {4'd0, 4'(ZONES), 8'(WIN_MAX), 8'(SPADS), 8'(NUM_CH)};
 
@@ -121,10 +140,14 @@ module clm_regs
   logic aligned;
   logic [4:0] walk_idx;
   logic walk_sel;
-  logic ch_sel;
+  logic [1:0] page;
   logic [4:0] ch_idx;
   logic [4:0] ch_word;
+  logic ch_exists;
+  logic ch_sel;
+  logic st_sel;
   logic ch_mapped;
+  logic st_mapped;
   logic mapped;
 
   assign access = i_psel && i_penable && pready_r;
@@ -132,18 +155,27 @@ module clm_regs
   assign aligned = (i_paddr[1:0] == 2'b00);
   assign walk_idx = i_paddr[6:2];
   assign walk_sel = aligned && (i_paddr[11:7] == WALK_PAGE);
+
+  // Channel and statistics blocks share the channel index and word
+  assign page = i_paddr[11:10];
   assign ch_idx = i_paddr[9:5];
   assign ch_word = i_paddr[4:0];
-  assign ch_sel = aligned && (i_paddr[11:10] == CH_PAGE) && (32'(ch_idx) < NUM_CH);
+  assign ch_exists = (32'(ch_idx) < NUM_CH);
+  assign ch_sel = aligned && (page == CH_PAGE) && ch_exists;
+  assign st_sel = aligned && (page == ST_PAGE) && ch_exists;
   assign ch_mapped = ch_sel && (ch_word == REG_CH_MASK || ch_word == REG_CH_T0
-      || ch_word == REG_CH_CAL || ch_word == REG_CH_SINGLES || ch_word == REG_CH_ACCEPTS);
+      || ch_word == REG_CH_CAL || ch_word == REG_CH_ALARM || ch_word == REG_CH_SINGLES
+      || ch_word == REG_CH_ACCEPTS);
+  assign st_mapped = st_sel && (ch_word <= REG_ST_AMBIENT);
 
   always_comb begin
     unique case (i_paddr)
       REG_ID, REG_BUILD, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_LINE,
-          REG_PERIOD, REG_LINE_COUNT, REG_DITHER, REG_COINC, REG_BLANK, REG_PEAK:
+          REG_PERIOD, REG_LINE_COUNT, REG_DITHER, REG_COINC, REG_BLANK, REG_PEAK,
+          REG_STAT_PERIOD, REG_STAT_STATUS, REG_ALARM_NORET, REG_ALARM_SAT, REG_DMA_BASE,
+          REG_DMA_MASK, REG_DMA_CTRL, REG_DMA_STATUS, REG_DMA_ADDR:
       mapped = 1'b1;
-      default: mapped = walk_sel || ch_mapped;
+      default: mapped = walk_sel || ch_mapped || st_mapped;
     endcase
   end
 
@@ -401,8 +433,9 @@ module clm_regs
   assign o_walk = walk_r;
 
   // Channel settings, every value legal
-  ch_cfg_t [NUM_CH-1:0] stg_ch_r;
-  ch_cfg_t [NUM_CH-1:0] ch_r;
+  ch_cfg_t   [NUM_CH-1:0] stg_ch_r;
+  ch_cfg_t   [NUM_CH-1:0] ch_r;
+  stat_thr_t [NUM_CH-1:0] thr_r;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
     logic ch_write;
@@ -417,6 +450,7 @@ module clm_regs
         ch_r[ch].mask     <= '1;
         ch_r[ch].t0       <= '0;
         ch_r[ch].cal      <= '0;
+        thr_r[ch]         <= '0;
       end else begin
         if (ch_write && ch_word == REG_CH_MASK) begin
           stg_ch_r[ch].mask <= SPADS'(merge(word_t'(stg_ch_r[ch].mask), i_pwdata, i_pstrb));
@@ -427,6 +461,9 @@ module clm_regs
         if (ch_write && ch_word == REG_CH_CAL) begin
           stg_ch_r[ch].cal <= CAL_W'(merge(word_t'(stg_ch_r[ch].cal), i_pwdata, i_pstrb));
         end
+        if (ch_write && ch_word == REG_CH_ALARM) begin
+          thr_r[ch] <= stat_thr_t'(merge(word_t'(thr_r[ch]), i_pwdata, i_pstrb));
+        end
         if (i_apply) begin
           ch_r[ch] <= stg_ch_r[ch];
         end
@@ -434,48 +471,149 @@ module clm_regs
     end
   end
 
-  assign o_ch_cfg = ch_r;
+  assign o_ch_cfg   = ch_r;
+  assign o_stat_thr = thr_r;
 
-  // Read data
-  word_t ch_rdata;
-  word_t rdata;
+  // Histogram readout
+  logic [AXI_ADDR_W-1:DMA_ALIGN_W] dma_base_r;
+  logic [NUM_CH-1:0] dma_mask_r;
+  word_t dma_base_word;
+  logic arm_write;
 
-  always_comb begin
-    ch_rdata = '0;
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (ch_idx == 5'(ch)) begin
-        unique case (ch_word)
-          REG_CH_MASK:    ch_rdata = word_t'(stg_ch_r[ch].mask);
-          REG_CH_T0:      ch_rdata = word_t'(stg_ch_r[ch].t0);
-          REG_CH_CAL:     ch_rdata = word_t'(stg_ch_r[ch].cal);
-          REG_CH_SINGLES: ch_rdata = i_singles[ch];
-          REG_CH_ACCEPTS: ch_rdata = i_accepts[ch];
-          default:        ch_rdata = '0;
-        endcase
+  assign dma_base_word = {dma_base_r, DMA_ALIGN_W'(0)};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dma_base_r <= '0;
+      dma_mask_r <= '0;
+    end else begin
+      if (write && hit(i_paddr, REG_DMA_BASE)) begin
+        dma_base_r <=
+            (AXI_ADDR_W - DMA_ALIGN_W)'(merge(dma_base_word, i_pwdata, i_pstrb) >> DMA_ALIGN_W);
+      end
+      if (write && hit(i_paddr, REG_DMA_MASK)) begin
+        dma_mask_r <= NUM_CH'(merge(word_t'(dma_mask_r), i_pwdata, i_pstrb));
       end
     end
   end
 
+  // The readout takes the arm only in an access phase that sees it idle
+  assign o_dma_cfg.base = dma_base_word;
+  assign o_dma_cfg.mask = dma_mask_r;
+  assign arm_write = write && hit(i_paddr, REG_DMA_CTRL) && i_pstrb[0] && i_pwdata[0];
+  assign o_dma_arm = arm_write && !i_dma_status.busy;
+
+  // Statistics
+  logic [STAT_PERIOD_W-1:0] stat_period_r;
+  logic [NUM_CH-1:0] alarm_clr;
+
+  assign alarm_clr = NUM_CH'(merge('0, i_pwdata, i_pstrb));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_period_r <= '0;
+    end else if (write && hit(i_paddr, REG_STAT_PERIOD)) begin
+      stat_period_r <= STAT_PERIOD_W'(merge(word_t'(stat_period_r), i_pwdata, i_pstrb));
+    end
+  end
+
+  // A write restarts the period even when no byte lane is strobed
+  assign o_stat_period = stat_period_r;
+  assign o_stat_restart = write && hit(i_paddr, REG_STAT_PERIOD);
+  assign o_alarm_clr_noret = (write && hit(i_paddr, REG_ALARM_NORET)) ? alarm_clr : '0;
+  assign o_alarm_clr_sat = (write && hit(i_paddr, REG_ALARM_SAT)) ? alarm_clr : '0;
+
+  // Read data
+  typedef struct packed {
+    ch_cfg_t stg;
+    stat_thr_t thr;
+    logic [31:0] singles;
+    logic [31:0] accepts;
+    stat_snap_t snap;
+    logic [AMB_W-1:0] ambient;
+  } ch_view_t;
+
+  ch_view_t [CH_SLOTS-1:0] views;
+  ch_view_t view;
+  word_t ch_rdata;
+  word_t st_rdata;
+  word_t dma_status_rdata;
+  word_t rdata;
+
+  for (genvar slot = 0; slot < CH_SLOTS; slot++) begin : g_view
+    if (slot < NUM_CH) begin : g_used
+      assign views[slot] = '{
+              stg: stg_ch_r[slot],
+              thr: thr_r[slot],
+              singles: i_singles[slot],
+              accepts: i_accepts[slot],
+              snap: i_stat_snap[slot],
+              ambient: i_stat_ambient[slot]
+          };
+    end else begin : g_unused
+      assign views[slot] = '0;
+    end
+  end
+
+  // One channel mux shared by both blocks, then the word
+  assign view = views[ch_idx];
+  assign dma_status_rdata = {26'd0, i_dma_status.err, 2'd0, i_dma_status.done, i_dma_status.busy};
+
+  always_comb begin
+    unique case (ch_word)
+      REG_CH_MASK:    ch_rdata = word_t'(view.stg.mask);
+      REG_CH_T0:      ch_rdata = word_t'(view.stg.t0);
+      REG_CH_CAL:     ch_rdata = word_t'(view.stg.cal);
+      REG_CH_ALARM:   ch_rdata = word_t'(view.thr);
+      REG_CH_SINGLES: ch_rdata = view.singles;
+      REG_CH_ACCEPTS: ch_rdata = view.accepts;
+      default:        ch_rdata = '0;
+    endcase
+  end
+
+  always_comb begin
+    unique case (ch_word)
+      REG_ST_SINGLES_LO: st_rdata = view.snap.singles[31:0];
+      REG_ST_SINGLES_HI: st_rdata = word_t'(view.snap.singles[STAT_SINGLES_W-1:32]);
+      REG_ST_ACCEPTS_LO: st_rdata = view.snap.accepts[31:0];
+      REG_ST_ACCEPTS_HI: st_rdata = word_t'(view.snap.accepts[STAT_ACCEPTS_W-1:32]);
+      REG_ST_NORET:      st_rdata = word_t'(view.snap.noret);
+      REG_ST_SAT:        st_rdata = word_t'(view.snap.sat);
+      REG_ST_AMBIENT:    st_rdata = word_t'(view.ambient);
+      default:           st_rdata = '0;
+    endcase
+  end
+
   always_comb begin
     unique case (i_paddr)
-      REG_ID:         rdata = ID_VALUE;
-      REG_BUILD:      rdata = BUILD_VALUE;
-      REG_CTRL:       rdata = {30'd0, pending_r, enable_r};
-      REG_STATUS:     rdata = {lines_r, 14'd0, pending_r, i_busy};
-      REG_IRQ_STATUS: rdata = word_t'(irq_status_r);
-      REG_IRQ_ENABLE: rdata = word_t'(irq_enable_r);
-      REG_LINE:       rdata = stg_line_r;
-      REG_PERIOD:     rdata = stg_period_r;
-      REG_LINE_COUNT: rdata = stg_line_count_r;
-      REG_DITHER:     rdata = stg_dither_r;
-      REG_COINC:      rdata = stg_coinc_r;
-      REG_BLANK:      rdata = stg_blank_r;
-      REG_PEAK:       rdata = stg_peak_r;
+      REG_ID:          rdata = ID_VALUE;
+      REG_BUILD:       rdata = BUILD_VALUE;
+      REG_CTRL:        rdata = {30'd0, pending_r, enable_r};
+      REG_STATUS:      rdata = {lines_r, 14'd0, pending_r, i_busy};
+      REG_IRQ_STATUS:  rdata = word_t'(irq_status_r);
+      REG_IRQ_ENABLE:  rdata = word_t'(irq_enable_r);
+      REG_LINE:        rdata = stg_line_r;
+      REG_PERIOD:      rdata = stg_period_r;
+      REG_LINE_COUNT:  rdata = stg_line_count_r;
+      REG_DITHER:      rdata = stg_dither_r;
+      REG_COINC:       rdata = stg_coinc_r;
+      REG_BLANK:       rdata = stg_blank_r;
+      REG_PEAK:        rdata = stg_peak_r;
+      REG_STAT_PERIOD: rdata = word_t'(stat_period_r);
+      REG_STAT_STATUS: rdata = word_t'(i_stat_periods);
+      REG_ALARM_NORET: rdata = word_t'(i_alarm_noret);
+      REG_ALARM_SAT:   rdata = word_t'(i_alarm_sat);
+      REG_DMA_BASE:    rdata = dma_base_word;
+      REG_DMA_MASK:    rdata = word_t'(dma_mask_r);
+      REG_DMA_STATUS:  rdata = dma_status_rdata;
+      REG_DMA_ADDR:    rdata = i_dma_status.addr;
       default: begin
         if (walk_sel) begin
           rdata = word_t'(stg_walk_r[walk_idx]);
         end else if (ch_mapped) begin
           rdata = ch_rdata;
+        end else if (st_mapped) begin
+          rdata = st_rdata;
         end else begin
           rdata = '0;
         end
@@ -496,6 +634,12 @@ module clm_regs
   a_penable_setup :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
       i_psel && !i_penable |=> i_psel && i_penable);
+  a_arm_idle :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      o_dma_arm |-> write && !i_dma_status.busy);
+  a_stat_writes :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      o_stat_restart || o_alarm_clr_noret != '0 || o_alarm_clr_sat != '0 |-> write);
   a_active_legal :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
       i_apply |=> cfg_r.kc != '0 && cfg_r.kf != '0 && cfg_r.period >= 16'(PERIOD_MIN) && cfg_r.seed != '0
