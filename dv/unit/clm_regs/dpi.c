@@ -18,6 +18,15 @@ int clm_off_dither(void) { return CLM_DITHER; }
 int clm_off_coinc(void) { return CLM_COINC; }
 int clm_off_blank(void) { return CLM_BLANK; }
 int clm_off_peak(void) { return CLM_PEAK; }
+int clm_off_stat_period(void) { return CLM_STAT_PERIOD; }
+int clm_off_stat_status(void) { return CLM_STAT_STATUS; }
+int clm_off_alarm_noret(void) { return CLM_ALARM_NORET; }
+int clm_off_alarm_sat(void) { return CLM_ALARM_SAT; }
+int clm_off_dma_base(void) { return CLM_DMA_BASE; }
+int clm_off_dma_mask(void) { return CLM_DMA_MASK; }
+int clm_off_dma_ctrl(void) { return CLM_DMA_CTRL; }
+int clm_off_dma_status(void) { return CLM_DMA_STATUS; }
+int clm_off_dma_addr(void) { return CLM_DMA_ADDR; }
 int clm_off_walk(int i) { return CLM_WALK(i); }
 int clm_walk_entries(void) { return CLM_WALK_ENTRIES; }
 int clm_off_ch_mask(int c) { return CLM_CH_MASK(c); }
@@ -25,7 +34,15 @@ int clm_off_ch_t0(int c) { return CLM_CH_T0(c); }
 int clm_off_ch_cal(int c) { return CLM_CH_CAL(c); }
 int clm_off_ch_singles(int c) { return CLM_CH_SINGLES(c); }
 int clm_off_ch_accepts(int c) { return CLM_CH_ACCEPTS(c); }
+int clm_off_ch_alarm(int c) { return CLM_CH_ALARM(c); }
 int clm_ch_stride(void) { return CLM_CH_STRIDE; }
+int clm_off_st_singles_lo(int c) { return CLM_ST_SINGLES_LO(c); }
+int clm_off_st_singles_hi(int c) { return CLM_ST_SINGLES_HI(c); }
+int clm_off_st_accepts_lo(int c) { return CLM_ST_ACCEPTS_LO(c); }
+int clm_off_st_accepts_hi(int c) { return CLM_ST_ACCEPTS_HI(c); }
+int clm_off_st_noret(int c) { return CLM_ST_NORET(c); }
+int clm_off_st_sat(int c) { return CLM_ST_SAT(c); }
+int clm_off_st_ambient(int c) { return CLM_ST_AMBIENT(c); }
 unsigned clm_id_value(void) { return CLM_ID_VALUE; }
 
 int clm_build_num_ch_shift(void) { return CLM_BUILD_NUM_CH_SHIFT; }
@@ -41,6 +58,17 @@ unsigned clm_status_upd_pending(void) { return CLM_STATUS_UPD_PENDING; }
 int clm_status_lines_shift(void) { return CLM_STATUS_LINES_SHIFT; }
 unsigned clm_irq_line(void) { return CLM_IRQ_LINE; }
 unsigned clm_irq_done(void) { return CLM_IRQ_DONE; }
+unsigned clm_irq_dma(void) { return CLM_IRQ_DMA; }
+unsigned clm_irq_stat(void) { return CLM_IRQ_STAT; }
+
+unsigned clm_stat_status_periods_mask(void) { return CLM_STAT_STATUS_PERIODS_MASK; }
+int clm_ch_alarm_noret_shift(void) { return CLM_CH_ALARM_NORET_SHIFT; }
+int clm_ch_alarm_sat_shift(void) { return CLM_CH_ALARM_SAT_SHIFT; }
+unsigned clm_dma_ctrl_arm(void) { return CLM_DMA_CTRL_ARM; }
+unsigned clm_dma_status_busy(void) { return CLM_DMA_STATUS_BUSY; }
+unsigned clm_dma_status_done(void) { return CLM_DMA_STATUS_DONE; }
+int clm_dma_status_err_shift(void) { return CLM_DMA_STATUS_ERR_SHIFT; }
+unsigned clm_dma_status_err_mask(void) { return CLM_DMA_STATUS_ERR_MASK; }
 
 int clm_line_kc_shift(void) { return CLM_LINE_KC_SHIFT; }
 int clm_line_kf_shift(void) { return CLM_LINE_KF_SHIFT; }

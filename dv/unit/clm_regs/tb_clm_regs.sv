@@ -15,6 +15,15 @@ module tb_clm_regs;
   import "DPI-C" function int clm_off_coinc();
   import "DPI-C" function int clm_off_blank();
   import "DPI-C" function int clm_off_peak();
+  import "DPI-C" function int clm_off_stat_period();
+  import "DPI-C" function int clm_off_stat_status();
+  import "DPI-C" function int clm_off_alarm_noret();
+  import "DPI-C" function int clm_off_alarm_sat();
+  import "DPI-C" function int clm_off_dma_base();
+  import "DPI-C" function int clm_off_dma_mask();
+  import "DPI-C" function int clm_off_dma_ctrl();
+  import "DPI-C" function int clm_off_dma_status();
+  import "DPI-C" function int clm_off_dma_addr();
   import "DPI-C" function int clm_off_walk(input int i);
   import "DPI-C" function int clm_walk_entries();
   import "DPI-C" function int clm_off_ch_mask(input int c);
@@ -22,7 +31,15 @@ module tb_clm_regs;
   import "DPI-C" function int clm_off_ch_cal(input int c);
   import "DPI-C" function int clm_off_ch_singles(input int c);
   import "DPI-C" function int clm_off_ch_accepts(input int c);
+  import "DPI-C" function int clm_off_ch_alarm(input int c);
   import "DPI-C" function int clm_ch_stride();
+  import "DPI-C" function int clm_off_st_singles_lo(input int c);
+  import "DPI-C" function int clm_off_st_singles_hi(input int c);
+  import "DPI-C" function int clm_off_st_accepts_lo(input int c);
+  import "DPI-C" function int clm_off_st_accepts_hi(input int c);
+  import "DPI-C" function int clm_off_st_noret(input int c);
+  import "DPI-C" function int clm_off_st_sat(input int c);
+  import "DPI-C" function int clm_off_st_ambient(input int c);
   import "DPI-C" function int unsigned clm_id_value();
   import "DPI-C" function int clm_build_num_ch_shift();
   import "DPI-C" function int clm_build_spads_shift();
@@ -36,6 +53,16 @@ module tb_clm_regs;
   import "DPI-C" function int clm_status_lines_shift();
   import "DPI-C" function int unsigned clm_irq_line();
   import "DPI-C" function int unsigned clm_irq_done();
+  import "DPI-C" function int unsigned clm_irq_dma();
+  import "DPI-C" function int unsigned clm_irq_stat();
+  import "DPI-C" function int unsigned clm_stat_status_periods_mask();
+  import "DPI-C" function int clm_ch_alarm_noret_shift();
+  import "DPI-C" function int clm_ch_alarm_sat_shift();
+  import "DPI-C" function int unsigned clm_dma_ctrl_arm();
+  import "DPI-C" function int unsigned clm_dma_status_busy();
+  import "DPI-C" function int unsigned clm_dma_status_done();
+  import "DPI-C" function int clm_dma_status_err_shift();
+  import "DPI-C" function int unsigned clm_dma_status_err_mask();
   import "DPI-C" function int clm_line_kc_shift();
   import "DPI-C" function int clm_line_kf_shift();
   import "DPI-C" function int clm_dither_seed_shift();
@@ -49,6 +76,8 @@ module tb_clm_regs;
 
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned MAX_FIELDS = 160;
+  localparam int unsigned MAX_PLAINS = 40;
+  localparam int unsigned HISTORY = 8;
 
   // Clock and reset distribution as in the top level
   logic clk = 1'b0;
@@ -66,56 +95,96 @@ module tb_clm_regs;
   );
 
   // DUT
-  logic                             psel;
-  logic                             penable;
-  logic                             pwrite;
-  logic    [  APB_ADDR_W-1:0]       paddr;
-  logic    [  APB_DATA_W-1:0]       pwdata;
-  logic    [APB_DATA_W/8-1:0]       pstrb;
-  logic    [  APB_DATA_W-1:0]       prdata;
-  logic                             pready;
-  logic                             pslverr;
-  logic                             apply;
-  logic                             upd_pending;
-  logic                             enable;
-  logic                             enable_clr;
-  logic                             busy;
-  logic    [       IRQ_W-1:0]       irq_event;
-  logic                             irq;
-  cfg_t                             cfg;
-  walk_t                            walk;
-  ch_cfg_t [      NUM_CH-1:0]       ch_cfg;
-  logic                             cnt_clr;
-  logic    [      NUM_CH-1:0][31:0] singles;
-  logic    [      NUM_CH-1:0][31:0] accepts;
+  logic                                       psel;
+  logic                                       penable;
+  logic                                       pwrite;
+  logic        [   APB_ADDR_W-1:0]            paddr;
+  logic        [   APB_DATA_W-1:0]            pwdata;
+  logic        [ APB_DATA_W/8-1:0]            pstrb;
+  logic        [   APB_DATA_W-1:0]            prdata;
+  logic                                       pready;
+  logic                                       pslverr;
+  logic                                       apply;
+  logic                                       upd_pending;
+  logic                                       enable;
+  logic                                       enable_clr;
+  logic                                       busy;
+  logic        [        IRQ_W-1:0]            irq_event;
+  logic                                       irq;
+  cfg_t                                       cfg;
+  walk_t                                      walk;
+  ch_cfg_t     [       NUM_CH-1:0]            ch_cfg;
+  logic                                       cnt_clr;
+  logic        [       NUM_CH-1:0][     31:0] singles;
+  logic        [       NUM_CH-1:0][     31:0] accepts;
+  dma_cfg_t                                   dma_cfg;
+  logic                                       dma_arm;
+  dma_status_t                                dma_status;
+  logic        [STAT_PERIOD_W-1:0]            stat_period;
+  logic                                       stat_restart;
+  stat_thr_t   [       NUM_CH-1:0]            stat_thr;
+  logic        [       NUM_CH-1:0]            alarm_clr_noret;
+  logic        [       NUM_CH-1:0]            alarm_clr_sat;
+  stat_snap_t  [       NUM_CH-1:0]            stat_snap;
+  logic        [       NUM_CH-1:0][AMB_W-1:0] stat_ambient;
+  logic        [       NUM_CH-1:0]            alarm_noret;
+  logic        [       NUM_CH-1:0]            alarm_sat;
+  logic        [ STAT_COUNT_W-1:0]            stat_periods;
 
   clm_regs u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_port_rst_n (port_rst_n),
-      .i_psel       (psel),
-      .i_penable    (penable),
-      .i_pwrite     (pwrite),
-      .i_paddr      (paddr),
-      .i_pwdata     (pwdata),
-      .i_pstrb      (pstrb),
-      .o_prdata     (prdata),
-      .o_pready     (pready),
-      .o_pslverr    (pslverr),
-      .i_apply      (apply),
-      .o_upd_pending(upd_pending),
-      .o_enable     (enable),
-      .i_enable_clr (enable_clr),
-      .i_busy       (busy),
-      .i_irq_event  (irq_event),
-      .o_irq        (irq),
-      .o_cfg        (cfg),
-      .o_walk       (walk),
-      .o_ch_cfg     (ch_cfg),
-      .o_cnt_clr    (cnt_clr),
-      .i_singles    (singles),
-      .i_accepts    (accepts)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_port_rst_n     (port_rst_n),
+      .i_psel           (psel),
+      .i_penable        (penable),
+      .i_pwrite         (pwrite),
+      .i_paddr          (paddr),
+      .i_pwdata         (pwdata),
+      .i_pstrb          (pstrb),
+      .o_prdata         (prdata),
+      .o_pready         (pready),
+      .o_pslverr        (pslverr),
+      .i_apply          (apply),
+      .o_upd_pending    (upd_pending),
+      .o_enable         (enable),
+      .i_enable_clr     (enable_clr),
+      .i_busy           (busy),
+      .i_irq_event      (irq_event),
+      .o_irq            (irq),
+      .o_cfg            (cfg),
+      .o_walk           (walk),
+      .o_ch_cfg         (ch_cfg),
+      .o_cnt_clr        (cnt_clr),
+      .i_singles        (singles),
+      .i_accepts        (accepts),
+      .o_dma_cfg        (dma_cfg),
+      .o_dma_arm        (dma_arm),
+      .i_dma_status     (dma_status),
+      .o_stat_period    (stat_period),
+      .o_stat_restart   (stat_restart),
+      .o_stat_thr       (stat_thr),
+      .o_alarm_clr_noret(alarm_clr_noret),
+      .o_alarm_clr_sat  (alarm_clr_sat),
+      .i_stat_snap      (stat_snap),
+      .i_stat_ambient   (stat_ambient),
+      .i_alarm_noret    (alarm_noret),
+      .i_alarm_sat      (alarm_sat),
+      .i_stat_periods   (stat_periods)
   );
+
+  // Alarm bits held as the statistics unit holds them, a raise winning over a clear
+  logic [NUM_CH-1:0] alarm_raise_noret;
+  logic [NUM_CH-1:0] alarm_raise_sat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alarm_noret <= '0;
+      alarm_sat   <= '0;
+    end else begin
+      alarm_noret <= (alarm_noret & ~alarm_clr_noret) | alarm_raise_noret;
+      alarm_sat   <= (alarm_sat & ~alarm_clr_sat) | alarm_raise_sat;
+    end
+  end
 
   // Watchdog
   int unsigned cycle = 0;
@@ -133,6 +202,72 @@ module tb_clm_regs;
     errors++;
     $error("%s", what);
   endtask
+
+  function automatic bit [31:0] strobed(bit [31:0] data, bit [3:0] strb);
+    for (int lane = 0; lane < 4; lane++) begin
+      if (!strb[lane]) data[8*lane+:8] = '0;
+    end
+    return data;
+  endfunction
+
+  // Requests passed on in the access phase, checked in every cycle
+  typedef struct packed {
+    logic [STAT_PERIOD_W-1:0] stat_period;
+    dma_cfg_t dma_cfg;
+    stat_thr_t [NUM_CH-1:0] stat_thr;
+  } outputs_t;
+
+  int off_dma_ctrl;
+  int off_stat_period;
+  int off_alarm_noret;
+  int off_alarm_sat;
+  int arm_pulses = 0;
+  int arm_cycle = -1;
+  int restart_pulses = 0;
+  int restart_cycle = -1;
+  int clr_pulses = 0;
+  int clr_cycle = -1;
+  outputs_t seen[HISTORY];
+
+  always @(negedge clk) begin
+    bit wr;
+    bit expect_arm;
+    bit expect_restart;
+    bit [NUM_CH-1:0] expect_noret;
+    bit [NUM_CH-1:0] expect_sat;
+    wr = psel && penable && pwrite && pready === 1'b1;
+    expect_arm = wr && int'(paddr) == off_dma_ctrl && pstrb[0] && pwdata[0] && !dma_status.busy;
+    expect_restart = wr && int'(paddr) == off_stat_period;
+    expect_noret = (wr && int'(paddr) == off_alarm_noret) ? NUM_CH'(strobed(pwdata, pstrb)) : '0;
+    expect_sat = (wr && int'(paddr) == off_alarm_sat) ? NUM_CH'(strobed(pwdata, pstrb)) : '0;
+    if (dma_arm !== expect_arm) fail($sformatf("cycle %0d: o_dma_arm %0b", cycle, dma_arm));
+    if (stat_restart !== expect_restart) begin
+      fail($sformatf("cycle %0d: o_stat_restart %0b", cycle, stat_restart));
+    end
+    if (alarm_clr_noret !== expect_noret) begin
+      fail(
+          $sformatf(
+          "cycle %0d: o_alarm_clr_noret 0x%0h, expected 0x%0h", cycle, alarm_clr_noret, expect_noret
+          ));
+    end
+    if (alarm_clr_sat !== expect_sat) begin
+      fail($sformatf(
+           "cycle %0d: o_alarm_clr_sat 0x%0h, expected 0x%0h", cycle, alarm_clr_sat, expect_sat));
+    end
+    if (dma_arm === 1'b1) begin
+      arm_pulses++;
+      arm_cycle = cycle;
+    end
+    if (stat_restart === 1'b1) begin
+      restart_pulses++;
+      restart_cycle = cycle;
+    end
+    if (alarm_clr_noret != '0 || alarm_clr_sat != '0) begin
+      clr_pulses++;
+      clr_cycle = cycle;
+    end
+    seen[cycle%HISTORY] = '{stat_period, dma_cfg, stat_thr};
+  end
 
   // Field model, written from the register tables of the interface
   typedef struct {
@@ -192,6 +327,120 @@ module tb_clm_regs;
     end
   endfunction
 
+  // Read-write registers outside staging, all resetting to zero
+  typedef struct {
+    string name;
+    int offset;
+    bit [31:0] bits;
+    bit [31:0] value;
+  } plain_t;
+
+  plain_t plains[MAX_PLAINS];
+  int num_plains = 0;
+  int plain_stat_period;
+  int plain_dma_base;
+  int plain_dma_mask;
+  int first_alarm;
+
+  function automatic void add_plain(string name, int offset, bit [31:0] bits);
+    plains[num_plains] = '{name, offset, bits, '0};
+    num_plains++;
+  endfunction
+
+  function automatic void build_plains();
+    bit [31:0] thr_bits;
+    thr_bits = (32'hFFFF << clm_ch_alarm_noret_shift()) | (32'hFFFF << clm_ch_alarm_sat_shift());
+    plain_stat_period = num_plains;
+    add_plain("STAT_PERIOD", clm_off_stat_period(), 32'h0000_FFFF);
+    plain_dma_base = num_plains;
+    add_plain("DMA_BASE", clm_off_dma_base(), ~32'hF);
+    plain_dma_mask = num_plains;
+    add_plain("DMA_MASK", clm_off_dma_mask(), 32'((longint'(1) << NUM_CH) - 1));
+    first_alarm = num_plains;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      add_plain($sformatf("CH_ALARM[%0d]", ch), clm_off_ch_alarm(ch), thr_bits);
+    end
+    off_dma_ctrl    = clm_off_dma_ctrl();
+    off_stat_period = clm_off_stat_period();
+    off_alarm_noret = clm_off_alarm_noret();
+    off_alarm_sat   = clm_off_alarm_sat();
+  endfunction
+
+  function automatic int find_plain(int offset);
+    for (int i = 0; i < num_plains; i++) begin
+      if (plains[i].offset == offset) return i;
+    end
+    return -1;
+  endfunction
+
+  // Outputs expected from the modelled registers
+  function automatic outputs_t model_outputs();
+    outputs_t result;
+    result.stat_period  = STAT_PERIOD_W'(plains[plain_stat_period].value);
+    result.dma_cfg.base = plains[plain_dma_base].value;
+    result.dma_cfg.mask = NUM_CH'(plains[plain_dma_mask].value);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      bit [31:0] word = plains[first_alarm+ch].value;
+      result.stat_thr[ch].noret = 16'(word >> clm_ch_alarm_noret_shift());
+      result.stat_thr[ch].sat   = 16'(word >> clm_ch_alarm_sat_shift());
+    end
+    return result;
+  endfunction
+
+  task automatic check_outputs(string where);
+    outputs_t expected = model_outputs();
+    if (stat_period !== expected.stat_period) begin
+      fail($sformatf(
+           "%s: o_stat_period 0x%0h, expected 0x%0h", where, stat_period, expected.stat_period));
+    end
+    if (dma_cfg !== expected.dma_cfg) begin
+      fail($sformatf("%s: o_dma_cfg 0x%0h, expected 0x%0h", where, dma_cfg, expected.dma_cfg));
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (stat_thr[ch] !== expected.stat_thr[ch]) begin
+        fail($sformatf(
+             "%s: o_stat_thr[%0d] 0x%0h, expected 0x%0h",
+             where,
+             ch,
+             stat_thr[ch],
+             expected.stat_thr[ch]
+             ));
+      end
+    end
+  endtask
+
+  // Readout and statistics state as their units would drive it
+  task automatic inputs_reset();
+    dma_status   = '0;
+    stat_snap    = '0;
+    stat_ambient = '0;
+    stat_periods = '0;
+  endtask
+
+  task automatic randomize_inputs();
+    dma_status.busy = 1'($urandom());
+    dma_status.done = 1'($urandom());
+    dma_status.err  = dma_err_e'(2'($urandom()));
+    dma_status.addr = $urandom();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      stat_snap[ch].singles = STAT_SINGLES_W'({$urandom(), $urandom()});
+      stat_snap[ch].accepts = STAT_ACCEPTS_W'({$urandom(), $urandom()});
+      stat_snap[ch].noret   = STAT_NORET_W'($urandom());
+      stat_snap[ch].sat     = STAT_SAT_W'($urandom());
+      stat_ambient[ch]      = AMB_W'($urandom());
+    end
+    stat_periods = STAT_COUNT_W'($urandom());
+  endtask
+
+  task automatic raise_alarms(bit [NUM_CH-1:0] noret_bits, bit [NUM_CH-1:0] sat_bits);
+    @(posedge clk);
+    alarm_raise_noret <= noret_bits;
+    alarm_raise_sat   <= sat_bits;
+    @(posedge clk);
+    alarm_raise_noret <= '0;
+    alarm_raise_sat   <= '0;
+  endtask
+
   // Other modelled state
   bit model_en;
   bit model_pending;
@@ -209,6 +458,7 @@ module tb_clm_regs;
     model_lines = 0;
     model_irq_status = '0;
     model_irq_enable = '0;
+    for (int i = 0; i < num_plains; i++) plains[i].value = '0;
   endfunction
 
   function automatic longint field_mask(int i);
@@ -254,6 +504,29 @@ module tb_clm_regs;
     end
   endfunction
 
+  // Statistics block of one channel
+  function automatic bit is_st(int ch, int offset);
+    return offset == clm_off_st_singles_lo(ch) || offset == clm_off_st_singles_hi(ch) ||
+        offset == clm_off_st_accepts_lo(ch) || offset == clm_off_st_accepts_hi(ch) || offset ==
+        clm_off_st_noret(ch) || offset == clm_off_st_sat(ch) || offset == clm_off_st_ambient(ch);
+  endfunction
+
+  function automatic bit [31:0] st_word(int ch, int offset);
+    if (offset == clm_off_st_singles_lo(ch)) return stat_snap[ch].singles[31:0];
+    if (offset == clm_off_st_singles_hi(ch)) return 32'(stat_snap[ch].singles >> 32);
+    if (offset == clm_off_st_accepts_lo(ch)) return stat_snap[ch].accepts[31:0];
+    if (offset == clm_off_st_accepts_hi(ch)) return 32'(stat_snap[ch].accepts >> 32);
+    if (offset == clm_off_st_noret(ch)) return 32'(stat_snap[ch].noret);
+    if (offset == clm_off_st_sat(ch)) return 32'(stat_snap[ch].sat);
+    return 32'(stat_ambient[ch]);
+  endfunction
+
+  function automatic bit [31:0] dma_status_word();
+    return (dma_status.busy ? clm_dma_status_busy() : 0)
+        | (dma_status.done ? clm_dma_status_done() : 0)
+        | ((32'(dma_status.err) & clm_dma_status_err_mask()) << clm_dma_status_err_shift());
+  endfunction
+
   // Expected read data and error of any offset
   function automatic bit is_mapped(int offset);
     if (offset == clm_off_id() || offset == clm_off_build() || offset == clm_off_ctrl()
@@ -263,8 +536,16 @@ module tb_clm_regs;
         )) begin
       return 1;
     end
+    if (offset == clm_off_stat_status() || offset == clm_off_alarm_noret()
+        || offset == clm_off_alarm_sat() || offset == clm_off_dma_ctrl()
+        || offset == clm_off_dma_status() || offset == clm_off_dma_addr() || find_plain(
+            offset
+        ) >= 0) begin
+      return 1;
+    end
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (offset == clm_off_ch_singles(ch) || offset == clm_off_ch_accepts(ch)) return 1;
+      if (is_st(ch, offset)) return 1;
     end
     return 0;
   endfunction
@@ -285,9 +566,17 @@ module tb_clm_regs;
     end
     if (offset == clm_off_irq_status()) return 32'(model_irq_status);
     if (offset == clm_off_irq_enable()) return 32'(model_irq_enable);
+    if (find_plain(offset) >= 0) return plains[find_plain(offset)].value;
+    if (offset == clm_off_stat_status()) return 32'(stat_periods) & clm_stat_status_periods_mask();
+    if (offset == clm_off_alarm_noret()) return 32'(alarm_noret);
+    if (offset == clm_off_alarm_sat()) return 32'(alarm_sat);
+    if (offset == clm_off_dma_ctrl()) return '0;
+    if (offset == clm_off_dma_status()) return dma_status_word();
+    if (offset == clm_off_dma_addr()) return dma_status.addr;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (offset == clm_off_ch_singles(ch)) return singles[ch];
       if (offset == clm_off_ch_accepts(ch)) return accepts[ch];
+      if (is_st(ch, offset)) return st_word(ch, offset);
     end
     return staged_word(offset);
   endfunction
@@ -341,6 +630,7 @@ module tb_clm_regs;
   // APB master. Signals change after the rising edge, results are taken at
   // the falling edge of the access phase.
   int wait_states;
+  int access_cycle;
 
   task automatic apb_transfer(input bit write, input int offset, input bit [31:0] data,
                               input bit [3:0] strb, output bit [31:0] rdata, output bit err,
@@ -366,8 +656,9 @@ module tb_clm_regs;
       apply     <= 1'b0;
       irq_event <= '0;
     end
+    access_cycle = cycle;
     rdata = prdata;
-    err   = pslverr;
+    err = pslverr;
     @(posedge clk);
     psel      <= 1'b0;
     penable   <= 1'b0;
@@ -380,6 +671,12 @@ module tb_clm_regs;
     if (!is_mapped(offset)) return;
     if (is_staged(offset)) begin
       model_write_staged(offset, data, strb);
+    end else if (find_plain(offset) >= 0) begin
+      int i = find_plain(offset);
+      for (int lane = 0; lane < 4; lane++) begin
+        if (strb[lane]) plains[i].value[8*lane+:8] = data[8*lane+:8];
+      end
+      plains[i].value &= plains[i].bits;
     end else if (offset == clm_off_ctrl() && strb[0]) begin
       model_en = (data & clm_ctrl_en()) != 0;
       if ((data & clm_ctrl_update()) != 0) model_pending = 1;
@@ -422,17 +719,32 @@ module tb_clm_regs;
         clm_off_ctrl(),
         clm_off_status(),
         clm_off_irq_status(),
-        clm_off_irq_enable()
+        clm_off_irq_enable(),
+        clm_off_stat_status(),
+        clm_off_alarm_noret(),
+        clm_off_alarm_sat(),
+        clm_off_dma_ctrl(),
+        clm_off_dma_status(),
+        clm_off_dma_addr()
     };
     for (int i = 0; i < num_fields; i++) begin
       if (i == 0 || fields[i].offset != fields[i-1].offset) offsets.push_back(fields[i].offset);
     end
+    for (int i = 0; i < num_plains; i++) offsets.push_back(plains[i].offset);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       offsets.push_back(clm_off_ch_singles(ch));
       offsets.push_back(clm_off_ch_accepts(ch));
+      offsets.push_back(clm_off_st_singles_lo(ch));
+      offsets.push_back(clm_off_st_singles_hi(ch));
+      offsets.push_back(clm_off_st_accepts_lo(ch));
+      offsets.push_back(clm_off_st_accepts_hi(ch));
+      offsets.push_back(clm_off_st_noret(ch));
+      offsets.push_back(clm_off_st_sat(ch));
+      offsets.push_back(clm_off_st_ambient(ch));
     end
     foreach (offsets[i]) reg_check(offsets[i]);
     check_active(where);
+    check_outputs(where);
   endtask
 
   task automatic update_and_apply();
@@ -452,9 +764,46 @@ module tb_clm_regs;
   task automatic pin_reset(int cycles);
     @(posedge clk);
     rst_pin <= 1'b0;
+    inputs_reset();
     repeat (cycles) @(posedge clk);
     rst_pin <= 1'b1;
     model_reset();
+  endtask
+
+  // An access set up in the cycle the pin rises waits until the port opens
+  task automatic access_after_reset(input bit write, input int offset, input bit [31:0] data,
+                                    input bit [3:0] strb, output bit [31:0] rdata, output bit err);
+    @(posedge clk);
+    rst_pin <= 1'b0;
+    inputs_reset();
+    repeat (3) @(posedge clk);
+    rst_pin <= 1'b1;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= APB_ADDR_W'(offset);
+    pwdata  <= write ? data : 32'(~data);
+    pstrb   <= write ? strb : '0;
+    model_reset();
+    @(posedge clk);
+    penable <= 1'b1;
+    wait_states = 0;
+    forever begin
+      @(negedge clk);
+      if (pready === 1'b1) break;
+      wait_states++;
+    end
+    access_cycle = cycle;
+    rdata = prdata;
+    err = pslverr;
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    if (wait_states != 2) begin
+      fail($sformatf("first access to 0x%03h: %0d wait states, expected 2", offset, wait_states));
+    end
+    if (err) fail($sformatf("first access to 0x%03h: PSLVERR", offset));
+    if (write) model_write(offset, data, strb);
   endtask
 
   // Test steps
@@ -514,6 +863,9 @@ module tb_clm_regs;
           reg_write(fields[i].offset, $urandom(), 4'($urandom()));
         end
       end
+      for (int i = 0; i < num_plains; i++) begin
+        reg_write(plains[i].offset, $urandom(), 4'($urandom()));
+      end
       reg_write(clm_off_irq_enable(), $urandom(), 4'($urandom()));
       check_all("byte strobes");
     end
@@ -569,35 +921,40 @@ module tb_clm_regs;
     reg_check(offset);
   endtask
 
+  // Every word of the window, then misaligned offsets of every page
   task automatic test_unmapped();
     int offsets[$];
+    int unmapped = 0;
+    randomize_inputs();
+    for (int offset = 0; offset < (1 << APB_ADDR_W); offset += 4) begin
+      if (!is_mapped(offset)) begin
+        reg_write(offset, 32'hFFFF_FFFF);
+        unmapped++;
+      end
+      reg_check(offset);
+    end
     offsets = '{
-        'h018,
-        'h01C,
-        'h03C,
-        'h040,
-        'h07C,
-        'h100,
-        'h200,
-        'h3FC,
-        'hFFC,
         'h001,
         'h402,
-        clm_off_ch_mask(0) + 'h0C,
-        clm_off_ch_mask(0) + 'h18,
-        clm_off_ch_mask(0) + 'h1C
+        clm_off_stat_period() + 1,
+        clm_off_alarm_noret() + 2,
+        clm_off_dma_ctrl() + 1,
+        clm_off_dma_ctrl() + 3,
+        clm_off_dma_base() + 2,
+        clm_off_dma_status() + 3,
+        clm_off_ch_alarm(0) + 1,
+        clm_off_st_singles_lo(0) + 2,
+        clm_off_st_ambient(NUM_CH - 1) + 3
     };
-    if (NUM_CH < 32) begin
-      offsets.push_back(clm_off_ch_mask(NUM_CH));
-      offsets.push_back(clm_off_ch_t0(NUM_CH));
-      offsets.push_back(clm_off_ch_singles(NUM_CH));
-      offsets.push_back(clm_off_ch_mask(31) + 8);
-    end
     foreach (offsets[i]) begin
       if (is_mapped(offsets[i])) fail($sformatf("model maps 0x%03h", offsets[i]));
       reg_write(offsets[i], 32'hFFFF_FFFF);
       reg_check(offsets[i]);
     end
+    // The block of a missing channel, and the unused word of each statistics block
+    if (NUM_CH < 32 && is_mapped(clm_off_st_singles_lo(NUM_CH))) fail("model maps channel NUM_CH");
+    if (is_mapped(clm_off_st_ambient(0) + 4)) fail("model maps the last statistics word");
+    $display("unmapped: %0d of %0d words", unmapped, 1 << (APB_ADDR_W - 2));
     check_all("after unmapped writes");
   endtask
 
@@ -608,10 +965,25 @@ module tb_clm_regs;
         clm_off_build(),
         clm_off_status(),
         clm_off_ch_singles(0),
-        clm_off_ch_accepts(NUM_CH - 1)
+        clm_off_ch_accepts(NUM_CH - 1),
+        clm_off_stat_status(),
+        clm_off_dma_status(),
+        clm_off_dma_addr()
     };
+    for (int ch = 0; ch < NUM_CH; ch += (NUM_CH > 1) ? NUM_CH - 1 : 1) begin
+      offsets.push_back(clm_off_st_singles_lo(ch));
+      offsets.push_back(clm_off_st_singles_hi(ch));
+      offsets.push_back(clm_off_st_accepts_lo(ch));
+      offsets.push_back(clm_off_st_accepts_hi(ch));
+      offsets.push_back(clm_off_st_noret(ch));
+      offsets.push_back(clm_off_st_sat(ch));
+      offsets.push_back(clm_off_st_ambient(ch));
+    end
+    randomize_inputs();
     foreach (offsets[i]) begin
       reg_write(offsets[i], 32'h5A5A_A5A5);
+      reg_check(offsets[i]);
+      reg_write(offsets[i], 32'hFFFF_FFFF);
       reg_check(offsets[i]);
     end
     check_all("after read-only writes");
@@ -671,6 +1043,20 @@ module tb_clm_regs;
     repeat (2) @(negedge clk);
     if (irq !== 1'b0) fail("o_irq stayed high after the clear");
     reg_check(offset);
+
+    // Readout and statistics events, one cleared as the other recurs
+    pulse_event(4'(clm_irq_dma() | clm_irq_stat()));
+    reg_check(offset);
+    apb_transfer(1, offset, clm_irq_dma() | clm_irq_stat(), 4'hF, rdata, err, 1'b0,
+                 4'(clm_irq_stat()));
+    model_irq_status = 4'(clm_irq_stat());
+    reg_check(offset);
+    reg_write(clm_off_irq_enable(), clm_irq_stat());
+    repeat (2) @(negedge clk);
+    if (irq !== 1'b1) fail("o_irq low with STAT set and enabled");
+    reg_write(offset, 32'hF);
+    reg_write(clm_off_irq_enable(), '0);
+    reg_check(offset);
   endtask
 
   task automatic test_ctrl();
@@ -708,6 +1094,281 @@ module tb_clm_regs;
     busy <= 1'b0;
     reg_check(clm_off_status());
     reg_write(clm_off_irq_status(), 32'hF);
+  endtask
+
+  // New value at the outputs from the cycle after the access phase
+  task automatic write_and_follow(int offset, bit [31:0] data, bit [3:0] strb);
+    outputs_t prior = model_outputs();
+    reg_write(offset, data, strb);
+    @(negedge clk);
+    if (seen[access_cycle%HISTORY] !== prior) begin
+      fail($sformatf("write 0x%03h: outputs changed in the access phase", offset));
+    end
+    check_outputs($sformatf("cycle after writing 0x%03h", offset));
+  endtask
+
+  task automatic test_plain_rw();
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < num_plains; i++) begin
+        write_and_follow(plains[i].offset, $urandom(), 4'hF);
+        reg_check(plains[i].offset);
+      end
+    end
+    for (int i = 0; i < num_plains; i++) begin
+      write_and_follow(plains[i].offset, $urandom(), 4'($urandom()));
+      reg_check(plains[i].offset);
+      write_and_follow(plains[i].offset, 32'hFFFF_FFFF, 4'hF);
+      reg_check(plains[i].offset);
+      write_and_follow(plains[i].offset, '0, 4'($urandom()));
+      reg_check(plains[i].offset);
+    end
+    // Not staged, so an apply leaves them as they are
+    update_and_apply();
+    check_all("readout and statistics settings after an apply");
+  endtask
+
+  task automatic test_inputs_read();
+    for (int round = 0; round < 3; round++) begin
+      randomize_inputs();
+      raise_alarms(NUM_CH'($urandom()), NUM_CH'($urandom()));
+      check_all($sformatf("status inputs, round %0d", round));
+    end
+    dma_status = '1;
+    stat_snap = '1;
+    stat_ambient = '1;
+    stat_periods = '1;
+    raise_alarms('1, '1);
+    check_all("status inputs all ones");
+  endtask
+
+  // The read shows the access phase, not the setup phase nor the cycle after
+  task automatic test_access_phase_value();
+    int offsets[$];
+    int ch = $urandom_range(NUM_CH - 1);
+    offsets = '{
+        clm_off_dma_status(),
+        clm_off_dma_addr(),
+        clm_off_stat_status(),
+        clm_off_st_singles_lo(ch),
+        clm_off_st_singles_hi(ch),
+        clm_off_st_accepts_lo(ch),
+        clm_off_st_accepts_hi(ch),
+        clm_off_st_noret(ch),
+        clm_off_st_sat(ch),
+        clm_off_st_ambient(ch)
+    };
+    foreach (offsets[i]) begin
+      bit [31:0] rdata;
+      bit [31:0] expected;
+      bit err;
+      fork
+        apb_transfer(0, offsets[i], '0, '0, rdata, err);
+        begin
+          @(posedge clk);
+          randomize_inputs();
+          @(posedge clk);
+          begin
+            bit [31:0] setup_value = expected_read(offsets[i]);
+            for (int tries = 0; tries < 64; tries++) begin
+              randomize_inputs();
+              if (expected_read(offsets[i]) != setup_value) break;
+            end
+            expected = expected_read(offsets[i]);
+          end
+          @(posedge clk);
+          for (int tries = 0; tries < 64; tries++) begin
+            randomize_inputs();
+            if (expected_read(offsets[i]) != expected) break;
+          end
+        end
+      join
+      if (err) fail($sformatf("read 0x%03h: PSLVERR", offsets[i]));
+      if (rdata !== expected) begin
+        fail($sformatf(
+             "read 0x%03h: 0x%08h, expected the access-phase value 0x%08h",
+             offsets[i],
+             rdata,
+             expected
+             ));
+      end
+    end
+  endtask
+
+  // ARM with BUSY driven in the setup phase, the access phase and the cycle after
+  task automatic arm_case(string name, bit [2:0] busy_seq, bit [31:0] data, bit [3:0] strb,
+                          int expected_pulses);
+    bit [31:0] rdata;
+    bit err;
+    int prior = arm_pulses;
+    fork
+      apb_transfer(1, clm_off_dma_ctrl(), data, strb, rdata, err);
+      begin
+        @(posedge clk);
+        dma_status.busy = busy_seq[2];
+        @(posedge clk);
+        dma_status.busy = busy_seq[1];
+        @(posedge clk);
+        dma_status.busy = busy_seq[0];
+      end
+    join
+    if (err) fail($sformatf("%s: PSLVERR", name));
+    if (arm_pulses - prior != expected_pulses) begin
+      fail($sformatf("%s: %0d arm pulses, expected %0d", name, arm_pulses - prior, expected_pulses
+           ));
+    end
+    if (expected_pulses == 1 && arm_cycle != access_cycle) begin
+      fail($sformatf("%s: arm in cycle %0d, access phase in %0d", name, arm_cycle, access_cycle));
+    end
+    dma_status.busy = 1'b0;
+    reg_check(clm_off_dma_ctrl());
+  endtask
+
+  task automatic test_arm();
+    bit [31:0] arm = clm_dma_ctrl_arm();
+    int prior;
+    reg_write(clm_off_dma_base(), $urandom());
+    reg_write(clm_off_dma_mask(), $urandom());
+    arm_case("ARM while idle", 3'b000, arm, 4'hF, 1);
+    arm_case("ARM with every bit set", 3'b000, 32'hFFFF_FFFF, 4'hF, 1);
+    arm_case("ARM with lane 0 alone", 3'b000, arm, 4'b0001, 1);
+    arm_case("ARM while busy", 3'b111, arm, 4'hF, 0);
+    arm_case("ARM in the last busy cycle", 3'b110, arm, 4'hF, 0);
+    arm_case("ARM in the first idle cycle", 3'b100, arm, 4'hF, 1);
+    arm_case("ARM as busy rises", 3'b011, arm, 4'hF, 0);
+    arm_case("ARM without lane 0", 3'b000, 32'hFFFF_FFFF, 4'b1110, 0);
+    arm_case("ARM bit clear", 3'b000, ~arm, 4'hF, 0);
+    arm_case("no lane", 3'b000, arm, 4'b0000, 0);
+
+    // Reads and writes elsewhere never arm
+    prior = arm_pulses;
+    reg_check(clm_off_dma_ctrl());
+    reg_write(clm_off_dma_status(), arm);
+    reg_write(clm_off_dma_mask(), arm);
+    reg_write(clm_off_dma_ctrl() + 1, 32'hFFFF_FFFF);
+    if (arm_pulses != prior) fail("arm without an ARM write");
+
+    // Settings written during a capture reach the readout as usual
+    dma_status.busy = 1'b1;
+    write_and_follow(clm_off_dma_base(), $urandom(), 4'hF);
+    write_and_follow(clm_off_dma_mask(), $urandom(), 4'hF);
+    dma_status.busy = 1'b0;
+    check_all("after the arm cases");
+  endtask
+
+  task automatic test_stat_period();
+    int offset = clm_off_stat_period();
+    int prior;
+    bit [31:0] data;
+    for (int round = 0; round < 6; round++) begin
+      bit [3:0] strb = (round == 0) ? 4'hF : (round == 1) ? 4'h0 : 4'($urandom());
+      prior = restart_pulses;
+      data  = $urandom();
+      write_and_follow(offset, data, strb);
+      if (restart_pulses - prior != 1) begin
+        fail($sformatf("STAT_PERIOD write, strobes %04b: %0d restarts", strb, restart_pulses - prior
+             ));
+      end else if (restart_cycle != access_cycle) begin
+        fail($sformatf("restart in cycle %0d, access phase in %0d", restart_cycle, access_cycle));
+      end
+      reg_check(offset);
+    end
+    prior = restart_pulses;
+    reg_check(offset);
+    reg_write(clm_off_stat_status(), 32'hFFFF_FFFF);
+    reg_write(offset + 2, 32'hFFFF_FFFF);
+    if (restart_pulses != prior) fail("restart without a STAT_PERIOD write");
+  endtask
+
+  task automatic test_alarm_clear();
+    for (int round = 0; round < 12; round++) begin
+      bit sat_reg = round[0];
+      bit [31:0] data = (round < 2) ? 32'hFFFF_FFFF : $urandom();
+      bit [3:0] strb = (round < 2) ? 4'hF : 4'($urandom());
+      bit [NUM_CH-1:0] cleared = NUM_CH'(strobed(data, strb));
+      bit [NUM_CH-1:0] noret_before;
+      bit [NUM_CH-1:0] sat_before;
+      bit [31:0] rdata;
+      bit err;
+      int prior = clr_pulses;
+      raise_alarms(NUM_CH'($urandom()) | (round < 2 ? '1 : '0), NUM_CH'($urandom()));
+      @(negedge clk);
+      noret_before = alarm_noret;
+      sat_before   = alarm_sat;
+      reg_write(sat_reg ? clm_off_alarm_sat() : clm_off_alarm_noret(), data, strb);
+      if (clr_pulses - prior != (cleared != '0)) begin
+        fail($sformatf("alarm write: %0d clear pulses", clr_pulses - prior));
+      end
+      if (cleared != '0 && clr_cycle != access_cycle) begin
+        fail($sformatf("alarm clear in cycle %0d, access phase in %0d", clr_cycle, access_cycle));
+      end
+      apb_transfer(0, clm_off_alarm_noret(), '0, '0, rdata, err);
+      if (err || rdata !== 32'(noret_before & (sat_reg ? '1 : ~cleared))) begin
+        fail($sformatf(
+             "ALARM_NORET 0x%08h after clearing 0x%0h of %s",
+             rdata,
+             cleared,
+             sat_reg ? "SAT" : "NORET"
+             ));
+      end
+      apb_transfer(0, clm_off_alarm_sat(), '0, '0, rdata, err);
+      if (err || rdata !== 32'(sat_before & (sat_reg ? ~cleared : '1))) begin
+        fail(
+            $sformatf(
+            "ALARM_SAT 0x%08h after clearing 0x%0h of %s", rdata, cleared, sat_reg ? "SAT" : "NORET"
+            ));
+      end
+    end
+  endtask
+
+  // First access after reset to the readout and statistics registers
+  task automatic test_new_after_reset();
+    bit [31:0] rdata;
+    bit err;
+    int prior;
+    int offsets[$];
+    offsets = '{
+        clm_off_stat_period(),
+        clm_off_dma_base(),
+        clm_off_dma_mask(),
+        clm_off_ch_alarm(0),
+        clm_off_ch_alarm(NUM_CH - 1),
+        clm_off_dma_status(),
+        clm_off_st_singles_lo(NUM_CH - 1),
+        clm_off_alarm_noret()
+    };
+    // The status inputs are cleared with the pin, as their units clear them, so
+    // for those registers this checks the read path only.
+    foreach (offsets[i]) begin
+      for (int j = 0; j < num_plains; j++) reg_write(plains[j].offset, 32'hFFFF_FFFF);
+      randomize_inputs();
+      raise_alarms('1, '1);
+      access_after_reset(0, offsets[i], '0, '0, rdata, err);
+      if (rdata !== '0) fail($sformatf("first read of 0x%03h: 0x%08h", offsets[i], rdata));
+      check_outputs("after reset");
+    end
+
+    prior = arm_pulses;
+    access_after_reset(1, clm_off_dma_ctrl(), clm_dma_ctrl_arm(), 4'hF, rdata, err);
+    if (arm_pulses - prior != 1 || arm_cycle != access_cycle) begin
+      fail($sformatf("ARM first after reset: %0d pulses", arm_pulses - prior));
+    end
+
+    prior = restart_pulses;
+    access_after_reset(1, clm_off_stat_period(), 32'h0000_1234, 4'hF, rdata, err);
+    if (restart_pulses - prior != 1 || restart_cycle != access_cycle) begin
+      fail($sformatf("STAT_PERIOD first after reset: %0d restarts", restart_pulses - prior));
+    end
+    @(negedge clk);
+    check_outputs("STAT_PERIOD first after reset");
+
+    prior = clr_pulses;
+    access_after_reset(1, clm_off_alarm_sat(), 32'hFFFF_FFFF, 4'hF, rdata, err);
+    if (clr_pulses - prior != 1 || clr_cycle != access_cycle) begin
+      fail($sformatf("ALARM_SAT first after reset: %0d clear pulses", clr_pulses - prior));
+    end
+
+    access_after_reset(1, clm_off_ch_alarm(NUM_CH - 1), 32'hA5A5_5A5A, 4'b0110, rdata, err);
+    check_all("CH_ALARM first after reset");
   endtask
 
   task automatic test_apply_meets();
@@ -752,6 +1413,7 @@ module tb_clm_regs;
     bit err;
     int offset = clm_off_blank();
     reg_write(offset, 32'd77);
+    reg_write(clm_off_dma_base(), $urandom());
     update_and_apply();
     reg_write(clm_off_line(), 32'h0505);
     // Reset arrives with the setup phase, the access waits it out
@@ -763,6 +1425,7 @@ module tb_clm_regs;
     pwdata  <= 32'd123;
     pstrb   <= 4'hF;
     rst_pin <= 1'b0;
+    inputs_reset();
     @(posedge clk);
     penable <= 1'b1;
     repeat (4) begin
@@ -795,22 +1458,26 @@ module tb_clm_regs;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
-    psel       = 1'b0;
-    penable    = 1'b0;
-    pwrite     = 1'b0;
-    paddr      = '0;
-    pwdata     = '0;
-    pstrb      = '0;
-    apply      = 1'b0;
-    enable_clr = 1'b0;
-    busy       = 1'b0;
-    irq_event  = '0;
-    rst_pin    = 1'b0;
+    psel              = 1'b0;
+    penable           = 1'b0;
+    pwrite            = 1'b0;
+    paddr             = '0;
+    pwdata            = '0;
+    pstrb             = '0;
+    apply             = 1'b0;
+    enable_clr        = 1'b0;
+    busy              = 1'b0;
+    irq_event         = '0;
+    rst_pin           = 1'b0;
+    alarm_raise_noret = '0;
+    alarm_raise_sat   = '0;
+    inputs_reset();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       singles[ch] = $urandom();
       accepts[ch] = $urandom();
     end
     build_fields();
+    build_plains();
     model_reset();
 
     repeat (5) @(posedge clk);
@@ -821,12 +1488,19 @@ module tb_clm_regs;
     test_strobes();
     test_clamp();
     test_period_bytes();
+    test_plain_rw();
+    test_inputs_read();
+    test_access_phase_value();
     test_unmapped();
     test_read_only();
     test_irq();
     test_ctrl();
+    test_arm();
+    test_stat_period();
+    test_alarm_clear();
     test_apply_meets();
     test_reset_mid_access();
+    test_new_after_reset();
 
     repeat (4) @(posedge clk);
     if (errors == 0) begin
