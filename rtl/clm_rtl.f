@@ -15,4 +15,5 @@ rtl/clm_seq.sv
 rtl/clm_regs.sv
 rtl/clm_out.sv
 rtl/clm_chan.sv
+rtl/clm_stat.sv
 rtl/clm_top.sv
