@@ -72,74 +72,107 @@ module clm_top
   assign port_rst_n = i_rst_n & rst_n;
 
   // Configuration and control
-  cfg_t                                               cfg;
-  walk_t                                              walk;
-  ch_cfg_t    [NUM_CH-1:0]                            ch_cfg;
-  logic                                               cnt_clr;
-  logic                                               upd_pending;
-  logic                                               enable;
-  logic                                               enable_clr;
-  logic                                               apply;
-  logic                                               busy;
-  logic                                               run_done;
-  logic       [ IRQ_W-1:0]                            irq_event;
-  shot_t                                              shot;
+  cfg_t                                                       cfg;
+  walk_t                                                      walk;
+  ch_cfg_t     [       NUM_CH-1:0]                            ch_cfg;
+  logic                                                       cnt_clr;
+  logic                                                       upd_pending;
+  logic                                                       enable;
+  logic                                                       enable_clr;
+  logic                                                       apply;
+  logic                                                       busy;
+  logic                                                       run_done;
+  logic        [        IRQ_W-1:0]                            irq_event;
+  shot_t                                                      shot;
 
   // Channel side
-  logic       [NUM_CH-1:0][          31:0]            singles;
-  logic       [NUM_CH-1:0][          31:0]            accepts;
-  stat_cnt_t  [NUM_CH-1:0]                            stat_cnt;
-  logic       [NUM_CH-1:0]                            zone_load;
-  zone_set_t  [NUM_CH-1:0]                            zones;
-  logic       [NUM_CH-1:0][     AMB_W-1:0]            ambient;
-  logic       [NUM_CH-1:0]                            fine_ready;
-  fine_info_t [NUM_CH-1:0]                            fine_info;
-  logic       [NUM_CH-1:0]                            fine_done;
-  logic       [NUM_CH-1:0][    ZONE_W-1:0]            rd_zone;
-  logic       [NUM_CH-1:0][ZONE_IDX_W-1:0]            rd_idx_a;
-  logic       [NUM_CH-1:0][ZONE_IDX_W-1:0]            rd_idx_b;
-  logic       [NUM_CH-1:0][ LANE_BINS-1:0][BIN_W-1:0] rd_bins_a;
-  logic       [NUM_CH-1:0][ LANE_BINS-1:0][BIN_W-1:0] rd_bins_b;
-  logic       [NUM_CH-1:0]                            dma_gnt;
-  logic       [NUM_CH-1:0]                            dma_valid;
-  logic       [NUM_CH-1:0][    WORD_W-1:0]            dma_data;
-  logic       [NUM_CH-1:0][           1:0]            bank_readable;
-  logic       [NUM_CH-1:0][           1:0]            bank_lost;
+  logic        [       NUM_CH-1:0][          31:0]            singles;
+  logic        [       NUM_CH-1:0][          31:0]            accepts;
+  stat_cnt_t   [       NUM_CH-1:0]                            stat_cnt;
+  logic        [       NUM_CH-1:0]                            zone_load;
+  zone_set_t   [       NUM_CH-1:0]                            zones;
+  logic        [       NUM_CH-1:0][     AMB_W-1:0]            ambient;
+  logic        [       NUM_CH-1:0]                            fine_ready;
+  fine_info_t  [       NUM_CH-1:0]                            fine_info;
+  logic        [       NUM_CH-1:0]                            fine_done;
+  logic        [       NUM_CH-1:0][    ZONE_W-1:0]            rd_zone;
+  logic        [       NUM_CH-1:0][ZONE_IDX_W-1:0]            rd_idx_a;
+  logic        [       NUM_CH-1:0][ZONE_IDX_W-1:0]            rd_idx_b;
+  logic        [       NUM_CH-1:0][ LANE_BINS-1:0][BIN_W-1:0] rd_bins_a;
+  logic        [       NUM_CH-1:0][ LANE_BINS-1:0][BIN_W-1:0] rd_bins_b;
+  logic        [       NUM_CH-1:0]                            dma_gnt;
+  logic        [       NUM_CH-1:0]                            dma_valid;
+  logic        [       NUM_CH-1:0][    WORD_W-1:0]            dma_data;
+  logic        [       NUM_CH-1:0][           1:0]            bank_readable;
+  logic        [       NUM_CH-1:0][           1:0]            bank_lost;
+
+  // Readout and statistics
+  dma_cfg_t                                                   dma_cfg;
+  logic                                                       dma_arm;
+  dma_status_t                                                dma_status;
+  logic                                                       dma_irq;
+  logic        [       NUM_CH-1:0]                            dma_req;
+  logic                                                       dma_bank;
+  logic        [       NUM_CH-1:0][ CH_ADDR_W-1:0]            dma_addr;
+  logic        [STAT_PERIOD_W-1:0]                            stat_period;
+  logic                                                       stat_restart;
+  stat_thr_t   [       NUM_CH-1:0]                            stat_thr;
+  logic        [       NUM_CH-1:0]                            alarm_clr_noret;
+  logic        [       NUM_CH-1:0]                            alarm_clr_sat;
+  stat_snap_t  [       NUM_CH-1:0]                            stat_snap;
+  logic        [       NUM_CH-1:0][     AMB_W-1:0]            stat_ambient;
+  logic        [       NUM_CH-1:0]                            alarm_noret;
+  logic        [       NUM_CH-1:0]                            alarm_sat;
+  logic        [ STAT_COUNT_W-1:0]                            stat_periods;
+  logic                                                       stat_irq;
 
   // Record side
-  logic       [ LANES-1:0]                            res_valid;
-  lane_res_t  [ LANES-1:0]                            res;
-  logic                                               rng_busy;
-  logic                                               credit;
-  logic                                               line_written;
-  logic                                               line_sent;
+  logic        [        LANES-1:0]                            res_valid;
+  lane_res_t   [        LANES-1:0]                            res;
+  logic                                                       rng_busy;
+  logic                                                       credit;
+  logic                                                       line_written;
+  logic                                                       line_sent;
 
   clm_regs u_regs (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n),
-      .i_port_rst_n (port_rst_n),
-      .i_psel       (i_psel),
-      .i_penable    (i_penable),
-      .i_pwrite     (i_pwrite),
-      .i_paddr      (i_paddr),
-      .i_pwdata     (i_pwdata),
-      .i_pstrb      (i_pstrb),
-      .o_prdata     (o_prdata),
-      .o_pready     (o_pready),
-      .o_pslverr    (o_pslverr),
-      .i_apply      (apply),
-      .o_upd_pending(upd_pending),
-      .o_enable     (enable),
-      .i_enable_clr (enable_clr),
-      .i_busy       (busy),
-      .i_irq_event  (irq_event),
-      .o_irq        (o_irq),
-      .o_cfg        (cfg),
-      .o_walk       (walk),
-      .o_ch_cfg     (ch_cfg),
-      .o_cnt_clr    (cnt_clr),
-      .i_singles    (singles),
-      .i_accepts    (accepts)
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_port_rst_n     (port_rst_n),
+      .i_psel           (i_psel),
+      .i_penable        (i_penable),
+      .i_pwrite         (i_pwrite),
+      .i_paddr          (i_paddr),
+      .i_pwdata         (i_pwdata),
+      .i_pstrb          (i_pstrb),
+      .o_prdata         (o_prdata),
+      .o_pready         (o_pready),
+      .o_pslverr        (o_pslverr),
+      .i_apply          (apply),
+      .o_upd_pending    (upd_pending),
+      .o_enable         (enable),
+      .i_enable_clr     (enable_clr),
+      .i_busy           (busy),
+      .i_irq_event      (irq_event),
+      .o_irq            (o_irq),
+      .o_cfg            (cfg),
+      .o_walk           (walk),
+      .o_ch_cfg         (ch_cfg),
+      .o_cnt_clr        (cnt_clr),
+      .i_singles        (singles),
+      .i_accepts        (accepts),
+      .o_dma_cfg        (dma_cfg),
+      .o_dma_arm        (dma_arm),
+      .i_dma_status     (dma_status),
+      .o_stat_period    (stat_period),
+      .o_stat_restart   (stat_restart),
+      .o_stat_thr       (stat_thr),
+      .o_alarm_clr_noret(alarm_clr_noret),
+      .o_alarm_clr_sat  (alarm_clr_sat),
+      .i_stat_snap      (stat_snap),
+      .i_stat_ambient   (stat_ambient),
+      .i_alarm_noret    (alarm_noret),
+      .i_alarm_sat      (alarm_sat),
+      .i_stat_periods   (stat_periods)
   );
 
   clm_seq u_seq (
@@ -183,9 +216,9 @@ module clm_top
         .i_rd_idx_b     (rd_idx_b[ch]),
         .o_rd_bins_a    (rd_bins_a[ch]),
         .o_rd_bins_b    (rd_bins_b[ch]),
-        .i_dma_req      (1'b0),
-        .i_dma_bank     (1'b0),
-        .i_dma_addr     ('0),
+        .i_dma_req      (dma_req[ch]),
+        .i_dma_bank     (dma_bank),
+        .i_dma_addr     (dma_addr[ch]),
         .o_dma_gnt      (dma_gnt[ch]),
         .o_dma_valid    (dma_valid[ch]),
         .o_dma_data     (dma_data[ch]),
@@ -228,30 +261,75 @@ module clm_top
       .o_tlast       (o_tlast)
   );
 
+  clm_dma u_dma (
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_port_rst_n   (port_rst_n),
+      .i_cfg          (dma_cfg),
+      .i_arm          (dma_arm),
+      .o_status       (dma_status),
+      .o_irq_event    (dma_irq),
+      .i_shot         (shot),
+      .o_rd_req       (dma_req),
+      .o_rd_bank      (dma_bank),
+      .o_rd_addr      (dma_addr),
+      .i_rd_gnt       (dma_gnt),
+      .i_rd_valid     (dma_valid),
+      .i_rd_data      (dma_data),
+      .i_bank_readable(bank_readable),
+      .i_bank_lost    (bank_lost),
+      .o_awvalid      (o_awvalid),
+      .i_awready      (i_awready),
+      .o_awaddr       (o_awaddr),
+      .o_awlen        (o_awlen),
+      .o_awsize       (o_awsize),
+      .o_awburst      (o_awburst),
+      .o_awcache      (o_awcache),
+      .o_awprot       (o_awprot),
+      .o_wvalid       (o_wvalid),
+      .i_wready       (i_wready),
+      .o_wdata        (o_wdata),
+      .o_wstrb        (o_wstrb),
+      .o_wlast        (o_wlast),
+      .i_bvalid       (i_bvalid),
+      .o_bready       (o_bready),
+      .i_bresp        (i_bresp)
+  );
+
+  clm_stat u_stat (
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_cnt            (stat_cnt),
+      .i_zone_load      (zone_load),
+      .i_ambient        (ambient),
+      .i_res_valid      (res_valid),
+      .i_res            (res),
+      .i_line_written   (line_written),
+      .i_period         (stat_period),
+      .i_restart        (stat_restart),
+      .i_thr            (stat_thr),
+      .i_alarm_clr_noret(alarm_clr_noret),
+      .i_alarm_clr_sat  (alarm_clr_sat),
+      .o_snap           (stat_snap),
+      .o_ambient        (stat_ambient),
+      .o_alarm_noret    (alarm_noret),
+      .o_alarm_sat      (alarm_sat),
+      .o_periods        (stat_periods),
+      .o_irq_event      (stat_irq)
+  );
+
   // Interrupt events
   always_comb begin
     irq_event           = '0;
     irq_event[IRQ_LINE] = line_sent;
     irq_event[IRQ_DONE] = run_done;
+    irq_event[IRQ_DMA]  = dma_irq;
+    irq_event[IRQ_STAT] = stat_irq;
   end
 
-  // Histogram readout is not built yet, so its master stays idle
-  assign o_awvalid = 1'b0;
-  assign o_awaddr  = '0;
-  assign o_awlen   = '0;
-  assign o_awsize  = '0;
-  assign o_awburst = '0;
-  assign o_awcache = '0;
-  assign o_awprot  = '0;
-  assign o_wvalid  = 1'b0;
-  assign o_wdata   = '0;
-  assign o_wstrb   = '0;
-  assign o_wlast   = 1'b0;
-  assign o_bready  = 1'b0;
-
-  // Outputs kept for the readout and statistics units
+  // The protection type is ignored, and the zone sets are watched by the
+  // testbench only
   logic unused_ok;
-  assign unused_ok = ^{i_pprot, i_awready, i_wready, i_bvalid, i_bresp, zone_load, zones, ambient, stat_cnt,
-                       dma_gnt, dma_valid, dma_data, bank_readable, bank_lost, rng_busy};
+  assign unused_ok = ^{i_pprot, zones, rng_busy};
 
 endmodule
