@@ -334,8 +334,10 @@ set. Each channel's region is cut into bursts in increasing address order:
 a burst starts where the previous one ended and has
 ``min(16, beats left in the region, beats to the next 4 KB boundary)``
 beats, so no burst crosses a 4 KB boundary. Addresses wrap at 2^32, which is
-also a 4 KB boundary. Channels are copied in increasing channel order, two
-at a time, and the bursts of the two channels of a pair may interleave.
+also a 4 KB boundary. Channels are taken in increasing channel order, and
+two are copied at a time, each from its own bank port. The bursts of the two
+channels being copied may interleave, and the copy of a channel may start
+before that of a lower one that waits for buffer room.
 
 * ``AWADDR`` and ``AWLEN`` of a burst are issued only when all of its data
   is held inside the block, so a burst is never left without data.
@@ -347,7 +349,9 @@ at a time, and the bursts of the two channels of a pair may interleave.
   stable until accepted.
 
 With a memory that accepts every beat at once, the copy moves 128 bits a
-cycle. A capture of 32 channels at one coarse and one fine shot a line and
+cycle while two channels are being copied. A channel copied alone (the last
+of an odd count, or the only one) moves 64 bits a cycle, because its bank
+gives one word a cycle. A capture of 32 channels at one coarse and one fine shot a line and
 a shot period of 960 cycles completes before any bank is reclaimed.
 
 Status and errors
@@ -357,8 +361,9 @@ Status and errors
 the capture ends. At the end ``BUSY`` falls, ``DONE`` is set and
 ``ERR`` shows how the capture ended, all in the same cycle, and the ``DMA``
 interrupt status bit reads 1 from the next cycle. A capture ends in the
-cycle after the handshake of its last write response, or, when it stops on
-an overrun with no burst outstanding, within a few cycles of the reclaim. An ARM clears ``DONE``,
+cycle after the handshake of its last write response. A capture that stops
+on an overrun ends within a few cycles of the later of the reclaim and its
+last write response. An ARM clears ``DONE``,
 ``ERR`` and ``DMA_ADDR``.
 
 ========= ======== ===============================================================
