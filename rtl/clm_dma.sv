@@ -60,6 +60,9 @@ module clm_dma
   localparam int unsigned ISSUE_PTR_W = $clog2(DMA_OUTSTANDING);
   localparam int unsigned WQ_DEPTH = 3;
   localparam int unsigned WQ_PTR_W = 2;
+  // The queue holds three beats, and its storage spans the whole pointer
+  // range so that the pointers wrap by themselves
+  localparam int unsigned WQ_SLOTS = 1 << WQ_PTR_W;
   localparam int unsigned SETTLE = 4;
   localparam logic [CH_ADDR_W-1:0] LAST_WORD = CH_ADDR_W'(CH_WORDS - 1);
   localparam logic [2:0] AXSIZE = 3'($clog2(BEAT_BYTES));
@@ -625,8 +628,8 @@ module clm_dma
   );
 
   // Output queue, its head drives W
-  logic [WQ_DEPTH-1:0][AXI_DATA_W-1:0] wq_data_r;
-  logic [WQ_DEPTH-1:0]                 wq_last_r;
+  logic [WQ_SLOTS-1:0][AXI_DATA_W-1:0] wq_data_r;
+  logic [WQ_SLOTS-1:0]                 wq_last_r;
   logic [WQ_PTR_W-1:0]                 wq_head_r;
   logic [WQ_PTR_W-1:0]                 wq_tail_r;
   logic [WQ_PTR_W-1:0]                 wq_cnt_nxt;
@@ -653,10 +656,10 @@ module clm_dma
       wq_cnt_r <= wq_cnt_nxt;
       wvalid_r <= (wq_cnt_nxt != '0);
       if (inflight_r) begin
-        wq_tail_r <= (wq_tail_r == WQ_PTR_W'(WQ_DEPTH - 1)) ? '0 : wq_tail_r + 1'b1;
+        wq_tail_r <= wq_tail_r + 1'b1;
       end
       if (w_hs) begin
-        wq_head_r <= (wq_head_r == WQ_PTR_W'(WQ_DEPTH - 1)) ? '0 : wq_head_r + 1'b1;
+        wq_head_r <= wq_head_r + 1'b1;
       end
     end
   end
@@ -861,10 +864,10 @@ module clm_dma
     else $error("clm_dma: read data of stream %0d missing", s);
   end
 
-  a_queue_wrap :
+  a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
-      32'(wq_head_r) < WQ_DEPTH && 32'(wq_tail_r) < WQ_DEPTH)
-  else $error("clm_dma: W queue pointer past its end");
+      inflight_r && !w_hs |-> 32'(wq_cnt_r) < WQ_DEPTH)
+  else $error("clm_dma: W queue over its depth");
 
   if (NUM_CH > 1) begin : g_pair_sva
     a_streams_apart :
