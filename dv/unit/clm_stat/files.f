@@ -1,0 +1,1 @@
+dv/unit/clm_stat/tb_clm_stat.sv
