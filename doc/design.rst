@@ -413,6 +413,78 @@ one beat per cycle, and its head drives ``o_tdata`` and ``o_tlast`` straight
 from flops. Beats per parity are counted as they are written, which gives the
 line-written pulse, and accepted beats give the credit and line-sent pulses.
 
+Statistics
+----------
+
+clm_stat serves all channels. It works in line counts, one set per channel
+and line parity, and the period counts only ever take whole lines. The gate
+beats of each channel add their singles and accept to the line count of the
+beat's parity, and the lane results set a valid-echo flag and count the
+saturated echoes of their channel and parity. Both inputs are registered
+once on the way in, because they come from all over the block.
+
+A line ends with clm_out's line-written pulse. Lines end in order and
+alternate parity, so the unit keeps the parity of the next line to end in a
+flop that starts at 0 after reset. In the cycle of the pulse it decides
+against ``STAT_PERIOD`` and its count of lines in the period whether the
+line is counted, whether it completes the period, or whether it is dropped.
+A line is dropped when ``STAT_PERIOD`` is 0, and when it is written in the
+cycle of a ``STAT_PERIOD`` write without completing the old period.
+
+The counted line is folded into the period counts in the next cycle, and
+its line counts are cleared in the same cycle. A 42-bit add of the singles
+would take most of the clock period at the slow corner, so singles and
+accepts are each kept as a low part as wide as the line count and a 16-bit
+high part. The fold adds the line count to the low part and registers the carry,
+and the carry goes into the high part in the following cycle. NORET and SAT
+are narrow enough to take their line in one add. In the cycle after the
+fold, a line that completed the period copies every channel's counts, high
+part plus pending carry, to the snapshots, ``PERIODS`` counts up and the
+period counts start again from zero.
+
+=================== ============ ===========================================
+Step                Cycle        Work
+=================== ============ ===========================================
+Decide              t            Line written, counted or dropped, period end
+Fold                t + 1        Line counts into the low parts and NORET,
+                                 SAT, line counts cleared, alarm tests
+Snapshot            t + 2        Carries into the high parts, snapshot copy,
+                                 alarm bits set
+Visible             t + 3        Snapshots, ``PERIODS``, alarms and the
+                                 interrupt event
+=================== ============ ===========================================
+
+A ``STAT_PERIOD`` write could simply clear the period counts at once, but a
+line written in the cycle of the write that completes the old period is
+still being folded then. The restart pulse is therefore delayed by two
+cycles and clears the counts in the snapshot step, as a period end does.
+In that cycle a line written in the cycle after the write is in its fold
+step and adds to zero, while a line written with the write has already
+folded and gives its snapshot. The count of lines in the period is cleared
+at once, because the decision of the next line uses it.
+
+An alarm is tested in the fold step. Its bit is set when the channel's
+count was below a nonzero threshold before the line and is at or above it
+after, and a set wins over a clear from an ``ALARM_NORET`` or ``ALARM_SAT``
+write in the same cycle. Every such crossing gives an interrupt event, also
+when the bit is still set from an earlier one, so software that only
+cleared ``IRQ_STATUS`` hears of it. ``ST_AMBIENT`` is a plain register
+loaded with ``a8`` at each zone load.
+
+The counts wrap, but none can reach its width within a legal line or
+period. A line of 510 shots holds at most 50,135,040 singles and 391,680
+accepts, which fit the 26-bit and 19-bit line counts, and the period
+widths are those of the interface specification. With 32 channels the unit
+holds about 11,500 flops, about 360 per channel: 96 in the line counts, 113
+in the period counts, 111 in the snapshot, 24 for the ambient and the rest
+in input and alarm registers.
+
+The unit relies on two properties of its inputs, and assertions check
+both. No gate beat or lane result of a line's parity arrives in the cycle
+its line count is folded, which holds because the next line of that
+parity starts its gates long after. The parity of a written line is that
+of the latest lane result.
+
 Register block
 --------------
 
