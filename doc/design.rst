@@ -474,10 +474,14 @@ loaded with ``a8`` at each zone load.
 The counts wrap, but none can reach its width within a legal line or
 period. A line of 510 shots holds at most 50,135,040 singles and 391,680
 accepts, which fit the 26-bit and 19-bit line counts, and the period
-widths are those of the interface specification. With 32 channels the unit
-holds about 11,500 flops, about 360 per channel: 96 in the line counts, 113
-in the period counts, 111 in the snapshot, 24 for the ambient and the rest
-in input and alarm registers.
+widths are those of the interface specification. Each channel holds about
+360 flops: 96 in the line counts, 113 in the period counts, 111 in the
+snapshot, 24 for the ambient and the rest in input and alarm registers.
+Synthesis of the unit alone gives 11,547 registers at 32 channels and
+meets 384 MHz with 9 ps of estimated slack there and 102 ps at 16 channels
+(``make synth-run-clm_stat-ch32`` and ``make synth-run-clm_stat-default``).
+The tightest path runs from the fold flags, which fan out to every channel,
+through the line count select into the low add.
 
 The unit relies on two properties of its inputs, and assertions check
 both. No gate beat or lane result of a line's parity arrives in the cycle
