@@ -74,13 +74,25 @@ module clm_chan
       .o_singles_inc(singles_inc)
   );
 
-  // Statistics counts, aligned with the event beat
+  // Statistics counts
+  // The singles of a beat leave the detector one cycle before its event, so
+  // they take one more register here to travel with it.
+  logic [SINGLES_W-1:0] singles_inc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      singles_inc_r <= '0;
+    end else begin
+      singles_inc_r <= singles_inc;
+    end
+  end
+
   always_comb begin
     o_stat_cnt         = '0;
     o_stat_cnt.valid   = event_s.valid;
     o_stat_cnt.parity  = event_s.phase.parity;
     o_stat_cnt.accept  = event_s.hit;
-    o_stat_cnt.singles = singles_inc;
+    o_stat_cnt.singles = singles_inc_r;
   end
 
   clm_chist u_chist (
