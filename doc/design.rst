@@ -485,6 +485,7 @@ flops of clm_out. Everything else, including the status, takes the internal
 reset. A memory that never answers holds the capture with ``BUSY`` set, and
 ranging never waits for the readout, because the accumulator always wins
 the bank port.
+
 Statistics
 ----------
 
