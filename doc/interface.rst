@@ -578,7 +578,7 @@ DMA_BASE or DMA_MASK written during a capture    The capture keeps the values ta
 DMA_STATUS read in the cycle it changes          The read returns the value before the change.
 Error response and overrun in the same cycle     The error response decides ERR and DMA_ADDR.
 Accumulator and readout on one coarse bank       The accumulator wins, and the readout waits for a free cycle.
-STAT_PERIOD written                              The period restarts. From the cycle after the access phase the line count and the period counts are zero, and a line written in that cycle counts in the new period.
+STAT_PERIOD written                              The period restarts. From the cycle after the access phase the line count and the period counts are zero, and a line written in that cycle counts in the new period. A line written in the access phase itself belongs to the old period, so it is dropped with it unless it completes it.
 Period end in the cycle of a snapshot read       The read returns the old snapshot.
 Period end in the cycle of CNT_CLR               Independent. CNT_CLR clears only SINGLES and ACCEPTS.
 Period end in the cycle STAT_PERIOD is written   The period ends with its snapshot and interrupt, and the restart follows.
