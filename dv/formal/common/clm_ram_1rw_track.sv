@@ -1,0 +1,33 @@
+// Single-port RAM model for proofs, keeping one word at a free address
+module clm_ram_1rw #(
+    parameter int unsigned DEPTH  = 96,
+    parameter int unsigned WIDTH  = 64,
+    parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
+);
+
+  // Reads of any other word return a value that is left undriven, which the
+  // proof tool turns into a free input. The tracked address has no reset and
+  // holds itself, so it is free in the initial state and constant after it.
+  // A proof about the tracked word alone then holds for any RAM content.
+  logic [ WIDTH-1:0] other_data;
+  logic [ADDR_W-1:0] track_addr_r;
+  logic [ WIDTH-1:0] track_data_r;
+
+  always_ff @(posedge i_clk) begin
+    track_addr_r <= track_addr_r;
+    if (i_en && i_we && (i_addr == track_addr_r)) begin
+      track_data_r <= i_wdata;
+    end
+    if (i_en && !i_we) begin
+      o_rdata <= (i_addr == track_addr_r) ? track_data_r : other_data;
+    end
+  end
+
+endmodule
