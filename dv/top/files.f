@@ -6,3 +6,6 @@ dv/top/clm_tb_apb_if.sv
 dv/top/clm_tb_laser_mon.sv
 dv/top/clm_tb_axis_sink.sv
 dv/top/tb_top.sv
+dv/sva/clm_chist_sva.sv
+dv/sva/clm_fhist_sva.sv
+dv/sva/clm_peak_sva.sv
