@@ -87,16 +87,67 @@ model, every result bit-exact
 Proofs
 ------
 
-================================ =========================================================== ==============
-Proof                            Property                                                    Kind
-================================ =========================================================== ==============
-clm_coinc                        Events equal a one-position-per-step model, 4 SPADs,        k-induction
-                                 window up to 8, any N and holdoff, across cycle boundaries
-clm_out_stream                   Stream held stable while not ready, closed after a port     unbounded
-                                 reset, 2 channels
-clm_out_order                    Beats in channel and echo order, TLAST on the last beat,    bounded, 12
-                                 payload of one tracked slot
-================================ =========================================================== ==============
+Each proof is a SymbiYosys job in ``dv/formal``, and ``make formal`` fails
+any job that does not end in PASS within 600 s. The proof tool takes only
+immediate assertions and clocked assertions of one expression, so the units
+are read with their own assertions ignored and the harness holds the
+properties. The accumulator, fine-histogram and zone-finder properties are
+written again as concurrent assertions in bind modules under ``dv/sva``.
+Their file lists are part of those units' testbenches and of the top-level
+testbench, so every simulation of them checks every bin and every decision,
+in the simulator and in Verilator.
+
+================ ================================================================== =================
+Proof            Property                                                           Kind, depth
+================ ================================================================== =================
+clm_coinc        Events equal a one-position-per-step model, 4 SPADs, window up to  k-induction, 6
+                 8, any N and holdoff, across cycle boundaries
+clm_out_stream   Stream held stable while not ready, closed after a port reset, 2   unbounded (PDR)
+                 channels
+clm_out_order    Beats in channel and echo order, TLAST on the last beat, payload   bounded, 12
+                 of one tracked slot
+clm_chist_incr   Every bank write, tap word and readout of a readable bank carries  k-induction, 16
+                 in each bin the accepts since the bank's lazy clear, across bank
+                 swaps, and each tap word comes three cycles after the last beat
+                 of its word
+clm_fhist_incr   Every bin read through either lane port holds the fine accepts     k-induction, 3
+                 that the loaded zone set places in it since the clear, across
+                 buffer swaps, with every input free
+clm_peak_bound   The zone set loads within 151 cycles of tap word 95 and at no      unbounded (PDR),
+                 other time, for any tap data and settings, ZONES 1, 2 and 3        one job per ZONES
+================ ================================================================== =================
+
+The accumulator proof tracks one bank, one word and one bin, each free but
+constant, so it covers every bin. Its banks are a RAM model that keeps only
+the word at the tracked address and returns a free value for any other read
+(``dv/formal/common``). Gates follow the line order of the sequencer, with
+any number of coarse and fine shots and any gap between gates. A gate starts
+at word 0 and ends after word 95, but the words between may come in any order
+as long as no word follows itself. The real order is one of these, and the
+freedom keeps every state within a few cycles of reset, which the induction
+needs, because the gate length is fixed at 768 cycles in the package and
+cannot be shortened for a proof. A bin is checked from the first coarse shot
+that passes it after reset, and a readout is checked when its bank reads as
+readable.
+
+The fine-histogram proof abstracts nothing. It tracks one parity, zone and
+bin, and also asserts that the unit's zone register and tracked bin equal the
+harness's, which the induction needs.
+
+The zone-finder proof feeds tap passes of 96 words, one every eight cycles,
+with free data and settings, and resets at any time. No part of the data path
+reaches the property, so the proof engine drops it and proves the control path
+whole. A pass may start at any time after reset or after the previous
+decision. A real line keeps passes at least two shot periods apart, so a trace
+that broke the bound there would break it here as well. The proof also
+asserts one fact about the inside of the unit, that the bin serialiser has
+emitted one bin a cycle since the second cycle after word 0, and names the
+serialiser's step count (``step_r``) for it. Without this lemma the engine had
+not finished after 40 minutes. The bound of 151 cycles takes word 95 to come
+at most 9 cycles after the end of the gate, as the stream timing in the
+design description gives it, which makes 160 cycles from the gate end. Of that path, the
+detector's 3 cycles and the accumulator's 3 cycles from the last beat of a
+word to its tap are proved. The front end's 3 cycles are not.
 
 Planted faults
 --------------

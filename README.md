@@ -119,6 +119,9 @@ seed per test.
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
 | Stream held stable under backpressure, closed after a port reset (record packer, 2 channels) | proof | proved (property-directed reachability) | `make formal` |
 | Beat order, TLAST and payload of the record packer | proof | bounded check to depth 12 only, about one line | `make formal` |
+| One increment per accept in the coarse accumulator, across bank swaps | proof | proved by k-induction, depth 16, one tracked bin, one-word RAM model | `make formal` |
+| One increment per accept in every fine bin of each zone that holds it, across buffer swaps | proof | proved by k-induction, depth 3, one tracked bin | `make formal` |
+| Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser | `make formal` |
 | Planted faults | 30, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.3 % of lines (1680 of 1691), 99.1 % of branches (1258 of 1269), no exclusion | `make coverage` |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +44 ps estimated with wires, +63 ps ideal clock, 770k cells | `make synth-full` |
@@ -146,14 +149,20 @@ Verilator builds (704 test runs and the coverage run).
   layout will have to go unit by unit or at one channel.
 - The test plan's cover points are not written as covergroups, so coverage
   is measured on lines and branches only.
-- The proofs of a single increment per accept across bank swaps and of the
-  zone-decision bound are not written, and the record packer's beat order
-  is only checked to depth 12, which covers about one line and no buffer
-  wrap. Related concurrent assertions (one write per coarse word per shot,
-  the decision budget) run in every simulation, and the testbenches check
-  the beat order against the model. The packer's own
-  concurrent assertions are not part of its proof, because the proof tool
-  reads it with assertions ignored.
+- The record packer's beat order is only checked to depth 12, which covers
+  about one line and no buffer wrap. The testbenches check the beat order
+  against the model. The packer's own concurrent assertions are not part of
+  its proof, because the proof tool reads it with assertions ignored, and the
+  concurrent versions of the detector and packer properties in their proof
+  harnesses are not run by any simulation.
+- The accumulator proof lets the words of a gate come in any order, because
+  the gate length is fixed at 768 cycles in the package and a proof cannot
+  shorten it. A build parameter for the gate length would let it run on the
+  real word order at a small size. The zone-finder bound is proved with one
+  lemma that names the bin serialiser's step count (`step_r`), so the lemma
+  must follow any change of that register. The front end's 3-cycle latency,
+  part of the 9 cycles from the gate end to the last tap word that the bound
+  takes, is not proved. The test plan gives what each proof abstracts.
 - Mutants: no line of `clm_coinc`, `clm_out` or `clm_rng` was drawn, so the
   draw says nothing about their tests. Row m11 is waived on an argument about
   the tap protocol that the equivalence checker could not prove, and m25
