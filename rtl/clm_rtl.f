@@ -9,6 +9,9 @@ rtl/clm_coinc.sv
 rtl/clm_chist.sv
 rtl/clm_fhist.sv
 rtl/clm_peak.sv
+rtl/clm_rng_pkg.sv
+rtl/clm_rng_stage_a.sv
+rtl/clm_rng_stage_b.sv
 rtl/clm_rng_lane.sv
 rtl/clm_rng.sv
 rtl/clm_seq.sv

@@ -20,6 +20,8 @@ UNITS = {
     "rtl/clm_fhist.sv": "fhist_counting",
     "rtl/clm_rng.sv": "rng_lane_ranging",
     "rtl/clm_rng_lane.sv": "rng_lane_ranging",
+    "rtl/clm_rng_stage_a.sv": "rng_lane_ranging",
+    "rtl/clm_rng_stage_b.sv": "rng_lane_ranging",
     "rtl/clm_seq.sv": "seq_schedule",
     "rtl/clm_out.sv": "out_stream",
     "rtl/clm_regs.sv": "regs_apb",
