@@ -1,16 +1,14 @@
 // Zone decision of one channel from the final coarse-shot tap
 //
 // The tapped words are serialised into one coarse bin per cycle, which keeps
-// pace with the tap (eight bins per eight cycles), so the whole greedy peak
-// selection runs in a single pass while the last coarse shot streams in and
-// the bank is never read back. Exactness comes from splitting every pick
-// at the running leader: a prefix machine on the peak stream delayed by S bins
-// holds the best pair left of the leader, and a suffix machine that restarts
-// when the leader moves holds the best pair right of it. The ambient path
-// keeps the largest word sums in a small insertion list and finishes with a
-// bit-serial square root, both well inside the decision budget.
+// pace with the tap (eight bins per eight cycles), so the boxcar sums, the
+// peak test and the greedy selection (clm_peak_sel) run in a single pass
+// while the last coarse shot streams in, and the bank is never read back. The
+// ambient path (clm_peak_amb) runs beside it, and the picks that clear its
+// threshold are sorted into range order.
 module clm_peak
   import clm_pkg::*;
+  import clm_peak_pkg::*;
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -23,35 +21,18 @@ module clm_peak
     output logic      [    AMB_W-1:0] o_ambient
 );
 
-  localparam int unsigned POS_W = COARSE_W;
-  localparam int unsigned Y_W = BIN_W + 2;
   localparam int unsigned BOX_MAX = 4;
   localparam int unsigned PAD_BINS = BOX_MAX;
   localparam int unsigned STEPS = GATE_CYCLES + PAD_BINS;
   localparam int unsigned STEP_W = $clog2(STEPS + 1);
-  localparam int unsigned REL_W = POS_W + 2;
   localparam int unsigned RING = (ZONES > 2) ? 128 : 64;
   localparam int unsigned RING_W = $clog2(RING);
-  localparam int unsigned TOP = 2 * ZONES;
-  localparam int unsigned THR_W = 20;
-  localparam int unsigned ROOT_STEPS = THR_W / 2;
-  localparam int unsigned PROD_W = TOTAL_W + AMB_SHIFT;
   localparam int unsigned SORT_W = (ZONES > 1) ? $clog2(ZONES + 1) : 1;
   localparam int unsigned DECISION_BUDGET = 160;
   // Front end, coincidence and accumulator lie between the gate end and
   // the last tap, so we keep a few cycles more than their sum
   localparam int unsigned TAP_LATENCY = 12;
   localparam logic [CH_ADDR_W-1:0] LAST_WORD = CH_ADDR_W'(CH_WORDS - 1);
-
-  typedef struct packed {
-    logic [POS_W-1:0] pos;
-    logic [Y_W-1:0]   y;
-  } cand_t;
-
-  // A candidate at a lower position wins a tie
-  function automatic cand_t better(cand_t lower, cand_t upper);
-    return (lower.y >= upper.y) ? lower : upper;
-  endfunction
 
   logic [2:0] box_len;
   logic [5:0] sep;
@@ -168,7 +149,8 @@ module clm_peak
     end
   end
 
-  // Peak test, y[j] in box1 with its neighbours in box2 and box0
+  // Peak test, y[j] in box1 with its neighbours in box2 and box0, and the
+  // peak stream delayed by S and 2S from a ring of recent peak sums
   logic                    pos_ok;
   logic        [  Y_W-1:0] y_left;
   logic                    is_peak;
@@ -218,294 +200,41 @@ module clm_peak
     end
   end
 
-  // Selection machines
-  cand_t lead_r;
-  cand_t left_r;
-  cand_t left_second_r;
-  cand_t pre_c_r;
-  cand_t lead_b_r;
-  cand_t left_b_r;
-  cand_t right_b_r;
-  cand_t lead_s_r;
-  cand_t left_s_r;
-  cand_t right_s_r;
-  cand_t pre_s_r;
-
-  cand_t lead_nxt;
-  cand_t left_nxt;
-  cand_t left_second_nxt;
-  cand_t pre_c_nxt;
-  cand_t lead_b_nxt;
-  cand_t left_b_nxt;
-  cand_t right_b_nxt;
-  cand_t lead_s_nxt;
-  cand_t left_s_nxt;
-  cand_t right_s_nxt;
-  cand_t pre_s_nxt;
-
-  logic new_lead;
-  logic new_lead_b;
-  logic in_suffix;
-  logic [POS_W:0] lead_reach;
-  logic [POS_W:0] lead_b_reach;
-  logic [POS_W:0] lead_s_reach;
-
-  assign new_lead     = a_r.y > lead_r.y;
-  assign new_lead_b   = b_r.y > lead_b_r.y;
-  assign lead_reach   = {1'b0, lead_r.pos} + (POS_W + 1)'(sep);
-  assign lead_b_reach = {1'b0, lead_b_r.pos} + (POS_W + 1)'(sep);
-  assign lead_s_reach = {1'b0, lead_s_r.pos} + (POS_W + 1)'(sep);
-  assign in_suffix    = {1'b0, a_r.pos} >= lead_reach;
-
-  always_comb begin
-    // Prefix machine on the stream delayed by S, its left side delayed by 2S
-    pre_c_nxt   = (c_r.y > pre_c_r.y) ? c_r : pre_c_r;
-    lead_b_nxt  = new_lead_b ? b_r : lead_b_r;
-    left_b_nxt  = new_lead_b ? pre_c_nxt : left_b_r;
-    right_b_nxt = right_b_r;
-    if (new_lead_b) begin
-      right_b_nxt = '0;
-    end else if (({1'b0, b_r.pos} >= lead_b_reach) && (b_r.y > right_b_r.y)) begin
-      right_b_nxt = b_r;
-    end
-
-    // Leader and the snapshot of everything at least S to its left
-    lead_nxt        = new_lead ? a_r : lead_r;
-    left_nxt        = new_lead ? lead_b_nxt : left_r;
-    left_second_nxt = new_lead ? better(left_b_nxt, right_b_nxt) : left_second_r;
-
-    // Suffix machine from the leader plus S on
-    lead_s_nxt      = lead_s_r;
-    left_s_nxt      = left_s_r;
-    right_s_nxt     = right_s_r;
-    pre_s_nxt       = pre_s_r;
-    if (new_lead) begin
-      lead_s_nxt  = '0;
-      left_s_nxt  = '0;
-      right_s_nxt = '0;
-      pre_s_nxt   = '0;
-    end else begin
-      if (({1'b0, b_r.pos} >= lead_reach) && (b_r.y > pre_s_r.y)) begin
-        pre_s_nxt = b_r;
-      end
-      if (in_suffix && (a_r.y > lead_s_r.y)) begin
-        lead_s_nxt  = a_r;
-        left_s_nxt  = pre_s_nxt;
-        right_s_nxt = '0;
-      end else if (in_suffix && ({1'b0, a_r.pos} >= lead_s_reach) && (a_r.y > right_s_r.y)) begin
-        right_s_nxt = a_r;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart) begin
-      lead_r        <= '0;
-      left_r        <= '0;
-      left_second_r <= '0;
-      pre_c_r       <= '0;
-      lead_b_r      <= '0;
-      left_b_r      <= '0;
-      right_b_r     <= '0;
-      lead_s_r      <= '0;
-      left_s_r      <= '0;
-      right_s_r     <= '0;
-      pre_s_r       <= '0;
-    end else if (a_valid_r) begin
-      lead_r        <= lead_nxt;
-      left_r        <= left_nxt;
-      left_second_r <= left_second_nxt;
-      pre_c_r       <= pre_c_nxt;
-      lead_b_r      <= lead_b_nxt;
-      left_b_r      <= left_b_nxt;
-      right_b_r     <= right_b_nxt;
-      lead_s_r      <= lead_s_nxt;
-      left_s_r      <= left_s_nxt;
-      right_s_r     <= right_s_nxt;
-      pre_s_r       <= pre_s_nxt;
-    end
-  end
-
-  // Greedy picks in order
+  // Greedy picks
   cand_t [ZONES-1:0] picks;
-  cand_t             second;
-  cand_t             third;
-  logic              second_left;
 
-  assign second_left = left_r.y >= lead_s_r.y;
-  assign second = second_left ? left_r : lead_s_r;
-  assign third = second_left ? better(
-      left_second_r, lead_s_r
-  ) : better(
-      left_r, better(left_s_r, right_s_r)
+  clm_peak_sel u_sel (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_cfg    (i_cfg),
+      .i_restart(restart),
+      .i_valid  (a_valid_r),
+      .i_peak   (a_r),
+      .i_peak_s (b_r),
+      .i_peak_2s(c_r),
+      .o_picks  (picks)
   );
 
-  assign picks[0] = lead_r;
-
-  if (ZONES > 1) begin : g_second
-    assign picks[1] = second;
-  end
-
-  if (ZONES > 2) begin : g_third
-    assign picks[2] = third;
-  end
-
-  // Word sums and the largest of them
-  logic [WORD_SUM_W-1:0]                 wsum;
-  logic [WORD_SUM_W-1:0]                 wsum_r;
-  logic                                  wsum_valid_r;
-  logic                                  wsum_first_r;
-  logic                                  wsum_last_r;
-  logic [   TOTAL_W-1:0]                 total_r;
-  logic [       TOP-1:0][WORD_SUM_W-1:0] top_r;
-  logic [       TOP-1:0][WORD_SUM_W-1:0] top_base;
-  logic [       TOP-1:0]                 above;
-
-  always_comb begin
-    wsum = '0;
-    for (int b = 0; b < WORD_BINS; b++) begin
-      wsum = wsum + WORD_SUM_W'(i_tap_data[b*BIN_W+:BIN_W]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wsum_valid_r <= 1'b0;
-      wsum_first_r <= 1'b0;
-      wsum_last_r  <= 1'b0;
-    end else begin
-      wsum_valid_r <= i_tap_valid;
-      wsum_first_r <= i_tap_valid && (i_tap_addr == '0);
-      wsum_last_r  <= i_tap_valid && (i_tap_addr == LAST_WORD);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_tap_valid) begin
-      wsum_r <= wsum;
-    end
-  end
-
-  always_comb begin
-    top_base = wsum_first_r ? '0 : top_r;
-    for (int i = 0; i < TOP; i++) begin
-      above[i] = wsum_r > top_base[i];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (wsum_valid_r) begin
-      total_r <= (wsum_first_r ? '0 : total_r) + TOTAL_W'(wsum_r);
-      for (int i = 0; i < TOP; i++) begin
-        if (i > 0 && above[i-1]) begin
-          top_r[i] <= top_base[i-1];
-        end else if (above[i]) begin
-          top_r[i] <= wsum_r;
-        end else begin
-          top_r[i] <= top_base[i];
-        end
-      end
-    end
-  end
-
   // Ambient and threshold
-  logic                            amb_go_r;
-  logic                            rem_go_r;
-  logic                            a8_go_r;
-  logic                            box_go_r;
-  logic [             TOTAL_W-1:0] top_sum_r;
-  logic [             TOTAL_W-1:0] top_sum;
-  logic [             TOTAL_W-1:0] rem_r;
-  logic [              PROD_W-1:0] amb_prod;
-  logic [               AMB_W-1:0] a8_r;
-  logic [               THR_W-1:0] box_amb_r;
-  logic [               THR_W-1:0] root_op_r;
-  logic [               THR_W-1:0] root_res_r;
-  logic [               THR_W-1:0] root_one_r;
-  logic [               THR_W-1:0] root_try;
-  logic [$clog2(ROOT_STEPS+1)-1:0] root_left_r;
-  logic                            root_busy_r;
-  logic                            thr_go_r;
-  logic [               THR_W-1:0] thr_r;
-  logic                            thr_ready_r;
+  logic             thr_load;
+  logic [THR_W-1:0] thr;
+  logic [AMB_W-1:0] amb;
 
-  always_comb begin
-    top_sum = '0;
-    for (int i = 0; i < TOP; i++) begin
-      top_sum = top_sum + TOTAL_W'(top_r[i]);
-    end
-  end
-
-  assign amb_prod = PROD_W'(rem_r) * PROD_W'(AMB_RECIP);
-  assign root_try = root_res_r + root_one_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      amb_go_r    <= 1'b0;
-      rem_go_r    <= 1'b0;
-      a8_go_r     <= 1'b0;
-      box_go_r    <= 1'b0;
-      root_busy_r <= 1'b0;
-      root_left_r <= '0;
-      thr_go_r    <= 1'b0;
-    end else begin
-      amb_go_r <= wsum_valid_r && wsum_last_r;
-      rem_go_r <= amb_go_r;
-      a8_go_r  <= rem_go_r;
-      box_go_r <= a8_go_r;
-      thr_go_r <= root_busy_r && (root_left_r == 1);
-      if (box_go_r) begin
-        root_busy_r <= 1'b1;
-        root_left_r <= $bits(root_left_r)'(ROOT_STEPS);
-      end else if (root_busy_r) begin
-        root_left_r <= root_left_r - 1'b1;
-        if (root_left_r == 1) begin
-          root_busy_r <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (amb_go_r) begin
-      top_sum_r <= top_sum;
-    end
-    if (rem_go_r) begin
-      rem_r <= total_r - top_sum_r;
-    end
-    if (a8_go_r) begin
-      a8_r <= AMB_W'(amb_prod >> AMB_SHIFT);
-    end
-    if (box_go_r) begin
-      box_amb_r <= THR_W'(a8_r) * THR_W'(box_len);
-    end
-  end
-
-  // Bit-serial integer square root of A8
-  always_ff @(posedge i_clk) begin
-    if (box_go_r) begin
-      root_op_r  <= THR_W'(a8_r) * THR_W'(box_len);
-      root_res_r <= '0;
-      root_one_r <= THR_W'(1) << (THR_W - 2);
-    end else if (root_busy_r) begin
-      if (root_op_r >= root_try) begin
-        root_op_r  <= root_op_r - root_try;
-        root_res_r <= (root_res_r >> 1) + root_one_r;
-      end else begin
-        root_res_r <= root_res_r >> 1;
-      end
-      root_one_r <= root_one_r >> 2;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (thr_go_r) begin
-      thr_r <= box_amb_r + THR_W'(i_cfg.cfar_k) * root_res_r;
-    end
-  end
+  clm_peak_amb u_amb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (i_cfg),
+      .i_tap_valid(i_tap_valid),
+      .i_tap_addr (i_tap_addr),
+      .i_tap_data (i_tap_data),
+      .o_thr_load (thr_load),
+      .o_thr      (thr),
+      .o_ambient  (amb)
+  );
 
   // Join of the two paths
   logic peaks_ready_r;
+  logic thr_ready_r;
   logic decide;
 
   assign decide = peaks_ready_r && thr_ready_r;
@@ -521,7 +250,7 @@ module clm_peak
       if (a_last_r) begin
         peaks_ready_r <= 1'b1;
       end
-      if (thr_go_r) begin
+      if (thr_load) begin
         thr_ready_r <= 1'b1;
       end
     end
@@ -575,7 +304,7 @@ module clm_peak
   always_ff @(posedge i_clk) begin
     if (decide) begin
       for (int z = 0; z < ZONES; z++) begin
-        sort_valid_r[z] <= (picks[z].y != '0) && (THR_W'({picks[z].y, 8'd0}) > THR_W'(thr_r));
+        sort_valid_r[z] <= (picks[z].y != '0) && (THR_W'({picks[z].y, 8'd0}) > THR_W'(thr));
         sort_pos_r[z]   <= picks[z].pos;
       end
     end else if (sort_busy_r) begin
@@ -589,7 +318,7 @@ module clm_peak
       zones_r   <= '0;
       ambient_r <= '0;
     end else if (sort_busy_r && (sort_pass_r == SORT_W'(ZONES - 1))) begin
-      ambient_r <= a8_r;
+      ambient_r <= amb;
       for (int z = 0; z < ZONES; z++) begin
         zones_r.valid[z] <= sort_valid_nxt[z];
         zones_r.base[z]  <= sort_valid_nxt[z]
@@ -622,7 +351,7 @@ module clm_peak
 
   // The spare window bin is not needed by the single-pass search
   logic unused_peak;
-  assign unused_peak = ^{second, third, win_r[BOX_MAX-1]};
+  assign unused_peak = ^win_r[BOX_MAX-1];
 
   a_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

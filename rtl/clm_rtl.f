@@ -8,6 +8,9 @@ rtl/clm_fe.sv
 rtl/clm_coinc.sv
 rtl/clm_chist.sv
 rtl/clm_fhist.sv
+rtl/clm_peak_pkg.sv
+rtl/clm_peak_amb.sv
+rtl/clm_peak_sel.sv
 rtl/clm_peak.sv
 rtl/clm_rng_pkg.sv
 rtl/clm_rng_stage_a.sv

@@ -17,6 +17,8 @@ UNITS = {
     "coinc_sunlight,coinc_random",
     "rtl/clm_chist.sv": "clm_chist_accum,clm_chist_full",
     "rtl/clm_peak.sv": "clm_peak_directed,clm_peak_random",
+    "rtl/clm_peak_amb.sv": "clm_peak_directed,clm_peak_random",
+    "rtl/clm_peak_sel.sv": "clm_peak_directed,clm_peak_random",
     "rtl/clm_fhist.sv": "fhist_counting",
     "rtl/clm_rng.sv": "rng_lane_ranging",
     "rtl/clm_rng_lane.sv": "rng_lane_ranging",
