@@ -27,6 +27,7 @@ module clm_fhist
   localparam int unsigned OFF_W = BASE_W + 1;
   localparam int unsigned GBIN_W = COARSE_W + SUB_W;
   localparam int unsigned H_W = 6;
+  localparam int unsigned VIEW_BINS = 2 ** ZONE_IDX_W;
 
   typedef logic [ZONE_BINS-1:0][BIN_W-1:0] zone_bins_t;
 
@@ -168,11 +169,24 @@ module clm_fhist
     end
   end
 
+  // The ready buffer padded with zero bins to the full index range, so that
+  // indices past bin 95 read zero without leaving the array
+  logic [ZONES-1:0][VIEW_BINS-1:0][BIN_W-1:0] view;
+
+  always_comb begin
+    view = '0;
+    for (int z = 0; z < ZONES; z++) begin
+      for (int b = 0; b < ZONE_BINS; b++) begin
+        view[z][b] = bins_r[info_r.parity][z][b];
+      end
+    end
+  end
+
   function automatic logic [BIN_W-1:0] read_bin(logic [ZONE_W-1:0] zone, logic [ZONE_IDX_W:0] idx);
     read_bin = '0;
     for (int z = 0; z < ZONES; z++) begin
-      if (zone == ZONE_W'(z) && idx < (ZONE_IDX_W + 1)'(ZONE_BINS)) begin
-        read_bin = bins_r[info_r.parity][z][idx[ZONE_IDX_W-1:0]];
+      if (zone == ZONE_W'(z) && !idx[ZONE_IDX_W]) begin
+        read_bin = view[z][idx[ZONE_IDX_W-1:0]];
       end
     end
   endfunction

@@ -24,6 +24,7 @@ module clm_out
   localparam int unsigned LINE_CNT_W = $clog2(LINE_BEATS + 1);
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_PTR_W = 2;
+  localparam int unsigned QUEUE_SLOTS = 2 ** QUEUE_PTR_W;
   localparam int unsigned BANKS = (NUM_CH > 1) ? LANES : 1;
 
   // Beats of one line held by each bank, even channels in bank 0
@@ -32,6 +33,13 @@ module clm_out
   endfunction
 
   localparam int unsigned BANK_ADDR_W = $clog2(2 * bank_line(0));
+
+  // Each bank is rounded up to a power of two words, so that no address of
+  // its width can pass the end. Only builds whose bank holds a number of
+  // beats that is not a power of two (three zones) carry unused words.
+  function automatic int unsigned bank_depth(int unsigned bank);
+    return 2 ** $clog2(2 * bank_line(bank));
+  endfunction
 
   // Slot of a beat in stream order and its address in its bank
   function automatic logic [SLOT_W-1:0] slot_of(logic parity, logic [CH_W-1:0] chan,
@@ -82,6 +90,7 @@ module clm_out
   // Slot flags and line completion
   logic [FIFO_BEATS-1:0] written_r;
   logic [FIFO_BEATS-1:0] written_nxt;
+  logic [2**SLOT_W-1:0] written_all;
   logic [1:0][LINE_CNT_W-1:0] line_cnt_r;
   logic [1:0][LINE_CNT_W-1:0] line_cnt_sum;
   logic line_written_r;
@@ -150,15 +159,15 @@ module clm_out
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     clm_ram_1r1w #(
-        .DEPTH(2 * bank_line(bank)),
+        .DEPTH(bank_depth(bank)),
         .WIDTH(BEAT_W)
     ) u_ram (
         .i_clk  (i_clk),
         .i_we   (wr_en_r[bank]),
-        .i_waddr(wr_addr_r[bank][$clog2(2*bank_line(bank))-1:0]),
+        .i_waddr(wr_addr_r[bank][$clog2(bank_depth(bank))-1:0]),
         .i_wdata(wr_beat_r[bank]),
         .i_re   (issue && rd_bank == bank[0]),
-        .i_raddr(rd_addr[$clog2(2*bank_line(bank))-1:0]),
+        .i_raddr(rd_addr[$clog2(bank_depth(bank))-1:0]),
         .o_rdata(bank_data[bank])
     );
   end
@@ -173,7 +182,10 @@ module clm_out
   logic                   inflight_last_r;
   logic                   rd_last;
 
-  assign issue = written_r[rd_slot_r] && (32'(queue_cnt_r) + 32'(inflight_r) < QUEUE_DEPTH);
+  // The slot pointer wraps after the last beat, and the padding keeps its
+  // unused codes inside the array
+  assign written_all = (2 ** SLOT_W)'(written_r);
+  assign issue = written_all[rd_slot_r] && (32'(queue_cnt_r) + 32'(inflight_r) < QUEUE_DEPTH);
   assign rd_last = (rd_slot_r == SLOT_W'(LINE_BEATS - 1)) || (rd_slot_r == SLOT_W'(FIFO_BEATS - 1));
 
   always_ff @(posedge i_clk) begin
@@ -209,6 +221,8 @@ module clm_out
   // Output queue, its head drives the stream
   logic [QUEUE_DEPTH-1:0][BEAT_W-1:0] queue_data_r;
   logic [QUEUE_DEPTH-1:0]             queue_last_r;
+  logic [QUEUE_SLOTS-1:0][BEAT_W-1:0] queue_data_all;
+  logic [QUEUE_SLOTS-1:0]             queue_last_all;
   logic [QUEUE_PTR_W-1:0]             queue_head_r;
   logic [QUEUE_PTR_W-1:0]             queue_tail_r;
   logic [QUEUE_PTR_W-1:0]             queue_cnt_nxt;
@@ -244,9 +258,14 @@ module clm_out
     end
   end
 
-  assign o_tvalid  = tvalid_r;
-  assign o_tdata   = queue_data_r[queue_head_r];
-  assign o_tlast   = queue_last_r[queue_head_r];
+  // The head pointer wraps after the third entry, and the padding keeps its
+  // unused code inside the array
+  assign queue_data_all = $bits(queue_data_all)'(queue_data_r);
+  assign queue_last_all = QUEUE_SLOTS'(queue_last_r);
+
+  assign o_tvalid = tvalid_r;
+  assign o_tdata = queue_data_all[queue_head_r];
+  assign o_tlast = queue_last_all[queue_head_r];
   assign head_echo = o_tdata[BEAT_W-6-:2];
 
   // Record and line returns
