@@ -36,6 +36,7 @@ VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 VLT_DPI := { test -z '{dpi}' || cc -c -O2 -fPIC -I$(VLT_ROOT)/include/vltstd \
   -o {dpi_obj} {dpi}; }
 VLT_COMPILE := $(VLT_DPI) && verilator --binary --assert --timing -Wno-fatal \
+  -Werror-USERERROR -Werror-USERFATAL \
   --x-assign unique --x-initial unique --timescale 1ns/1ps --build-jobs 2 \
   {files} {dpi_obj} --top-module {top} -Mdir {obj} -o sim
 export CLM_SIM_verilator_COMPILE := $(VLT_COMPILE)
@@ -52,7 +53,7 @@ RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --seed $(SEED) \
   $(if $(TESTS),--tests '$(TESTS)') $(if $(BUILDS),--builds '$(BUILDS)')
 
 .PHONY: all ci lint elab test formal mutants coverage clean
-.PHONY: lint-files lint-format $(FORMAL_TARGETS)
+.PHONY: lint-files lint-format lint-refused $(FORMAL_TARGETS)
 
 all: lint elab
 
@@ -66,7 +67,7 @@ ci:
 	exit $$status
 
 # Lint
-lint: lint-files lint-format $(addprefix lint-verilator-,$(BUILDS)) \
+lint: lint-files lint-format lint-refused $(addprefix lint-verilator-,$(BUILDS)) \
   $(addprefix lint-slang-,$(BUILDS))
 
 # Every RTL source must be named in the file list, and every entry must exist
@@ -86,6 +87,18 @@ lint-format:
 	  verible-verilog-format --verify "$$file" >/dev/null 2>&1 || { echo "$$file needs formatting"; status=1; }; \
 	done; \
 	test $$status = 0 && echo "lint-format: ok"; exit $$status
+
+# A build outside the supported ranges must stop at elaboration with its reason
+lint-refused:
+	@mkdir -p $(OUT)/lint
+	@if slang --top clm_top -DCLM_NUM_CH=32 -DCLM_ZONES=3 -f $(RTL_LIST) \
+	  > $(OUT)/lint/slang_refused.log 2>&1; then \
+	  echo "lint-refused: FAILED, 32 channels with three zones elaborated"; exit 1; \
+	elif grep -q 'NUM_CH x ZONES is 96, above 72' $(OUT)/lint/slang_refused.log; then \
+	  echo "lint-refused: ok"; \
+	else \
+	  echo "lint-refused: FAILED, no refusal message, see $(OUT)/lint/slang_refused.log"; exit 1; \
+	fi
 
 lint-verilator-%: rtl/build_%.f
 	@mkdir -p $(OUT)/lint

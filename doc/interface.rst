@@ -13,16 +13,33 @@ Build parameters
 
 The build parameters are set by the macros ``CLM_NUM_CH``, ``CLM_SPADS``,
 ``CLM_WIN_MAX`` and ``CLM_ZONES`` and can be read back from the ``BUILD``
-register.
+register. Every target of this specification is met inside the ranges below,
+and ``clm_top`` refuses any other build at elaboration with an error that
+names the parameter.
 
-========== ======= ============= ==================================
-Parameter  Default Shipped builds Meaning
-========== ======= ============= ==================================
-NUM_CH     16      1, 4, 32      Receiver channels, at most 32
-SPADS      16      4, 12         SPADs per channel
-WIN_MAX    32      8             Largest coincidence window in fine bins
-ZONES      2       1, 3          Echoes per channel and line, at most 3
-========== ======= ============= ==================================
+========= ======= ============== ======= =======================================
+Parameter Default Shipped builds Range   Meaning
+========= ======= ============== ======= =======================================
+NUM_CH    16      1, 4, 32       1 to 32 Receiver channels
+SPADS     16      4, 12          1 to 16 SPADs per channel
+WIN_MAX   32      8              2 to 32 Largest coincidence window in fine bins
+ZONES     2       1, 3           1 to 3  Echoes per channel and line
+========= ======= ============== ======= =======================================
+
+``NUM_CH * ZONES`` must also be 72 or less, so a build with three zones has
+at most 24 channels. The reason is the record bound of 640 cycles (see
+Records). Each of the two ranging lanes serves half of the channels and
+ranges one zone every 16 cycles, so the last record of a line leaves about
+``16 * ceil(NUM_CH / 2) * ZONES + 36`` cycles after the last fine gate. For
+24 channels and three zones that is 612 cycles, and 25 or 26 channels would
+take 660.
+
+The other limits come from the formats and the timing. A record and the
+register map have room for 32 channels, and the ambient reciprocal of the
+zone decision is defined for one to three zones. The coincidence detector
+keeps window positions in six bits, which holds a window of 32 fine bins. It
+also counts the SPADs of each position within one clock cycle, and that has
+met 384 MHz with 16 SPADs (``make synth-full``).
 
 Time base
 ---------

@@ -52,6 +52,30 @@ module clm_top
     output logic o_irq
 );
 
+  // Supported builds
+  // A lane ranges one zone every 16 cycles and serves half the channels, so
+  // the last record of a line leaves about 16 * ceil(NUM_CH / 2) * ZONES + 36
+  // cycles after the last fine gate. Up to 72 channel zones keep that inside
+  // the 640-cycle bound, and the coincidence loop has been timed at 16 SPADs.
+  if (NUM_CH < 1 || NUM_CH > 32) begin : g_refuse_num_ch
+    $error("clm_top: NUM_CH is %0d, and a build takes 1 to 32", NUM_CH);
+  end
+  if (SPADS < 1 || SPADS > 16) begin : g_refuse_spads
+    $error("clm_top: SPADS is %0d, and a build takes 1 to 16", SPADS);
+  end
+  if (WIN_MAX < 2 || WIN_MAX > 32) begin : g_refuse_win_max
+    $error("clm_top: WIN_MAX is %0d, and a build takes 2 to 32", WIN_MAX);
+  end
+  if (ZONES < 1 || ZONES > 3) begin : g_refuse_zones
+    $error("clm_top: ZONES is %0d, and a build takes 1 to 3", ZONES);
+  end
+  if (NUM_CH * ZONES > 72) begin : g_refuse_load
+    $error(
+        "clm_top: NUM_CH x ZONES is %0d, above 72, so the last record would miss the 640-cycle bound",
+        NUM_CH * ZONES
+    );
+  end
+
   // Reset distribution
   // Internal logic leaves reset RST_STAGES cycles after the pin. The port
   // handshake flops also take the pin itself, so every port is closed from
