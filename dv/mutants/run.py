@@ -171,11 +171,16 @@ def prove(row, build, strategy, nomatch, timeout):
     for side, src in (("gold", ROOT / row["unit"]),
                       ("gate", work / "tree" / row["unit"])):
         (work / f"{side}.sv").write_text(strip_assertions(src.read_text()))
+    # The packages and the modules that the unit instantiates, unchanged
+    others = [
+        str(ROOT / name) for name in (ROOT / "rtl/clm_rtl.f").read_text().split()
+        if name != row["unit"] and not name.startswith("rtl/macros/")
+    ]
     sections = []
     for side in ("gold", "gate"):
         sections.append(
-            f"[{side}]\nread_slang -D SYNTHESIS {defines} "
-            f"{ROOT / 'rtl/clm_pkg.sv'} {work / (side + '.sv')} --top {module}\n"
+            f"[{side}]\nread_slang --ignore-assertions -D SYNTHESIS {defines} "
+            f"{' '.join(others)} {work / (side + '.sv')} --top {module}\n"
             f"prep -top {module}\nmemory_map\nopt_clean\n")
     if nomatch:
         lines = [f"[match {module}]"]
