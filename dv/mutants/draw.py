@@ -27,6 +27,8 @@ UNITS = {
     "rtl/clm_seq.sv": "seq_schedule",
     "rtl/clm_out.sv": "out_stream",
     "rtl/clm_regs.sv": "regs_apb",
+    "rtl/clm_dma.sv": "dma_unit",
+    "rtl/clm_stat.sv": "stat_unit",
 }
 
 PER_CLASS = 15
@@ -34,6 +36,23 @@ PER_CLASS = 15
 # Lines that only matter in one build, by the generate block they sit in
 BLOCK_BUILD = {"g_empty": "ch1"}
 SEED_WORD = "clematis"
+
+# Later draws, which only append rows for the named units. Each unit gets
+# its own shuf per class on the draw's seed word, so a draw repeats exactly.
+# Numbering starts at a fixed id, because the ids of rows that left the
+# table are never given out again.
+LATER_DRAWS = {
+    "units": {
+        "seed": "dtof",
+        "first": 31,
+        "counts": {
+            "rtl/clm_coinc.sv": (1, 1),
+            "rtl/clm_out.sv": (1, 1),
+            "rtl/clm_dma.sv": (2, 2),
+            "rtl/clm_stat.sv": (2, 2),
+        },
+    },
+}
 
 HEADER = """\
 # Deliberate test bugs for mutation testing. Every row is a one-line fault
@@ -417,8 +436,8 @@ def candidates(unit):
     return rows
 
 
-def shuf(keys, count):
-    command = (f"shuf -n {count} --random-source=<(yes {SEED_WORD})")
+def shuf(keys, count, seed=SEED_WORD):
+    command = (f"shuf -n {count} --random-source=<(yes {seed})")
     result = subprocess.run(["bash", "-c", command],
                             input="\n".join(keys) + "\n",
                             capture_output=True,
@@ -427,13 +446,57 @@ def shuf(keys, count):
     return result.stdout.split()
 
 
+def add_rows(name, write):
+    """Appends the rows of a later draw, leaving every existing row alone."""
+    draw = LATER_DRAWS[name]
+    table = TABLE.read_text()
+    marker = f"# draw {name}, seed word {draw['seed']}\n"
+    if marker in table:
+        sys.exit(f"draw {name} is already in {TABLE.name}")
+    numbers = [int(line.split("\t")[0][1:]) for line in table.splitlines()
+               if line.startswith("m")]
+    if max(numbers, default=0) >= draw["first"]:
+        sys.exit(f"ids from m{draw['first']} on are taken")
+    number = draw["first"] - 1
+
+    out = [marker]
+    for unit, per_class in draw["counts"].items():
+        pool = candidates(unit)
+        by_key = {f"{r['unit']}:{r['line']}": r for r in pool}
+        for cls, count in zip(("control", "data"), per_class):
+            keys = [k for k, r in by_key.items() if r["class"] == cls]
+            if len(keys) < count:
+                sys.exit(f"{unit} has {len(keys)} {cls} lines, {count} wanted")
+            for key in shuf(keys, count, draw["seed"]):
+                row = by_key[key]
+                number += 1
+                fields = [
+                    f"m{number:02d}", row["unit"], str(row["line"]),
+                    row["class"], row["operator"], row["old"], row["new"],
+                    UNITS[row["unit"]], row["build"]
+                ]
+                out.append("\t".join(fields) + "\n")
+    if write:
+        if not table.endswith("\n"):
+            table += "\n"
+        TABLE.write_text(table + "".join(out))
+        print(f"appended {len(out) - 1} rows")
+    else:
+        sys.stdout.write("".join(out))
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", action="store_true",
                         help="print the eligible lines and stop")
     parser.add_argument("--write", action="store_true",
                         help="write the table, which must not exist yet")
+    parser.add_argument("--add", choices=sorted(LATER_DRAWS),
+                        help="append the rows of a later draw")
     opts = parser.parse_args()
+    if opts.add:
+        return add_rows(opts.add, opts.write)
 
     pool = []
     for unit in UNITS:

@@ -22,11 +22,7 @@ WAIVED = {
     "m11": "one extra zero pad bin into a window cleared by the restart",
     "m25": "two more sort passes, still inside the zone decision bound",
 }
-EQUIVALENT = {
-    "m26": "feeds only the third pick, absent below three zones",
-    "m29": "feeds only the third pick, absent below three zones",
-    "m30": "the default value is overwritten whenever it is read",
-}
+EQUIVALENT = {}
 
 # Tests written for survivors, run with the row's own tests
 ADDED_TESTS = {"m05": "mutant_seq_final"}
@@ -63,12 +59,8 @@ def make_copy(dest):
             shutil.copy2(src, dest / name)
 
 
-def apply(row, dest):
-    """Puts the fault in the copy. Returns (line used, error or None)."""
-    path = dest / row["unit"]
-    if not path.exists():
-        return None, "unit gone"
-    lines = path.read_text().split("\n")
+def find_line(row, lines):
+    """Line that holds the old text, or None and the reason."""
     number = int(row["line"])
     # The line may have moved since the draw, if its text is still unique
     if not (number <= len(lines) and lines[number - 1].strip() == row["old"]):
@@ -77,6 +69,18 @@ def apply(row, dest):
             return None, ("line gone" if not matches else
                           f"old text on {len(matches)} lines")
         number = matches[0]
+    return number, None
+
+
+def apply(row, dest):
+    """Puts the fault in the copy. Returns (line used, error or None)."""
+    path = dest / row["unit"]
+    if not path.exists():
+        return None, "unit gone"
+    lines = path.read_text().split("\n")
+    number, error = find_line(row, lines)
+    if error:
+        return None, error
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     if row["new"] == row["old"]:
@@ -224,6 +228,8 @@ def main():
                         help="run each row's tests on the unchanged tree")
     parser.add_argument("--prove", action="store_true",
                         help="prove each mutant equivalent to the unit")
+    parser.add_argument("--check", action="store_true",
+                        help="only report whether each row finds its text")
     parser.add_argument("--strategy", default="sat", choices=["sat", "sby"])
     parser.add_argument("--nomatch", default="",
                         help="signals the proof must not cut at")
@@ -260,6 +266,24 @@ def main():
     if not rows:
         print("no mutant selected")
         return 1
+
+    if opts.check:
+        missing = 0
+        for row in rows:
+            path = ROOT / row["unit"]
+            if not path.exists():
+                number, error = None, "unit gone"
+            else:
+                number, error = find_line(row, path.read_text().split("\n"))
+            if error:
+                missing += 1
+                print(f"{row['id']:8} {row['unit']}:{row['line']} {error}")
+            elif number != int(row["line"]):
+                print(f"{row['id']:8} {row['unit']}:{row['line']} "
+                      f"moved to {number}")
+            else:
+                print(f"{row['id']:8} {row['unit']}:{row['line']} found")
+        return 1 if missing else 0
 
     start = time.time()
     WORK.mkdir(parents=True, exist_ok=True)
