@@ -22,7 +22,9 @@ WAIVED = {
     "m11": "one extra zero pad bin into a window cleared by the restart",
     "m25": "two more sort passes, still inside the zone decision bound",
 }
-EQUIVALENT = {}
+EQUIVALENT = {
+    "m31": "both arms give the floor when the boundary sits one step above it",
+}
 
 # Tests written for survivors, run with the row's own tests
 ADDED_TESTS = {"m05": "mutant_seq_final"}
@@ -150,8 +152,19 @@ def run_row(row, timeout, baseline):
 def strip_assertions(text):
     """Drops the concurrent assertions, which the proof reader refuses."""
     lines = text.split("\n")
-    start = next((i for i, l in enumerate(lines)
-                  if re.match(r"\s*a_\w+\s*:\s*$", l)), None)
+    # Assertions under `ifndef SYNTHESIS are dropped by the reader already
+    start = None
+    depth = 0
+    for i, line in enumerate(lines):
+        word = line.strip()
+        if word.startswith("`ifndef SYNTHESIS") or (
+                depth and word.startswith(("`ifdef", "`ifndef"))):
+            depth += 1
+        elif depth and word.startswith("`endif"):
+            depth -= 1
+        elif not depth and re.match(r"\s*a_\w+\s*:\s*$", line):
+            start = i
+            break
     end = max(i for i, l in enumerate(lines) if l.startswith("endmodule"))
     if start is not None:
         lines = lines[:start] + lines[end:]
@@ -183,7 +196,8 @@ def prove(row, build, strategy, nomatch, timeout):
     sections = []
     for side in ("gold", "gate"):
         sections.append(
-            f"[{side}]\nread_slang --ignore-assertions -D SYNTHESIS {defines} "
+            f"[{side}]\nread_slang --ignore-assertions --unroll-limit=100000 "
+            f"-D SYNTHESIS {defines} "
             f"{' '.join(others)} {work / (side + '.sv')} --top {module}\n"
             f"prep -top {module}\nmemory_map\nopt_clean\n")
     if nomatch:
