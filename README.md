@@ -119,7 +119,7 @@ seed per test.
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
 | Stream held stable under backpressure, closed after a port reset (record packer, 2 channels) | proof | proved (property-directed reachability) | `make formal` |
 | Beat order, TLAST and payload of the record packer | proof | bounded check to depth 12 only, about one line | `make formal` |
-| Planted faults | 30, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Planted faults | 30, at most two waived | 40 rows (30 drawn, 2 left with their lines, 12 added by a later draw), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.3 % of lines (1680 of 1691), 99.1 % of branches (1258 of 1269), no exclusion | `make coverage` |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +44 ps estimated with wires, +63 ps ideal clock, 770k cells | `make synth-full` |
 | Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +64 ps estimated, +143 ps ideal clock, 230k cells | `make synth` |
@@ -154,10 +154,13 @@ Verilator builds (704 test runs and the coverage run).
   the beat order against the model. The packer's own
   concurrent assertions are not part of its proof, because the proof tool
   reads it with assertions ignored.
-- Mutants: no line of `clm_coinc`, `clm_out` or `clm_rng` was drawn, so the
-  draw says nothing about their tests. Row m11 is waived on an argument about
-  the tap protocol that the equivalence checker could not prove, and m25
-  (the zone set loads two cycles later, inside the bound) is waived as well.
+- Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
+  have two rows each from a later draw. Row m11 is waived on an argument
+  about the tap protocol that the equivalence checker could not prove, and
+  m25 (the zone set loads two cycles later, inside the bound) is waived as
+  well. Rows m14 and m30 of `clm_regs` left the table because the register
+  block was extended and their lines are gone. The mutants run with the
+  simulator only, each in its own build.
 - The 640-cycle record bound holds in every shipped build. By the design's
   own estimate, a build of more than 24 channels with three zones would miss
   it.
