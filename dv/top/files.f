@@ -5,4 +5,5 @@ dv/top/clm_tb_sb_pkg.sv
 dv/top/clm_tb_apb_if.sv
 dv/top/clm_tb_laser_mon.sv
 dv/top/clm_tb_axis_sink.sv
+dv/top/clm_tb_axi_mem.sv
 dv/top/tb_top.sv
