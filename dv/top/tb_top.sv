@@ -160,7 +160,8 @@ module tb_top;
   always @(negedge clk) if (apb.psel === 1'b1 && apb.penable === 1'b1) access_cycle = cycle;
 
   // Interrupt model, exact for LINE, DMA and STAT. DONE follows BUSY, which
-  // has no port, so the model stops comparing while DONE is enabled.
+  // has no port, so the model stops comparing while DONE is enabled. The DMA
+  // bit is left out in the same way while the readout marks it unknown.
   bit irq_check = 0;
   bit irq_compared = 0;
   logic [3:0] irq_status_model = '0;
@@ -168,6 +169,8 @@ module tb_top;
   logic irq_model = 1'b0;
   logic done_enabled_before = 1'b0;
   logic line_event_d = 1'b0;
+  bit dma_irq_unknown = 0;
+  bit dma_unknown_before = 0;
   always @(negedge clk) begin
     if (rst_n !== 1'b1) begin
       irq_status_model = '0;
@@ -177,10 +180,14 @@ module tb_top;
       line_event_d = 1'b0;
     end else begin
       logic [3:0] status_next;
+      logic [3:0] known;
       logic apb_access;
+      bit dma_hidden;
       apb_access = apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1;
+      known = {1'b1, !dma_irq_unknown, 1'b0, 1'b1};
+      dma_hidden = dma_unknown_before || (dma_irq_unknown && irq_enable_model[2]);
 
-      if (irq_check && !irq_enable_model[1] && !done_enabled_before) begin
+      if (irq_check && !irq_enable_model[1] && !done_enabled_before && !dma_hidden) begin
         irq_compared = 1;
         if (irq !== irq_model)
           sb.fail($sformatf(
@@ -194,18 +201,19 @@ module tb_top;
       end
       irq_model = |(irq_status_model & irq_enable_model);
       done_enabled_before = irq_enable_model[1];
+      dma_unknown_before = dma_irq_unknown && irq_enable_model[2];
 
-      // Register reads against the model, DONE aside
+      // Register reads against the model, DONE and an unknown DMA aside
       if (irq_check && apb_access && apb.pwrite === 1'b0) begin
         if (apb.paddr == APB_ADDR_W'(clm_tb_reg(
                 "IRQ_STATUS", 0
-            )) && ({apb.prdata[31:2], apb.prdata[0]} !==
-                   {28'h0, irq_status_model[3:2], irq_status_model[0]}))
+            )) && ((apb.prdata & {28'hFFF_FFFF, known}) !== {28'h0, irq_status_model & known}))
           sb.fail($sformatf(
-                  "cycle %0d: IRQ_STATUS reads %08h, model %04b with DONE unknown",
+                  "cycle %0d: IRQ_STATUS reads %08h, model %04b, known bits %04b",
                   cycle,
                   apb.prdata,
-                  irq_status_model
+                  irq_status_model,
+                  known
                   ));
         if (apb.paddr == APB_ADDR_W'(clm_tb_reg(
                 "IRQ_ENABLE", 0
@@ -225,8 +233,8 @@ module tb_top;
       // LINE reads 1 from the second cycle after the last beat is accepted
       if (line_event_d) status_next[0] = 1'b1;
       line_event_d = tvalid === 1'b1 && tready === 1'b1 && tlast === 1'b1;
-      status_next[2] = 1'b0;
-      status_next[3] = 1'b0;
+      if (dma_irq_sets(cycle + 1)) status_next[2] = 1'b1;
+      status_next[3]   = 1'b0;
       irq_status_model = status_next;
     end
   end
@@ -697,7 +705,10 @@ module tb_top;
     cfg.holdoff = 8;
     scene_clear();
     for (int c = 0; c < NUM_CH; c++) spad.scene[c].solid = 1;
+    u_mem.set_ready($urandom_range(50, 100), $urandom_range(50, 100), 1, $urandom_range(1, 16));
+    dma_arm(dma_random_base(), '1);
     run_lines(1);
+    dma_finish("capture of the dense line");
   endtask
 
   task automatic test_counters();

@@ -1,10 +1,664 @@
 // Histogram readout: memory model and tests
 
-assign awready = 1'b1;
-assign wready  = 1'b1;
-assign bvalid  = 1'b0;
-assign bresp   = 2'b00;
+localparam int DMA_BEATS = DMA_CH_BYTES / (AXI_DATA_W / 8);
+localparam logic [1:0] DMA_RESP_SLVERR = 2'b10;
+localparam logic [1:0] DMA_RESP_DECERR = 2'b11;
+// Cycles allowed between a reclaim and the end of a capture stopped by it,
+// for the spec's "within a few cycles"
+localparam int DMA_STOP_SLACK = 8;
+
+clm_tb_axi_mem u_mem (
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .i_cycle  (cycle),
+    .i_awvalid(awvalid),
+    .o_awready(awready),
+    .i_awaddr (awaddr),
+    .i_awlen  (awlen),
+    .i_awsize (awsize),
+    .i_awburst(awburst),
+    .i_awcache(awcache),
+    .i_awprot (awprot),
+    .i_wvalid (wvalid),
+    .o_wready (wready),
+    .i_wdata  (wdata),
+    .i_wstrb  (wstrb),
+    .i_wlast  (wlast),
+    .o_bvalid (bvalid),
+    .i_bready (bready),
+    .o_bresp  (bresp)
+);
+
+// Capture under test
+logic [AXI_ADDR_W-1:0] dma_base = '0;
+logic [NUM_CH-1:0] dma_mask = '0;
+longint dma_arm_cycle = -1;
+bit dma_exact = 1;
+
+// DMA bit of the interrupt model. It is exact for a capture that ends on a
+// write response or has no channel, and unknown (dma_irq_unknown) from the
+// arm of any other until a DONE read shows that it has ended.
+longint dma_irq_from = -1;
+
+function automatic bit dma_irq_sets(longint next_cycle);
+  if (next_cycle == dma_irq_from) begin
+    dma_irq_unknown = 0;
+    return 1;
+  end
+  return dma_exact && !dma_irq_unknown && u_mem.end_cycle >= 0 &&
+    next_cycle == u_mem.end_cycle + 2;
+endfunction
+
+// Lines in firing order, with the pulse of the first shot and the fire
+// cycle of the last coarse shot. The line about to fire is taken on the
+// rising edge, so the shot hook of tb_top can run first or last.
+clm_tb_line dma_lines[$];
+longint dma_first_pulse[$];
+longint dma_coarse_fire[$];
+clm_tb_line dma_shot_line;
+int dma_shot_index;
+
+always @(posedge clk) begin
+  dma_shot_line = sb.drive_q.size() != 0 ? sb.drive_q[0] : null;
+  if (dma_shot_line != null) dma_shot_index = dma_shot_line.next_shot;
+end
+
+always @(negedge clk) begin
+  if (rst_n !== 1'b1) begin
+    dma_lines.delete();
+    dma_first_pulse.delete();
+    dma_coarse_fire.delete();
+    dma_irq_unknown = 0;
+    dma_unknown_before = 0;
+    dma_irq_from = -1;
+  end else if (laser_fire === 1'b1 && dma_shot_line != null) begin
+    if (dma_shot_index == 0) begin
+      dma_lines.push_back(dma_shot_line);
+      dma_first_pulse.push_back(8 * cycle + laser_phase);
+      dma_coarse_fire.push_back(-1);
+    end
+    if (dma_shot_index == dma_shot_line.cfg.kc - 1 && dma_lines.size() != 0)
+      dma_coarse_fire[dma_coarse_fire.size()-1] = cycle;
+  end
+end
+
+// Captured line of an arm: the first whose last coarse shot fires after it
+function automatic int dma_line_after(longint arm);
+  foreach (dma_coarse_fire[i]) if (dma_coarse_fire[i] > arm) return i;
+  return -1;
+endfunction
+
+// Lines queued whose last coarse shot has not fired yet
+function automatic int dma_lines_left();
+  dma_lines_left = 0;
+  foreach (sb.drive_q[i]) if (sb.drive_q[i].next_shot < sb.drive_q[i].cfg.kc) dma_lines_left++;
+endfunction
+
+// Cycle in which the first coarse gate of the line two after the captured
+// one opens on a channel
+function automatic longint dma_reclaim(int entry, int c);
+  if (entry < 0 || entry + 2 >= dma_first_pulse.size()) return -1;
+  return (dma_first_pulse[entry+2] + dma_lines[entry+2].cfg.t0[c]) >> 3;
+endfunction
+
+function automatic logic [AXI_ADDR_W-1:0] dma_region(int c);
+  return dma_base + AXI_ADDR_W'(DMA_CH_BYTES * c);
+endfunction
+
+function automatic logic [AXI_ADDR_W-1:0] dma_random_base();
+  logic [AXI_ADDR_W-1:0] page;
+  page = AXI_ADDR_W'($urandom) & ~AXI_ADDR_W'('hFFF);
+  case ($urandom_range(
+      0, 3
+  ))
+    0: return page - AXI_ADDR_W'(16 * $urandom_range(1, 47));
+    1: return -AXI_ADDR_W'(16 * $urandom_range(1, 2000));
+    default: return AXI_ADDR_W'($urandom) & ~AXI_ADDR_W'('hF);
+  endcase
+endfunction
+
+function automatic logic [NUM_CH-1:0] dma_random_mask();
+  logic [NUM_CH-1:0] mask;
+  case ($urandom_range(
+      0, 3
+  ))
+    0: mask = '1;
+    1: mask = NUM_CH'(1) << $urandom_range(0, NUM_CH - 1);
+    default: mask = NUM_CH'({$urandom, $urandom});
+  endcase
+  if (mask == '0) mask[$urandom_range(0, NUM_CH-1)] = 1'b1;
+  return mask;
+endfunction
+
+// Interrupts compared cycle by cycle, with LINE and DMA enabled
+task automatic dma_irq_setup();
+  irq_check = 1;
+  apb.write(clm_tb_reg("IRQ_STATUS", 0), 32'hF);
+  apb.write(clm_tb_reg("IRQ_ENABLE", 0), 32'h5);
+endtask
+
+// Base, mask and ARM. With at >= 0 the ARM access phase is placed in that cycle.
+task automatic dma_arm(logic [AXI_ADDR_W-1:0] base, logic [NUM_CH-1:0] mask, bit exact = 1,
+                       longint at = -1);
+  apb.write(int'(REG_DMA_BASE), base);
+  apb.write(int'(REG_DMA_MASK), 32'(mask));
+  dma_base = {base[AXI_ADDR_W-1:DMA_ALIGN_W], DMA_ALIGN_W'(0)};
+  dma_mask = mask;
+  dma_exact = exact;
+  dma_irq_from = -1;
+  if (!exact) dma_irq_unknown = 1;
+  u_mem.expect_capture(dma_base, dma_mask);
+
+  if (at >= 0) begin
+    logic [31:0] data;
+    logic err;
+    do @(negedge clk); while (cycle < at - 2);
+    @(posedge clk);
+    apb.transfer(1, int'(REG_DMA_CTRL), 32'h1, 4'hF, data, err, 1);
+    if (access_cycle != at)
+      sb.fail($sformatf("testbench: ARM placed in cycle %0d, wanted %0d", access_cycle, at));
+  end else begin
+    apb.write(int'(REG_DMA_CTRL), 32'h1);
+  end
+  dma_arm_cycle = access_cycle;
+  if (mask == '0) dma_irq_from = dma_arm_cycle + 3;
+  $display("cycle %0d: ARM, base %08h mask %0h", dma_arm_cycle, dma_base, dma_mask);
+endtask
+
+// Poll DMA_STATUS until DONE; returns the last read with BUSY and the DONE read
+task automatic dma_wait_end(string where, output logic [31:0] status, output longint last_busy,
+                            output longint done_read);
+  longint when;
+  last_busy = -1;
+  forever begin
+    read_timed(int'(REG_DMA_STATUS), status, when);
+    if (status !== 32'h1) break;
+    last_busy = when;
+    if (cycle > watchdog - 10) break;
+  end
+  done_read = when;
+  if (dma_irq_unknown) dma_irq_from = done_read + 2;
+  if (status[0] !== 1'b0 || status[1] !== 1'b1 || status[31:6] !== '0 || status[3:2] !== '0)
+    sb.fail($sformatf("%s: DMA_STATUS reads %08h in cycle %0d", where, status, done_read));
+
+  // A capture that ends on a response ends in the cycle after it
+  if (dma_exact) begin
+    longint end_expected;
+    end_expected = dma_mask == '0 ? dma_arm_cycle + 2 :
+      u_mem.end_cycle >= 0 ? u_mem.end_cycle + 1 : -1;
+    if (end_expected < 0)
+      sb.fail($sformatf(
+              "%s: DONE read in cycle %0d with %0d of %0d responses given",
+              where,
+              done_read,
+              u_mem.responses,
+              u_mem.bursts_expected
+              ));
+    else if (done_read < end_expected || last_busy >= end_expected)
+      sb.fail($sformatf(
+              "%s: BUSY read in cycle %0d and DONE in cycle %0d, expected the end in cycle %0d",
+              where,
+              last_busy,
+              done_read,
+              end_expected
+              ));
+  end
+  $display("%s: DMA_STATUS %08h, BUSY last read in cycle %0d, DONE read in cycle %0d", where,
+           status, last_busy, done_read);
+endtask
+
+task automatic dma_check_image(string where, int entry);
+  clm_tb_line line;
+  int wrong;
+  int compared;
+  if (entry < 0) begin
+    sb.fail($sformatf("%s: no line fired its last coarse shot after the ARM", where));
+    return;
+  end
+  line = dma_lines[entry];
+  wrong = 0;
+  compared = 0;
+  for (int c = 0; c < NUM_CH; c++) begin
+    if (!dma_mask[c]) continue;
+    for (int w = 0; w < CH_WORDS; w++)
+    for (int k = 0; k < WORD_BINS; k++) begin
+      logic [AXI_ADDR_W-1:0] addr;
+      logic [7:0] expected;
+      logic [7:0] seen;
+      addr = dma_region(c) + AXI_ADDR_W'(WORD_BINS * w + k);
+      expected = line.chist[c][w][BIN_W*k+:BIN_W];
+      seen = u_mem.read_byte(addr);
+      compared++;
+      if (seen !== expected && wrong++ < 4)
+        sb.fail($sformatf(
+                "%s: line %0d channel %0d bin %0d at %08h is %02h, model %02h",
+                where,
+                line.index,
+                c,
+                WORD_BINS * w + k,
+                addr,
+                seen,
+                expected
+                ));
+    end
+  end
+  $display("%s: line %0d captured, %0d bytes compared, %0d wrong", where, line.index, compared,
+           wrong);
+endtask
+
+// End of a capture without error: status, address, image and interrupt
+task automatic dma_finish(string where);
+  logic [31:0] status;
+  longint last_busy;
+  longint done_read;
+  dma_wait_end(where, status, last_busy, done_read);
+  if (status[5:4] !== 2'(DMA_OK))
+    sb.fail($sformatf("%s: ERR %0d, expected OK", where, status[5:4]));
+  apb.check(int'(REG_DMA_ADDR), 0);
+  u_mem.check_idle(where);
+  if (u_mem.responses != u_mem.bursts_expected)
+    sb.fail($sformatf(
+            "%s: %0d responses taken of %0d bursts", where, u_mem.responses, u_mem.bursts_expected
+            ));
+  if (dma_mask != '0) dma_check_image(where, dma_line_after(dma_arm_cycle));
+  else if (u_mem.offers != 0)
+    sb.fail($sformatf("%s: %0d bursts with no channel", where, u_mem.offers));
+  dma_irq_clear(where);
+endtask
+
+// DMA read back set from the next cycle, then cleared
+task automatic dma_irq_clear(string where);
+  logic [31:0] data;
+  apb.read(clm_tb_reg("IRQ_STATUS", 0), data);
+  if (data[2] !== 1'b1) sb.fail($sformatf("%s: IRQ_STATUS %08h without DMA", where, data));
+  apb.write(clm_tb_reg("IRQ_STATUS", 0), 32'h4);
+endtask
+
+// Burst start covering an address of a channel region, by the cutting rule
+function automatic logic [AXI_ADDR_W-1:0] dma_burst_of(int c, logic [AXI_ADDR_W-1:0] addr);
+  logic [AXI_ADDR_W-1:0] start;
+  int left;
+  start = dma_region(c);
+  left  = DMA_BEATS;
+  while (left > 0) begin
+    int beats;
+    beats = u_mem.rule_beats(start, left);
+    if (addr - start < AXI_ADDR_W'(16 * beats)) return start;
+    start += AXI_ADDR_W'(16 * beats);
+    left -= beats;
+  end
+  return '1;
+endfunction
+
+// Register fields: base low bits, mask width, ARM reads zero
+task automatic dma_registers();
+  logic [NUM_CH-1:0] all;
+  all = '1;
+  apb.check(int'(REG_DMA_BASE), 0);
+  apb.check(int'(REG_DMA_MASK), 0);
+  apb.check(int'(REG_DMA_STATUS), 0);
+  apb.check(int'(REG_DMA_ADDR), 0);
+  apb.write(int'(REG_DMA_BASE), 32'hFFFF_FFFF);
+  apb.check(int'(REG_DMA_BASE), 32'hFFFF_FFF0);
+  apb.write(int'(REG_DMA_MASK), 32'hFFFF_FFFF);
+  apb.check(int'(REG_DMA_MASK), 32'(all));
+  apb.check(int'(REG_DMA_CTRL), 0);
+  apb.write(int'(REG_DMA_BASE), 32'h1234_5678, 4'b0010);
+  apb.check(int'(REG_DMA_BASE), 32'hFFFF_56F0);
+  apb.write(int'(REG_DMA_MASK), 0);
+endtask
+
+// Fire cycle of the next last coarse shot, once the shot before it has fired
+task automatic dma_next_coarse_fire(output longint fire);
+  fire = -1;
+  while (fire < 0 && cycle < watchdog - 10) begin
+    @(negedge clk);
+    if (cfg.kc >= 2 && u_laser.shot_in_line == cfg.kc - 1 && !u_laser.slot_open)
+      fire = u_laser.next_slot + (u_laser.dither_en ? longint'(u_laser.state[7:0] >> 3) : 0);
+  end
+endtask
+
+task automatic test_dma_capture();
+  int done;
+  cfg_random_channels();
+  cfg.kc = $urandom_range(2, 3);
+  cfg.kf = $urandom_range(2, 3);
+  cfg.period = $urandom_range(960, 1100);
+  scene_returns(2, 10.0, 2.5, 2.0e-3);
+  dma_registers();
+  dma_irq_setup();
+  u_mem.set_ready($urandom_range(50, 100), $urandom_range(50, 100), 1, $urandom_range(1, 24));
+  $display("memory: AWREADY %0d%%, WREADY %0d%%, response after %0d to %0d cycles",
+           u_mem.aw_percent, u_mem.w_percent, u_mem.b_min, u_mem.b_max);
+  run_lines(8, 0);
+
+  done = 0;
+  for (int pass = 0; pass < 4; pass++) begin
+    string where;
+    where = $sformatf("capture %0d", pass);
+    repeat ($urandom_range(0, 2000)) @(posedge clk);
+    if (dma_lines_left() < 2) break;
+    case (pass)
+      // ARM again while busy, with other settings, which must change nothing
+      0: begin
+        logic [AXI_ADDR_W-1:0] other;
+        dma_arm(dma_random_base(), dma_random_mask());
+        repeat ($urandom_range(0, 20)) @(posedge clk);
+        other = dma_random_base() & ~AXI_ADDR_W'('hF);
+        apb.write(int'(REG_DMA_BASE), other);
+        apb.write(int'(REG_DMA_MASK), 32'(~dma_mask));
+        apb.write(int'(REG_DMA_CTRL), 32'h1);
+        apb.check(int'(REG_DMA_BASE), other);
+        apb.check(int'(REG_DMA_STATUS), 32'h1);
+      end
+      // ARM in the cycle of a last coarse shot, or one cycle either side
+      1: begin
+        longint fire;
+        int offset;
+        dma_next_coarse_fire(fire);
+        offset = $urandom_range(0, 2) - 1;
+        dma_arm(dma_random_base(), dma_random_mask(), 1, fire + offset);
+        $display("ARM %0d cycles from the fire of a last coarse shot", offset);
+      end
+      // No channel, then every channel
+      2: begin
+        dma_arm(dma_random_base(), '0);
+        dma_finish("capture with no channel");
+        dma_arm(dma_random_base(), '1);
+      end
+      default: dma_arm(dma_random_base(), dma_random_mask());
+    endcase
+    dma_finish(where);
+    done++;
+    u_mem.set_ready($urandom_range(50, 100), $urandom_range(50, 100), 1, $urandom_range(1, 24));
+  end
+  if (done < 3) sb.fail($sformatf("testbench: only %0d captures ran", done));
+  wait_idle();
+endtask
+
+task automatic test_dma_bandwidth();
+  int entry;
+  longint reclaim;
+  longint finish;
+  cfg_random_channels();
+  cfg.kc = 1;
+  cfg.kf = 1;
+  cfg.period = 960;
+  scene_returns(2, 10.0, 2.5, 2.0e-3);
+  dma_irq_setup();
+  u_mem.set_ready(100, 100, 1, 1);
+  dma_arm(dma_random_base(), '1);
+  run_lines(3, 0);
+  dma_finish("capture of every channel");
+
+  // Before any bank is reclaimed
+  entry = dma_line_after(dma_arm_cycle);
+  while (dma_first_pulse.size() < entry + 3 && cycle < watchdog - 10) @(posedge clk);
+  reclaim = -1;
+  for (int c = 0; c < NUM_CH; c++)
+    if (reclaim < 0 || dma_reclaim(entry, c) < reclaim) reclaim = dma_reclaim(entry, c);
+  finish = u_mem.end_cycle + 1;
+  $display("MEASURE dma_capture %0d %0d", finish - dma_coarse_fire[entry],
+           reclaim - dma_coarse_fire[entry]);
+  if (finish >= reclaim)
+    sb.fail($sformatf(
+            "capture ended in cycle %0d, the first bank was reclaimed in %0d", finish, reclaim));
+  wait_idle();
+endtask
+
+// Overrun: ERR, a masked channel's base in DMA_ADDR, no burst after the
+// reclaim, and the end after the last response or soon after the reclaim
+task automatic dma_check_overrun(string where, int entry, logic [31:0] status, longint last_busy,
+                                 longint done_read, bit may_finish);
+  logic [AXI_ADDR_W-1:0] addr;
+  logic [AXI_ADDR_W-1:0] offset;
+  int c;
+  longint reclaim;
+  longint end_first;
+  longint end_last;
+  if (status[5:4] == 2'(DMA_OK) && may_finish) begin
+    $display("%s: no overrun, the block held the whole capture", where);
+    apb.check(int'(REG_DMA_ADDR), 0);
+    dma_check_image(where, entry);
+    return;
+  end
+  if (status[5:4] !== 2'(DMA_OVERRUN)) begin
+    sb.fail($sformatf("%s: ERR %0d, expected OVERRUN", where, status[5:4]));
+    return;
+  end
+  apb.read(int'(REG_DMA_ADDR), addr);
+  offset = addr - dma_base;
+  c = int'(offset / DMA_CH_BYTES);
+  if (offset % DMA_CH_BYTES != 0 || c >= NUM_CH || !dma_mask[c]) begin
+    sb.fail($sformatf("%s: DMA_ADDR %08h is no masked channel's base", where, addr));
+    return;
+  end
+  if (u_mem.beats_written[c] == DMA_BEATS)
+    sb.fail($sformatf("%s: channel %0d lost, but all of its data was written", where, c));
+  reclaim = dma_reclaim(entry, c);
+  if (reclaim < 0) begin
+    sb.fail($sformatf("%s: overrun of channel %0d with no reclaim", where, c));
+    return;
+  end
+  foreach (u_mem.offer_cycles[i])
+    if (u_mem.offer_cycles[i] > reclaim + DMA_STOP_SLACK)
+      sb.fail($sformatf(
+              "%s: burst offered in cycle %0d, channel %0d was reclaimed in cycle %0d",
+              where,
+              u_mem.offer_cycles[i],
+              c,
+              reclaim
+              ));
+  if (u_mem.last_response_cycle > reclaim + DMA_STOP_SLACK) begin
+    end_first = u_mem.last_response_cycle + 1;
+    end_last  = end_first;
+  end else begin
+    end_first = reclaim;
+    end_last  = reclaim + DMA_STOP_SLACK;
+  end
+  if (last_busy >= end_last || done_read < end_first)
+    sb.fail($sformatf(
+            "%s: BUSY read in cycle %0d and DONE in %0d, expected the end in cycles %0d to %0d",
+            where,
+            last_busy,
+            done_read,
+            end_first,
+            end_last
+            ));
+  $display("%s: channel %0d lost, reclaimed in cycle %0d, %0d of %0d beats written", where, c,
+           reclaim, u_mem.beats_written[c], DMA_BEATS);
+endtask
+
+task automatic test_dma_overrun();
+  cfg_random_channels();
+  cfg.kc = 1;
+  cfg.kf = $urandom_range(1, 2);
+  cfg.period = 960;
+  scene_returns(2, 10.0, 2.5, 2.0e-3);
+  dma_irq_setup();
+  for (int pass = 0; pass < 2; pass++) begin
+    string where;
+    logic [31:0] status;
+    longint last_busy;
+    longint done_read;
+    int entry;
+    where = pass ? "slow memory" : "stalled memory";
+    if (pass) u_mem.set_ready(NUM_CH < 4 ? 1 : 3, NUM_CH < 4 ? 1 : 3, 1, 40);
+    else u_mem.set_stall(1);
+    dma_arm(dma_random_base(), '1, 0);
+    run_lines(4, 0);
+
+    // The stalled memory wakes once every bank of the captured line is gone
+    if (!pass) begin
+      longint last;
+      do begin
+        @(posedge clk);
+        entry = dma_line_after(dma_arm_cycle);
+      end while ((entry < 0 || dma_first_pulse.size() < entry + 3) && cycle < watchdog - 10);
+      last = 0;
+      for (int c = 0; c < NUM_CH; c++)
+      if (dma_reclaim(entry, c) > last) last = dma_reclaim(entry, c);
+      while (cycle < last + 64) @(posedge clk);
+      u_mem.set_ready(100, 100, 1, 8);
+    end
+
+    dma_wait_end(where, status, last_busy, done_read);
+    entry = dma_line_after(dma_arm_cycle);
+    u_mem.check_idle(where);
+    dma_check_overrun(where, entry, status, last_busy, done_read, !pass && NUM_CH <= 2);
+    dma_irq_clear(where);
+    u_mem.set_ready(100, 100, 1, 4);
+    wait_idle();
+  end
+endtask
+
+task automatic test_dma_error();
+  bit decerr_first;
+  cfg_random_channels();
+  cfg.kc = 2;
+  cfg.kf = 2;
+  scene_returns(2, 10.0, 2.5, 2.0e-3);
+  dma_irq_setup();
+  u_mem.set_ready($urandom_range(50, 100), $urandom_range(50, 100), 1, $urandom_range(8, 40));
+  run_lines(8, 0);
+  decerr_first = $urandom_range(0, 1);
+  for (int pass = 0; pass < 3; pass++) begin
+    logic [1:0] resp;
+    logic [AXI_ADDR_W-1:0] base;
+    logic [NUM_CH-1:0] mask;
+    logic [AXI_ADDR_W-1:0] error_addr;
+    logic [AXI_ADDR_W-1:0] burst;
+    logic [31:0] status;
+    longint last_busy;
+    longint done_read;
+    int c;
+    string where;
+    if (dma_lines_left() < 2) begin
+      sb.fail("testbench: no line left for the next capture");
+      break;
+    end
+    base = dma_random_base();
+    mask = dma_random_mask();
+    if (pass == 2) begin
+      u_mem.set_error(2'b00, 0);
+      dma_arm(base, mask);
+      dma_finish("capture after the errors");
+      break;
+    end
+
+    resp  = (pass == 0) == decerr_first ? DMA_RESP_DECERR : DMA_RESP_SLVERR;
+    where = resp == DMA_RESP_SLVERR ? "SLVERR" : "DECERR";
+    do c = $urandom_range(0, NUM_CH - 1); while (!mask[c]);
+    error_addr = base + AXI_ADDR_W'(DMA_CH_BYTES * c + $urandom_range(0, DMA_CH_BYTES - 1));
+    u_mem.set_error(resp, error_addr);
+    dma_arm(base, mask);
+    burst = dma_burst_of(c, error_addr);
+    dma_wait_end(where, status, last_busy, done_read);
+    if (status[5:4] !== (resp == DMA_RESP_SLVERR ? 2'(DMA_SLVERR) : 2'(DMA_DECERR)))
+      sb.fail($sformatf("%s: ERR %0d", where, status[5:4]));
+    apb.check(int'(REG_DMA_ADDR), burst);
+    if (!u_mem.stopped || u_mem.first_error_addr !== burst)
+      sb.fail($sformatf(
+              "%s: the error went to the burst at %08h, expected %08h",
+              where,
+              u_mem.first_error_addr,
+              burst
+              ));
+    u_mem.check_idle(where);
+    $display("%s at %08h, burst %08h, %0d of %0d bursts issued", where, error_addr, burst,
+             u_mem.offers, u_mem.bursts_expected);
+    dma_irq_clear(where);
+  end
+  wait_idle();
+endtask
+
+task automatic test_dma_4k();
+  cfg_random_channels();
+  cfg.kc = 2;
+  cfg.kf = 2;
+  scene_returns(2, 10.0, 2.5, 2.0e-3);
+  dma_irq_setup();
+  u_mem.set_ready($urandom_range(60, 100), $urandom_range(60, 100), 1, $urandom_range(1, 16));
+  run_lines(5, 0);
+  for (int pass = 0; pass < 2; pass++) begin
+    logic [AXI_ADDR_W-1:0] page;
+    int below;
+    string where;
+    // Below a 4 KB boundary by a count of beats that is no whole burst
+    do below = $urandom_range(1, DMA_BEATS - 1); while (below % DMA_BURST_MAX == 0);
+    page  = pass ? '0 : (AXI_ADDR_W'($urandom) & ~AXI_ADDR_W'('hFFF));
+    where = pass ? "base below 2^32" : "base below a 4 KB boundary";
+    dma_arm(page - AXI_ADDR_W'(16 * below), '1);
+    dma_finish(where);
+    $display("%s: %0d bursts cut at a 4 KB boundary", where, u_mem.splits);
+    if (u_mem.splits == 0) sb.fail($sformatf("%s: no burst was cut", where));
+  end
+  wait_idle();
+endtask
+
+// Reset, then an ARM started in the first cycle after it
+task automatic dma_reset_arm(int cycles);
+  logic [31:0] data;
+  logic err;
+  @(posedge clk);
+  rst_n <= 1'b0;
+  apb.idle();
+  sb.on_reset();
+  repeat (cycles) @(posedge clk);
+  rst_n <= 1'b1;
+  dma_base  = '0;
+  dma_mask  = '0;
+  dma_exact = 1;
+  u_mem.expect_capture('0, '0);
+  apb.transfer(1, int'(REG_DMA_CTRL), 32'h1, 4'hF, data, err, 1);
+  dma_arm_cycle = access_cycle;
+  dma_irq_from  = dma_arm_cycle + 3;
+  if (err !== 1'b0) sb.fail("ARM in the first cycle after reset: PSLVERR");
+  if (dma_arm_cycle != u_laser.reset_cycle + 3)
+    sb.fail($sformatf(
+            "ARM in the first cycle after reset completed in cycle %0d, reset ended in %0d",
+            dma_arm_cycle,
+            u_laser.reset_cycle
+            ));
+endtask
+
+task automatic test_dma_reset();
+  cfg_random_channels();
+  cfg.kc = 2;
+  cfg.kf = 2;
+  scene_returns(2, 10.0, 2.5, 2.0e-3);
+  dma_irq_setup();
+  u_mem.set_ready(30, 30, 1, 10);
+  dma_arm(dma_random_base(), '1);
+  run_lines(3, 0);
+
+  // Reset in mid-burst
+  do @(negedge clk); while (!u_mem.mid_burst && cycle < watchdog - 10);
+  $display("cycle %0d: reset with %0d bursts open", cycle, u_mem.flight.size());
+  dma_reset_arm(4);
+  dma_finish("ARM in the first cycle after reset");
+  apb.check(int'(REG_DMA_BASE), 0);
+  apb.check(int'(REG_DMA_MASK), 0);
+
+  // A capture after the reset
+  dma_irq_setup();
+  u_mem.set_ready($urandom_range(50, 100), $urandom_range(50, 100), 1, 12);
+  scene_returns(2, 10.0, 2.5, 2.0e-3);
+  dma_arm(dma_random_base(), dma_random_mask());
+  run_lines(2, 0);
+  dma_finish("capture after reset");
+  wait_idle();
+endtask
 
 task automatic dma_test(string name, output bit found);
-  found = 0;
+  found = 1;
+  case (name)
+    "top_dma_capture":   test_dma_capture();
+    "top_dma_bandwidth": test_dma_bandwidth();
+    "top_dma_overrun":   test_dma_overrun();
+    "top_dma_error":     test_dma_error();
+    "top_dma_4k":        test_dma_4k();
+    "top_dma_reset":     test_dma_reset();
+    default:             found = 0;
+  endcase
 endtask
