@@ -87,7 +87,7 @@ Findings of the first review
      - With 32 channels and one shot per phase, reading one coarse word a
        cycle took 3,072 cycles, longer than the idle bank stays readable.
      - The readout takes two channels' banks a cycle, 128 bits a cycle.
-     - Not built yet. The histogram readout unit comes later, and the test plan holds its case.
+     - ``top_dma_bandwidth`` in the ch32 build (the capture of every channel ends before the first bank is reclaimed), ``top_dma_capture``
 
 Findings of the second review
 -----------------------------

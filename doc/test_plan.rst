@@ -69,6 +69,62 @@ top_clamp_apply         Out-of-range settings are clamped at the apply
 top_random              A whole random configuration, scene and sink per seed, with updates in mid-run
 ======================= ===============================================================
 
+Histogram readout
+-----------------
+
+The readout tests run at the top level through the ports. The testbench
+memory (``clm_tb_axi_mem``) is an AXI4 write slave with a sparse byte store
+that shares the block's reset. Its AWREADY and WREADY are drawn at random
+with a set probability, its write response comes after a random latency, it
+can stall completely, and it answers SLVERR or DECERR to the burst that
+covers a chosen address. It checks every transfer rule of the specification
+as the beats arrive, and it cuts each masked channel's region by the
+specification's rule and expects exactly those bursts. Any other burst, and
+any write outside the masked regions, fails the test.
+
+The arm helper writes ``DMA_BASE``, ``DMA_MASK`` and ``DMA_CTRL.ARM`` and keeps
+the cycle of the ARM access phase. The testbench records the fire cycle of
+every line's last coarse shot, and the captured line is the first whose last
+coarse shot fires after that cycle. Its expected image is the model's coarse
+histogram of that line, bin ``j`` of channel ``c`` at byte ``768 c + j`` from
+the base. The end of a capture is found by polling ``DMA_STATUS``. When a
+capture ends on a write response, the testbench knows its last response and
+checks that ``BUSY`` falls in the next cycle and that the ``DMA`` interrupt
+bit reads 1 one cycle later, cycle by cycle on ``o_irq``. After an overrun
+the end is only bounded, so the interrupt model leaves the ``DMA`` bit out
+until a read shows ``DONE``.
+
+=================== ================================================================================
+Test                What it shows
+=================== ================================================================================
+top_dma_capture     Several captures over one run with random bases, masks and memory speeds,
+                    each image against the model. An ARM placed in the fire cycle of a last coarse
+                    shot or one cycle either side, an ARM ignored while busy with new base and mask
+                    written, an ARM with no channel, and the register fields.
+top_dma_bandwidth   Every channel at KC = KF = 1 and P = 960 into a memory that is always ready.
+                    The capture ends without overrun before the first bank is reclaimed.
+top_dma_overrun     A memory stalled until the captured banks are reclaimed, then a memory ready
+                    in 1 to 3 % of cycles. ERR, DMA_ADDR, no burst after the reclaim, the end time
+                    and the interrupt, with every record and shot of the run against the model.
+top_dma_error       SLVERR and DECERR on one burst each. No burst after the error, every issued
+                    burst completed, ERR, DMA_ADDR and the interrupt, then a capture without error.
+top_dma_4k          Bases just below a 4 KB boundary and just below 2^32, so that bursts are cut
+                    and addresses wrap.
+top_dma_reset       A reset in mid-burst, an ARM started in the first cycle after reset (no channel
+                    after reset, so DONE in the second cycle after its access phase), then a capture.
+top_dense           Also reads the coarse histograms of the dense line out through the readout.
+=================== ================================================================================
+
+Two readings of the specification are built into these checks. The pair
+rule is checked as "a channel starts only when every lower masked channel
+has started, except possibly its partner, and at most two channels have
+bursts left to issue". A capture stopped by an overrun with no burst
+outstanding must end within 8 cycles of the reclaim. The lowest channel
+rule of a multi-channel overrun is not checked, because the testbench cannot
+see which channels were completely read. In builds with one or two channels
+the stalled pass of ``top_dma_overrun`` also accepts a capture without
+overrun, because the block may hold a whole channel.
+
 Targets
 -------
 
@@ -80,6 +136,8 @@ Last record within 640 cycles of the gate end     top_record_latency      all
 No record lost at 50 % ready, laser held instead  top_backpressure        all
 Both histograms exact with every channel          top_dense               all
 accepting in every cycle
+Capture of 32 channels at KC = KF = 1 and         top_dma_bandwidth       ch32
+P = 960 ends before any bank is reclaimed
 99 % of ranges within 1/16 fine bin of the double rng_lane_ranging        all
 model, every result bit-exact
 ================================================= ======================= ==========
@@ -108,14 +166,7 @@ kept with the mutation scripts.
 Planned
 -------
 
-The histogram readout and the statistics unit are not built yet. Their tests
-are planned as follows.
+The statistics unit is not built yet. Its tests are planned as follows.
 
-* Readout at 32 channels with one coarse and one fine shot a line into a
-  ready memory: the capture completes before the bank is reclaimed, with no
-  overrun (two channels' banks read every cycle).
-* An error response in mid-capture: the outstanding writes drain, no new
-  burst starts, and the status and address are reported with the interrupt.
-* A bank reclaimed during a slow capture: overrun status on the same path.
 * Statistics periods: counters copied and cleared at the period end, and the
   alarm interrupts at their thresholds.
