@@ -251,8 +251,7 @@ module clm_tb_axi_mem
         if (started[c]) waiting = 2;
         break;
       end
-      if (waiting > 1)
-        fail($sformatf("channel %0d started before lower masked channels", channel));
+      if (waiting > 1) fail($sformatf("channel %0d started before lower masked channels", channel));
     end
     started[channel] = 1;
     busy = 0;

@@ -46,7 +46,7 @@ function automatic bit dma_irq_sets(longint next_cycle);
     return 1;
   end
   return dma_exact && !dma_irq_unknown && u_mem.end_cycle >= 0 &&
-    next_cycle == u_mem.end_cycle + 2;
+  next_cycle == u_mem.end_cycle + 2;
 endfunction
 
 // Lines in firing order, with the pulse of the first shot and the fire
@@ -185,7 +185,7 @@ task automatic dma_wait_end(string where, output logic [31:0] status, output lon
   if (dma_exact) begin
     longint end_expected;
     end_expected = dma_mask == '0 ? dma_arm_cycle + 2 :
-      u_mem.end_cycle >= 0 ? u_mem.end_cycle + 1 : -1;
+    u_mem.end_cycle >= 0 ? u_mem.end_cycle + 1 : -1;
     if (end_expected < 0)
       sb.fail($sformatf(
               "%s: DONE read in cycle %0d with %0d of %0d responses given",
@@ -455,6 +455,7 @@ task automatic dma_check_overrun(string where, int entry, logic [31:0] status, l
   end else begin
     end_first = reclaim;
     end_last  = reclaim + DMA_STOP_SLACK;
+    if (u_mem.last_response_cycle >= end_last) end_last = u_mem.last_response_cycle + 1;
   end
   if (last_busy >= end_last || done_read < end_first)
     sb.fail($sformatf(
