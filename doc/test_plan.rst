@@ -75,8 +75,9 @@ Histogram readout
 The readout tests run at the top level through the ports. The testbench
 memory (``clm_tb_axi_mem``) is an AXI4 write slave with a sparse byte store
 that shares the block's reset. Its AWREADY and WREADY are drawn at random
-with a set probability, its write response comes after a random latency, it
-can stall completely, and it answers SLVERR or DECERR to the burst that
+with a set probability, its write response comes after a random latency (the
+last one of a capture can be held to a chosen cycle), it can stall
+completely, and it answers SLVERR or DECERR to the burst that
 covers a chosen address. It checks every transfer rule of the specification
 as the beats arrive, and it cuts each masked channel's region by the
 specification's rule and expects exactly those bursts. Any other burst, and
@@ -100,7 +101,8 @@ Test                What it shows
 top_dma_capture     Several captures over one run with random bases, masks and memory speeds,
                     each image against the model. An ARM placed in the fire cycle of a last coarse
                     shot or one cycle either side, an ARM ignored while busy with new base and mask
-                    written, an ARM with no channel, and the register fields.
+                    written, an ARM in the cycle of the last write response (ignored), an ARM with
+                    no channel, and the register fields.
 top_dma_bandwidth   Every channel at KC = KF = 1 and P = 960 into a memory that is always ready.
                     The capture ends without overrun before the first bank is reclaimed.
 top_dma_overrun     A memory stalled until the captured banks are reclaimed, then a memory ready

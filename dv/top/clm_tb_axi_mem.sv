@@ -49,6 +49,7 @@ module clm_tb_axi_mem
   bit stalled = 0;
   logic [1:0] error_resp = RESP_OKAY;
   logic [AXI_ADDR_W-1:0] error_addr = '0;
+  longint hold_last_until = -1;
 
   logic [7:0] mem[bit [AXI_ADDR_W-1:0]];
 
@@ -407,7 +408,9 @@ module clm_tb_axi_mem
       if (!o_bvalid && !stalled && flight.size() != 0 && flight[0].complete_cycle >= 0) begin
         if (flight[0].response_cycle < 0)
           flight[0].response_cycle = flight[0].complete_cycle + $urandom_range(b_min, b_max);
-        if (i_cycle >= flight[0].response_cycle) begin
+        // The last response of a capture can be held to a chosen cycle
+        if (i_cycle >= flight[0].response_cycle &&
+            (stopped || responses != bursts_expected - 1 || i_cycle >= hold_last_until)) begin
           o_bvalid = 1'b1;
           o_bresp  = flight[0].resp;
         end

@@ -46,7 +46,7 @@ function automatic bit dma_irq_sets(longint next_cycle);
     return 1;
   end
   return dma_exact && !dma_irq_unknown && u_mem.end_cycle >= 0 &&
-  next_cycle == u_mem.end_cycle + 2;
+    next_cycle == u_mem.end_cycle + 2;
 endfunction
 
 // Lines in firing order, with the pulse of the first shot and the fire
@@ -184,8 +184,9 @@ task automatic dma_wait_end(string where, output logic [31:0] status, output lon
   // A capture that ends on a response ends in the cycle after it
   if (dma_exact) begin
     longint end_expected;
-    end_expected = dma_mask == '0 ? dma_arm_cycle + 2 :
-    u_mem.end_cycle >= 0 ? u_mem.end_cycle + 1 : -1;
+    if (dma_mask == '0) end_expected = dma_arm_cycle + 2;
+    else if (u_mem.end_cycle >= 0) end_expected = u_mem.end_cycle + 1;
+    else end_expected = -1;
     if (end_expected < 0)
       sb.fail($sformatf(
               "%s: DONE read in cycle %0d with %0d of %0d responses given",
@@ -366,7 +367,34 @@ task automatic test_dma_capture();
         dma_finish("capture with no channel");
         dma_arm(dma_random_base(), '1);
       end
-      default: dma_arm(dma_random_base(), dma_random_mask());
+      // ARM in the last cycle of a capture, the cycle of its last response,
+      // which must be ignored
+      default: begin
+        logic [31:0] data;
+        logic err;
+        longint last;
+        dma_arm(dma_random_base(), dma_random_mask());
+        u_mem.hold_last_until = watchdog;
+        do
+        @(negedge clk);
+        while (!(u_mem.responses == u_mem.bursts_expected - 1 && u_mem.flight.size() == 1 &&
+                 u_mem.flight[0].response_cycle >= 0) && cycle < watchdog - 10);
+        last = cycle + 8;
+        if (u_mem.flight.size() != 0 && u_mem.flight[0].response_cycle > cycle)
+          last = u_mem.flight[0].response_cycle + 8;
+        u_mem.hold_last_until = last;
+        do @(negedge clk); while (cycle < last - 2);
+        @(posedge clk);
+        apb.transfer(1, int'(REG_DMA_CTRL), 32'h1, 4'hF, data, err, 1);
+        if (access_cycle != last || u_mem.end_cycle != last)
+          sb.fail($sformatf(
+                  "testbench: ARM in cycle %0d, last response in cycle %0d, wanted both in %0d",
+                  access_cycle,
+                  u_mem.end_cycle,
+                  last
+                  ));
+        u_mem.hold_last_until = -1;
+      end
     endcase
     dma_finish(where);
     done++;
