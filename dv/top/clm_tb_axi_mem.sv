@@ -210,7 +210,8 @@ module clm_tb_axi_mem
     if (i_awaddr[DMA_ALIGN_W-1:0] !== '0) fail($sformatf("AW %08h not 16-byte aligned", i_awaddr));
     if (int'(i_awaddr % PAGE_BYTES) + BEAT_BYTES * burst.beats > PAGE_BYTES)
       fail($sformatf("AW %08h with %0d beats crosses a 4 KB boundary", i_awaddr, burst.beats));
-    if (stopped) fail($sformatf("AW %08h issued after the error response", i_awaddr));
+    if (stopped && i_cycle > error_cycle)
+      fail($sformatf("AW %08h issued after the error response", i_awaddr));
     if (!armed) begin
       fail($sformatf("AW %08h with no capture armed", i_awaddr));
       return;
@@ -298,9 +299,6 @@ module clm_tb_axi_mem
       first_error = burst.resp;
       first_error_addr = burst.addr;
     end
-    // The capture ends on this response
-    if ((!stopped && responses == bursts_expected) || (stopped && flight.size() == 0))
-      end_cycle = i_cycle;
   endfunction
 
   function bit chance(int percent);
@@ -331,6 +329,25 @@ module clm_tb_axi_mem
 
       if (i_cycle >= release_cycle + 3 && i_bready !== 1'b1)
         fail($sformatf("BREADY %b out of reset", i_bready));
+
+      // Write response, in order, held until taken. It goes first, so that a
+      // response and an address in the same cycle leave the count unchanged.
+      if (response_taken) o_bvalid = 1'b0;
+      response_taken = 0;
+      if (!o_bvalid && !stalled && flight.size() != 0 && flight[0].complete_cycle >= 0) begin
+        if (flight[0].response_cycle < 0)
+          flight[0].response_cycle = flight[0].complete_cycle + $urandom_range(b_min, b_max);
+        // The last response of a capture can be held to a chosen cycle
+        if (i_cycle >= flight[0].response_cycle &&
+            (stopped || responses != bursts_expected - 1 || i_cycle >= hold_last_until)) begin
+          o_bvalid = 1'b1;
+          o_bresp  = flight[0].resp;
+        end
+      end
+      if (o_bvalid && i_bready === 1'b1) begin
+        take_response(flight[0]);
+        response_taken = 1;
+      end
 
       // Write address
       o_awready = !stalled && chance(aw_percent);
@@ -402,23 +419,10 @@ module clm_tb_axi_mem
         w_held = 0;
       end
 
-      // Write response, in order, held until taken
-      if (response_taken) o_bvalid = 1'b0;
-      response_taken = 0;
-      if (!o_bvalid && !stalled && flight.size() != 0 && flight[0].complete_cycle >= 0) begin
-        if (flight[0].response_cycle < 0)
-          flight[0].response_cycle = flight[0].complete_cycle + $urandom_range(b_min, b_max);
-        // The last response of a capture can be held to a chosen cycle
-        if (i_cycle >= flight[0].response_cycle &&
-            (stopped || responses != bursts_expected - 1 || i_cycle >= hold_last_until)) begin
-          o_bvalid = 1'b1;
-          o_bresp  = flight[0].resp;
-        end
-      end
-      if (o_bvalid && i_bready === 1'b1) begin
-        take_response(flight[0]);
-        response_taken = 1;
-      end
+      // The capture ends on this response
+      if (response_taken && ((!stopped && responses == bursts_expected) ||
+                             (stopped && flight.size() == 0)))
+        end_cycle = i_cycle;
     end
   end
 endmodule
