@@ -42,8 +42,8 @@ module clm_tb_axi_mem
   endclass
 
   // Knobs
-  int aw_percent = 100;
-  int w_percent = 100;
+  real aw_percent = 100.0;
+  real w_percent = 100.0;
   int b_min = 1;
   int b_max = 1;
   bit stalled = 0;
@@ -104,7 +104,7 @@ module clm_tb_axi_mem
     sb.fail($sformatf("memory, cycle %0d: %s", i_cycle, text));
   endfunction
 
-  function void set_ready(int aw, int w, int latency_min, int latency_max);
+  function void set_ready(real aw, real w, int latency_min, int latency_max);
     aw_percent = aw;
     w_percent = w;
     b_min = latency_min < 1 ? 1 : latency_min;
@@ -301,8 +301,8 @@ module clm_tb_axi_mem
     end
   endfunction
 
-  function bit chance(int percent);
-    return $urandom_range(0, 99) < percent;
+  function bit chance(real percent);
+    return $urandom_range(0, 99_999) < int'(percent * 1000.0);
   endfunction
 
   always @(negedge i_clk) begin

@@ -329,7 +329,7 @@ task automatic test_dma_capture();
   dma_registers();
   dma_irq_setup();
   u_mem.set_ready($urandom_range(50, 100), $urandom_range(50, 100), 1, $urandom_range(1, 24));
-  $display("memory: AWREADY %0d%%, WREADY %0d%%, response after %0d to %0d cycles",
+  $display("memory: AWREADY %0.0f%%, WREADY %0.0f%%, response after %0d to %0d cycles",
            u_mem.aw_percent, u_mem.w_percent, u_mem.b_min, u_mem.b_max);
   run_lines(8, 0);
 
@@ -511,14 +511,18 @@ task automatic test_dma_overrun();
     longint last_busy;
     longint done_read;
     int entry;
-    where = pass ? "slow memory" : "stalled memory";
-    if (pass) u_mem.set_ready(NUM_CH < 4 ? 1 : 3, NUM_CH < 4 ? 1 : 3, 1, 40);
+    real percent;
+    where   = pass ? "slow memory" : "stalled memory";
+    // Slow enough for the whole capture to take about three times as long
+    // as the captured banks stay readable
+    percent = 0.25 * NUM_CH > 5.0 ? 5.0 : 0.25 * NUM_CH;
+    if (pass) u_mem.set_ready(percent, percent, 1, 40);
     else u_mem.set_stall(1);
     dma_arm(dma_random_base(), '1, 0);
     run_lines(4, 0);
 
-    // The stalled memory wakes once every bank of the captured line is gone
-    if (!pass) begin
+    // The memory speeds up once every bank of the captured line is gone
+    begin
       longint last;
       do begin
         @(posedge clk);
