@@ -130,11 +130,12 @@ function automatic logic [NUM_CH-1:0] dma_random_mask();
   return mask;
 endfunction
 
-// Interrupts compared cycle by cycle, with LINE and DMA enabled
+// Interrupts compared cycle by cycle, with DMA alone enabled so that o_irq
+// shows its timing
 task automatic dma_irq_setup();
   irq_check = 1;
   apb.write(clm_tb_reg("IRQ_STATUS", 0), 32'hF);
-  apb.write(clm_tb_reg("IRQ_ENABLE", 0), 32'h5);
+  apb.write(clm_tb_reg("IRQ_ENABLE", 0), 32'h4);
 endtask
 
 // Base, mask and ARM. With at >= 0 the ARM access phase is placed in that cycle.
@@ -647,6 +648,15 @@ task automatic dma_reset_arm(int cycles);
   dma_arm_cycle = access_cycle;
   dma_irq_from  = dma_arm_cycle + 3;
   if (err !== 1'b0) sb.fail("ARM in the first cycle after reset: PSLVERR");
+
+  // DMA enabled at once, so that o_irq shows the cycle the bit is set
+  apb.transfer(1, clm_tb_reg("IRQ_ENABLE", 0), 32'h4, 4'hF, data, err, 1);
+  if (access_cycle != dma_arm_cycle + 2)
+    sb.fail($sformatf(
+            "testbench: IRQ_ENABLE written in cycle %0d after an ARM in %0d",
+            access_cycle,
+            dma_arm_cycle
+            ));
   if (dma_arm_cycle != u_laser.reset_cycle + 3)
     sb.fail($sformatf(
             "ARM in the first cycle after reset completed in cycle %0d, reset ended in %0d",
