@@ -106,7 +106,7 @@ top_dma_capture     Several captures over one run with random bases, masks and m
 top_dma_bandwidth   Every channel at KC = KF = 1 and P = 960 into a memory that is always ready.
                     The capture ends without overrun before the first bank is reclaimed.
 top_dma_overrun     A memory stalled until the captured banks are reclaimed, then a memory ready
-                    in 0.25 % of cycles a channel (5 % at most), each sped up once the captured
+                    in 0.05 % of cycles a channel, each sped up once the captured
                     banks are reclaimed. ERR, DMA_ADDR, no burst after the reclaim, the end time
                     and the interrupt, with every record and shot of the run against the model.
 top_dma_error       SLVERR and DECERR on one burst each. No burst after the error, every issued

@@ -514,9 +514,9 @@ task automatic test_dma_overrun();
     int entry;
     real percent;
     where   = pass ? "slow memory" : "stalled memory";
-    // Slow enough for the whole capture to take about three times as long
-    // as the captured banks stay readable
-    percent = 0.25 * NUM_CH > 5.0 ? 5.0 : 0.25 * NUM_CH;
+    // Slow enough that less than a burst is taken before the reclaim,
+    // because the block may hold a good part of a channel
+    percent = 0.05 * NUM_CH;
     if (pass) u_mem.set_ready(percent, percent, 1, 40);
     else u_mem.set_stall(1);
     dma_arm(dma_random_base(), '1, 0);
