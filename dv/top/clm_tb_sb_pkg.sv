@@ -194,6 +194,8 @@ package clm_tb_sb_pkg;
     longint singles_total[NUM_CH] = '{default: 0};
     longint accepts_total[NUM_CH] = '{default: 0};
     bit ready_always = 1;
+    // Cleared where the internal access points are not observed
+    bit observe = 1;
     longint zone_latency_max = -1;
     longint record_latency_max = -1;
 
@@ -274,10 +276,11 @@ package clm_tb_sb_pkg;
           singles_total[c] += line.singles[c];
           accepts_total[c] += line.accepts[c];
         end
-        for (int c = 0; c < NUM_CH; c++) begin
-          zone_q[c].push_back(line);
-          fine_q[c].push_back(line);
-        end
+        if (observe)
+          for (int c = 0; c < NUM_CH; c++) begin
+            zone_q[c].push_back(line);
+            fine_q[c].push_back(line);
+          end
         foreach (line.beats[i]) begin
           beat_q.push_back(line.beats[i]);
           beat_line_q.push_back(line);

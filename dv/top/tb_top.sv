@@ -218,6 +218,8 @@ module tb_top;
   end
 
   // Verification access points of every channel
+  // A netlist keeps none of these signals, so its runs check the ports alone.
+`ifndef CLM_TB_PORTS_ONLY
   for (genvar c = 0; c < NUM_CH; c++) begin : g_obs
     bit   ready_seen = 0;
     bit   done_seen = 0;
@@ -260,6 +262,7 @@ module tb_top;
       end
     end
   end
+`endif
 
   // Watchdog
   longint watchdog = 200000;
@@ -1280,6 +1283,9 @@ module tb_top;
     apb.pstrb = '0;
     apb.pprot = '0;
 
+`ifdef CLM_TB_PORTS_ONLY
+    sb.observe = 0;
+`endif
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_line";
     if ($value$plusargs("dir=%s", dir)) sb.dir = dir;
