@@ -1,17 +1,19 @@
-# Clematis-dToF layout on ASAP7 at four channels
+# Clematis-dToF layout on ASAP7
 
 CLM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+CLM_BUILD ?= ch4
 
 export DESIGN_NAME = clm_top
-export DESIGN_NICKNAME = clm_top_ch4
+export DESIGN_NICKNAME = clm_top_$(CLM_BUILD)
 export PLATFORM = asap7
 
 # Sources
 # The macro models in rtl/macros are for simulation only. The macros come
 # in as Liberty and LEF views.
 CLM_SOURCES := $(filter-out rtl/macros/%,$(shell cat $(CLM_ROOT)/rtl/clm_rtl.f))
+CLM_DEFINES := $(patsubst +define+%,%,$(filter +define+%,$(shell cat $(CLM_ROOT)/rtl/build_$(CLM_BUILD).f)))
 export VERILOG_FILES = $(addprefix $(CLM_ROOT)/,$(CLM_SOURCES))
-export VERILOG_DEFINES = -D CLM_NUM_CH=4
+export VERILOG_DEFINES = $(addprefix -D,$(CLM_DEFINES))
 export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE = $(CLM_ROOT)/syn/clm_top.sdc
 
@@ -23,8 +25,8 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib \
 export GDS_ALLOW_EMPTY = fake.*
 
 # Corners
-# Setup is signed off at WC and hold at BC. The macros have one Liberty
-# view each, so it is given at both corners.
+# Setup is signed off at WC and hold at BC, and both are timed at each.
+# The macros have one Liberty view each, so it is given at both corners.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -34,3 +36,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Figures of the pass criteria
+export POST_FINAL_REPORT_TCL = $(CLM_ROOT)/syn/final_checks.tcl
