@@ -1,4 +1,5 @@
-# Synthesis and timing at the ASAP7 slow corner (RVT, SS, 0.63 V, 100 C)
+# Synthesis and setup at the ASAP7 slow corner (RVT, SS, 0.63 V, 100 C), then
+# hold at the fast corner (RVT, FF, 0.77 V, 25 C)
 #   make synth         clm_top at SYNTH_BUILD
 #   make synth-full    clm_top at the default build
 #   make synth-units   each unit alone at the default build
@@ -24,6 +25,13 @@ SYNTH_MACRO_LIBS = \
   $(SYNTH_LIB_DIR)/fakeram7_128x64.lib \
   $(SYNTH_LIB_DIR)/fakeregfile_128x64.lib
 SYNTH_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+SYNTH_HOLD_LIBS = \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_OA_RVT_FF_nldm_211120.lib.gz \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz \
+  $(SYNTH_MACRO_LIBS)
 
 .PHONY: synth synth-full synth-units
 
@@ -47,9 +55,9 @@ synth-units:
 
 # synth-run-TOP-BUILD
 synth-run-%:
-	@for lib in $(SYNTH_LIBS); do \
+	@for lib in $(SYNTH_LIBS) $(SYNTH_HOLD_LIBS); do \
 	  test -f $$lib || { echo "synth: Liberty file $$lib is missing"; exit 1; }; \
 	done
-	@SYNTH_THREADS=$(SYNTH_THREADS) tools/synth_run.sh \
+	@SYNTH_THREADS=$(SYNTH_THREADS) HOLD_LIBS='$(SYNTH_HOLD_LIBS)' tools/synth_run.sh \
 	  $(word 1,$(subst -, ,$*)) $(word 2,$(subst -, ,$*)) \
 	  $(SYNTH_OUT)/$* $(SYNTH_SDC) $(SYNTH_LIBS)

@@ -57,7 +57,12 @@ foreach definition $defines {
 read_rtl -top $top {*}$define_options {*}$files
 read_sdc $sdc
 
-synthesize
+# The stages guide the equivalence check of the netlist
+if {[info exists env(SYNTH_STAGES)]} {
+  synthesize -stages $env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # Results
 report_results > $out_dir/results.txt

@@ -61,6 +61,19 @@ else
   fail "no slack in the FLOW-040 note of synth.log"
 fi
 
+# Hold at the fast corner, timed by laypnr with ideal clocks and no wires
+HOLD_TOP=$top HOLD_NETLIST=$out_dir/$top.v HOLD_SDC=$sdc HOLD_DIR=$out_dir \
+  laypnr -exit tools/hold.tcl > "$out_dir/hold.log" 2>&1 \
+  || fail "hold timing failed, see $out_dir/hold.log"
+test -s "$out_dir/hold_paths.txt" || fail "report hold_paths.txt is missing or empty"
+hold=$(awk '$1 == "worst" && $2 == "slack" && $3 == "min" { print $4 }' "$out_dir/hold.txt")
+hold_tns=$(awk '$1 == "tns" && $2 == "min" { print $3 }' "$out_dir/hold.txt")
+for value in "$hold" "$hold_tns"; do
+  [[ $value =~ $number ]] || fail "hold.txt could not be read (value '$value')"
+done
+hold_verdict=met
+awk -v a="$hold" 'BEGIN { exit !(a < 0) }' && hold_verdict="short, left to the layout's hold repair"
+
 # Worst paths of the ideal-clock timing, as start, end, logic cells, slack
 worst_path() {
   awk '
@@ -85,6 +98,8 @@ awk -v a="$estimate" -v b="$ideal" 'BEGIN { exit !(a < 0 || b < 0) }' && verdict
 {
   printf '%s (%s): %s, estimate slack %s ps, ideal-clock slack %s ps, TNS %s ps\n' \
     "$top" "$build" "$verdict" "$estimate" "$ideal" "$tns"
+  printf '  hold at the fast corner: %s, slack %s ps, TNS %s ps (ideal clock, no wires)\n' \
+    "$hold_verdict" "$hold" "$hold_tns"
   printf '  cells %s, registers %s, area %s um2, %s s\n' \
     "$cells" "$registers" "$area" "$seconds"
   printf '  worst path %s\n' "$worst"
