@@ -20,6 +20,7 @@ OUT := build
 
 # Synthesis targets
 -include tools/synth.mk
+-include tools/pnr.mk
 
 RTL_LIST := rtl/clm_rtl.f
 RTL_FILES := $(wildcard rtl/*.sv rtl/macros/*.sv)
