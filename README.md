@@ -88,6 +88,10 @@ make -j$(nproc) ci
 | `make synth`       | synthesis and timing of `clm_top` at `SYNTH_BUILD` (default `ch4`)                    |
 | `make synth-full`  | synthesis and timing of `clm_top` in the default build                                |
 | `make synth-units` | synthesis and timing of each unit alone                                               |
+| `make pnr`         | synthesis and layout of `clm_top` at `PNR_BUILD` (default `ch4`), then the pass criteria |
+| `make netlist-test` | `top_line` on the synthesized netlist at `PNR_BUILD`                                 |
+| `make netlist-reset` | the synthesized netlist from an unknown state through reset                         |
+| `make eqcheck`     | the routed netlist of the last `make pnr` against its RTL                             |
 
 A subset runs with `TESTS`, `BUILDS` and `SIMS`, for example
 `make test TESTS=top_line BUILDS=ch1 SIMS=verilator`. The simulators are
@@ -101,6 +105,29 @@ per test, build and simulator, and closes with the line `N passed, N failed`.
 Known failures are listed in `dv/known_failures.txt`. They still run and are
 reported as XFAIL, and a listed test that passes fails the run, so the list
 stays current. The list is empty today.
+
+## Layout
+
+`make pnr` synthesizes `clm_top` at four channels and hands the netlist to
+the stock OpenROAD flow on ASAP7, run by the router, with the settings of
+`syn/config.mk` and the constraints of `syn/clm_top.sdc`. The coarse
+histogram banks are `fakeram7_128x64` macros. No FIFO of the design is over
+4,096 bits, so the register-file macro is listed in the config but not
+placed. Setup and hold are timed at the slow (WC) and the fast (BC) corner.
+The script `syn/check_layout.py` then reads the flow's reports and passes
+the layout only if every net is routed, the router reports no DRC
+violation, no setup or hold slack is negative at either corner at 384 MHz,
+and every port has a minimum and a maximum delay. A missing or unreadable
+report, a crash or a time-out fails it.
+
+We lay out the block whole at four channels, the size the requirements ask
+for. At 230k cells it is far past the 40,000 at which a block may be taken
+unit by unit or at a reduced size, but the router takes it whole in about a
+quarter of an hour on four cores, so there was no need to split it. The
+16-channel default build is synthesized and timed only (`make synth-full`).
+`make pnr` runs outside the per-landing CI, because of its run time and
+its 3.2 GB of memory. The port delays of the SDC are our assumption of the
+integration, and the file gives the reasons.
 
 ## Measured results
 
@@ -122,7 +149,14 @@ seed per test.
 | Planted faults | 30, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.3 % of lines (1680 of 1691), 99.1 % of branches (1258 of 1269), no exclusion | `make coverage` |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +44 ps estimated with wires, +63 ps ideal clock, 770k cells | `make synth-full` |
+| Hold at the fast corner after synthesis, default build | reported | -0.97 ps, TNS -228 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
 | Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +64 ps estimated, +143 ps ideal clock, 230k cells | `make synth` |
+| Hold at the fast corner after synthesis, ch4 | reported | +0.79 ps (ideal clock, no wires) | `make synth` |
+| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 255,414 nets routed, 0 DRC violations, setup +249 ps (WC) and +913 ps (BC), hold +38 ps (WC) and +6.4 ps (BC), 13 minutes for the flow on four cores | `make pnr` |
+| Ports with a minimum and a maximum delay, ch4 layout | every port | 878 of 878 | `make pnr` |
+| Routed netlist against the RTL, ch4 | proof | equivalent, with the 8 macros compared at their pins and an x of the RTL taken as free, 8 minutes on four cores | `make eqcheck` |
+| Synthesized netlist, ch4 | `top_line` passes | passed, 16 records bit-exact to the model, from an unknown state | `make netlist-test` |
+| Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
 A full `make ci` took 26 to 38 minutes on eight cores, most of it in
 Verilator builds (704 test runs and the coverage run).
@@ -137,13 +171,21 @@ Verilator builds (704 test runs and the coverage run).
   whether or not the bank is readable, and with no release input its lost
   flag pulses about every other line, so the readout unit must follow
   `o_bank_readable` itself.
-- Place and route (`make pnr`), the equivalence check of a routed netlist,
-  and the gate-level test of the synthesized netlist have not been run.
-  Synthesis times setup at the slow corner only, and hold and the fast
-  corner are not checked. The port delays in `syn/clm_top.sdc` (a fifth of
-  the period on each side) are our own assumption. At 230k cells even the
-  4-channel build is far past the size that the router takes whole, so a
-  layout will have to go unit by unit or at one channel.
+- The layout is made at four channels only. The 16-channel default build
+  is synthesized and timed but not laid out, and its hold after synthesis
+  is short by 0.97 ps (TNS -228 ps) with ideal clocks, which the layout's
+  hold repair would have to pad. The hold margin of the ch4 layout at the
+  fast corner is 6.4 ps.
+- The port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
+  50 ps minimum at the inputs, -20 ps at the outputs) are our own
+  assumption of the integration.
+- The netlist test checks the ports alone (records, register reads and
+  the laser), because the netlist keeps none of the internal access points
+  of the verification access table. Only `top_line` runs on the netlist.
+- The equivalence proof treats an x of the RTL as a free value
+  (`golden_x: dont_care`), because the RTL can read past the end of three
+  circular buffers (the synthesis lint warnings below). The netlist may
+  give any value there.
 - The test plan's cover points are not written as covergroups, so coverage
   is measured on lines and branches only.
 - The proofs of a single increment per accept across bank swaps and of the
