@@ -122,8 +122,8 @@ report, a crash or a time-out fails it.
 
 We lay out the block whole at four channels, the size the requirements ask
 for. At 230k cells it is far past the 40,000 at which a block may be taken
-unit by unit or at a reduced size, but the router takes it whole in about a
-quarter of an hour on four cores, so there was no need to split it. The
+unit by unit or at a reduced size, but the router takes it whole in 13 to
+16 minutes on four cores, so there was no need to split it. The
 16-channel default build is synthesized and timed only (`make synth-full`).
 `make pnr` runs outside the per-landing CI, because of its run time and
 its 3.2 GB of memory. The port delays of the SDC are our assumption of the
@@ -150,11 +150,11 @@ seed per test.
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.3 % of lines (1680 of 1691), 99.1 % of branches (1258 of 1269), no exclusion | `make coverage` |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +44 ps estimated with wires, +63 ps ideal clock, 770k cells | `make synth-full` |
 | Hold at the fast corner after synthesis, default build | reported | -0.97 ps, TNS -228 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +64 ps estimated, +143 ps ideal clock, 230k cells | `make synth` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +62 ps estimated, +143 ps ideal clock, 230k cells | `make synth` |
 | Hold at the fast corner after synthesis, ch4 | reported | +0.79 ps (ideal clock, no wires) | `make synth` |
-| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 255,414 nets routed, 0 DRC violations, setup +249 ps (WC) and +913 ps (BC), hold +38 ps (WC) and +6.4 ps (BC), 13 minutes for the flow on four cores | `make pnr` |
+| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 252,192 nets routed, 0 DRC violations, setup +415 ps (WC) and +1001 ps (BC), hold +37 ps (WC) and +6.7 ps (BC), 16 minutes for the flow on four cores of a busy machine | `make pnr` |
 | Ports with a minimum and a maximum delay, ch4 layout | every port | 878 of 878 | `make pnr` |
-| Routed netlist against the RTL, ch4 | proof | equivalent, with the 8 macros compared at their pins and an x of the RTL taken as free, 8 minutes on four cores | `make eqcheck` |
+| Routed netlist against the RTL, ch4 | proof | equivalent, with the 8 macros compared at their pins and an x of the RTL taken as free, 12 minutes on four cores of a busy machine | `make eqcheck` |
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 records bit-exact to the model, from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
@@ -175,7 +175,7 @@ Verilator builds (704 test runs and the coverage run).
   is synthesized and timed but not laid out, and its hold after synthesis
   is short by 0.97 ps (TNS -228 ps) with ideal clocks, which the layout's
   hold repair would have to pad. The hold margin of the ch4 layout at the
-  fast corner is 6.4 ps.
+  fast corner is 6.7 ps.
 - The port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
   50 ps minimum at the inputs, -20 ps at the outputs) are our own
   assumption of the integration.
