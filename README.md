@@ -111,9 +111,10 @@ stays current. The list is empty today.
 `make pnr` synthesizes `clm_top` at four channels and hands the netlist to
 the stock OpenROAD flow on ASAP7, run by the router, with the settings of
 `syn/config.mk` and the constraints of `syn/clm_top.sdc`. The coarse
-histogram banks are `fakeram7_128x64` macros. No FIFO of the design is over
-4,096 bits, so the register-file macro is listed in the config but not
-placed. Setup and hold are timed at the slow (WC) and the fast (BC) corner.
+histogram banks are `fakeram7_128x64` macros, and the burst buffer of the
+readout, the one FIFO over 4,096 bits, is two `fakeregfile_128x64` macros
+side by side. Setup and hold are timed at the slow (WC) and the fast (BC)
+corner.
 The script `syn/check_layout.py` then reads the flow's reports and passes
 the layout only if every net is routed, the router reports no DRC
 violation, no setup or hold slack is negative at either corner at 384 MHz,
@@ -121,12 +122,12 @@ and every port has a minimum and a maximum delay. A missing or unreadable
 report, a crash or a time-out fails it.
 
 We lay out the block whole at four channels, the size the requirements ask
-for. At 230k cells it is far past the 40,000 at which a block may be taken
-unit by unit or at a reduced size, but the router takes it whole in 13 to
-16 minutes on four cores, so there was no need to split it. The
+for. At 245k cells it is far past the 40,000 at which a block may be taken
+unit by unit or at a reduced size, but the router takes it whole in about
+20 minutes on four cores, so there was no need to split it. The
 16-channel default build is synthesized and timed only (`make synth-full`).
 `make pnr` runs outside the per-landing CI, because of its run time and
-its 3.2 GB of memory. The port delays of the SDC are our assumption of the
+its 3.5 GB of memory. The port delays of the SDC are our assumption of the
 integration, and the file gives the reasons.
 
 ## Measured results
@@ -148,13 +149,13 @@ seed per test.
 | Beat order, TLAST and payload of the record packer | proof | bounded check to depth 12 only, about one line | `make formal` |
 | Planted faults | 30, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.3 % of lines (1680 of 1691), 99.1 % of branches (1258 of 1269), no exclusion | `make coverage` |
-| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +44 ps estimated with wires, +63 ps ideal clock, 770k cells | `make synth-full` |
-| Hold at the fast corner after synthesis, default build | reported | -0.97 ps, TNS -228 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +62 ps estimated, +143 ps ideal clock, 230k cells | `make synth` |
-| Hold at the fast corner after synthesis, ch4 | reported | +0.79 ps (ideal clock, no wires) | `make synth` |
-| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 252,192 nets routed, 0 DRC violations, setup +415 ps (WC) and +1001 ps (BC), hold +37 ps (WC) and +6.7 ps (BC), 16 minutes for the flow on four cores of a busy machine | `make pnr` |
+| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +82 ps estimated with wires, +61 ps ideal clock, 807k cells | `make synth-full` |
+| Hold at the fast corner after synthesis, default build | reported | -12.9 ps, TNS -678 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +15 ps estimated, +197 ps ideal clock, 245k cells | `make synth` |
+| Hold at the fast corner after synthesis, ch4 | reported | -5.5 ps, TNS -451 ps (ideal clock, no wires, before the layout's hold repair) | `make synth` |
+| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 278,881 nets routed, 0 DRC violations, setup +288 ps (WC) and +926 ps (BC), hold +40 ps (WC) and +6.4 ps (BC), 21 minutes for the flow on four cores of a busy machine | `make pnr` |
 | Ports with a minimum and a maximum delay, ch4 layout | every port | 878 of 878 | `make pnr` |
-| Routed netlist against the RTL, ch4 | proof | equivalent, with the 8 macros compared at their pins and an x of the RTL taken as free, 12 minutes on four cores of a busy machine | `make eqcheck` |
+| Routed netlist against the RTL, ch4 | proof | equivalent, with the 10 macros compared at their pins and an x of the RTL taken as free, 10 minutes on four cores of a busy machine | `make eqcheck` |
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 records bit-exact to the model, from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
@@ -173,12 +174,14 @@ Verilator builds (704 test runs and the coverage run).
   `o_bank_readable` itself.
 - The layout is made at four channels only. The 16-channel default build
   is synthesized and timed but not laid out, and its hold after synthesis
-  is short by 0.97 ps (TNS -228 ps) with ideal clocks, which the layout's
+  is short by 12.9 ps (TNS -678 ps) with ideal clocks, which the layout's
   hold repair would have to pad. The hold margin of the ch4 layout at the
-  fast corner is 6.7 ps.
+  fast corner is 6.4 ps.
 - The port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
   50 ps minimum at the inputs, -20 ps at the outputs) are our own
-  assumption of the integration.
+  assumption of the integration. The worst setup path of the layout is the
+  APB read from `i_paddr` to `o_prdata`, which has no register, so its
+  +288 ps rest on that assumption. Synthesis estimates it at only +15 ps.
 - The netlist test checks the ports alone (records, register reads and
   the laser), because the netlist keeps none of the internal access points
   of the verification access table. Only `top_line` runs on the netlist.
