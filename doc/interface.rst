@@ -13,16 +13,33 @@ Build parameters
 
 The build parameters are set by the macros ``CLM_NUM_CH``, ``CLM_SPADS``,
 ``CLM_WIN_MAX`` and ``CLM_ZONES`` and can be read back from the ``BUILD``
-register.
+register. Every target of this specification is met inside the ranges below,
+and ``clm_top`` refuses any other build at elaboration with an error that
+names the parameter.
 
-========== ======= ============= ==================================
-Parameter  Default Shipped builds Meaning
-========== ======= ============= ==================================
-NUM_CH     16      1, 4, 32      Receiver channels, at most 32
-SPADS      16      4, 12         SPADs per channel
-WIN_MAX    32      8             Largest coincidence window in fine bins
-ZONES      2       1, 3          Echoes per channel and line, at most 3
-========== ======= ============= ==================================
+========= ======= ============== ======= =======================================
+Parameter Default Shipped builds Range   Meaning
+========= ======= ============== ======= =======================================
+NUM_CH    16      1, 4, 32       1 to 32 Receiver channels
+SPADS     16      4, 12          1 to 16 SPADs per channel
+WIN_MAX   32      8              2 to 32 Largest coincidence window in fine bins
+ZONES     2       1, 3           1 to 3  Echoes per channel and line
+========= ======= ============== ======= =======================================
+
+``NUM_CH * ZONES`` must also be 72 or less, so a build with three zones has
+at most 24 channels. The reason is the record bound of 640 cycles (see
+Records). Each of the two ranging lanes serves half of the channels and
+ranges one zone every 16 cycles, so the last record of a line leaves about
+``16 * ceil(NUM_CH / 2) * ZONES + 36`` cycles after the last fine gate. For
+24 channels and three zones that is 612 cycles, and 25 or 26 channels would
+take 660.
+
+The other limits come from the formats and the timing. A record and the
+register map have room for 32 channels, and the ambient reciprocal of the
+zone decision is defined for one to three zones. The coincidence detector
+keeps window positions in six bits, which holds a window of 32 fine bins. It
+also counts the SPADs of each position within one clock cycle, and that has
+met 384 MHz with 16 SPADs (``make synth-full``).
 
 Time base
 ---------
@@ -578,7 +595,7 @@ DMA_BASE or DMA_MASK written during a capture    The capture keeps the values ta
 DMA_STATUS read in the cycle it changes          The read returns the value before the change.
 Error response and overrun in the same cycle     The error response decides ERR and DMA_ADDR.
 Accumulator and readout on one coarse bank       The accumulator wins, and the readout waits for a free cycle.
-STAT_PERIOD written                              The period restarts. From the cycle after the access phase the line count and the period counts are zero, and a line written in that cycle counts in the new period.
+STAT_PERIOD written                              The period restarts. From the cycle after the access phase the line count and the period counts are zero, and a line written in that cycle counts in the new period. A line written in the access phase itself belongs to the old period, so it is dropped with it unless it completes it.
 Period end in the cycle of a snapshot read       The read returns the old snapshot.
 Period end in the cycle of CNT_CLR               Independent. CNT_CLR clears only SINGLES and ACCEPTS.
 Period end in the cycle STAT_PERIOD is written   The period ends with its snapshot and interrupt, and the restart follows.
