@@ -122,9 +122,9 @@ and every port has a minimum and a maximum delay. A missing or unreadable
 report, a crash or a time-out fails it.
 
 We lay out the block whole at four channels, the size the requirements ask
-for. At 245k cells it is far past the 40,000 at which a block may be taken
+for. At 247k cells it is far past the 40,000 at which a block may be taken
 unit by unit or at a reduced size, but the router takes it whole in about
-20 minutes on four cores, so there was no need to split it. The
+20 minutes on four or five cores, so there was no need to split it. The
 16-channel default build is synthesized and timed only (`make synth-full`).
 `make pnr` runs outside the per-landing CI, because of its run time and
 its 3.5 GB of memory. The port delays of the SDC are our assumption of the
@@ -149,13 +149,12 @@ seed per test.
 | Beat order, TLAST and payload of the record packer | proof | bounded check to depth 12 only, about one line | `make formal` |
 | Planted faults | 30, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.3 % of lines (1680 of 1691), 99.1 % of branches (1258 of 1269), no exclusion | `make coverage` |
-| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +82 ps estimated with wires, +61 ps ideal clock, 807k cells | `make synth-full` |
-| Hold at the fast corner after synthesis, default build | reported | -12.9 ps, TNS -678 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +15 ps estimated, +197 ps ideal clock, 245k cells | `make synth` |
-| Hold at the fast corner after synthesis, ch4 | reported | -5.5 ps, TNS -451 ps (ideal clock, no wires, before the layout's hold repair) | `make synth` |
-| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 278,881 nets routed, 0 DRC violations, setup +288 ps (WC) and +926 ps (BC), hold +40 ps (WC) and +6.4 ps (BC), 21 minutes for the flow on four cores of a busy machine | `make pnr` |
-| Ports with a minimum and a maximum delay, ch4 layout | every port | 878 of 878 | `make pnr` |
-| Routed netlist against the RTL, ch4 | proof | equivalent, with the 10 macros compared at their pins and an x of the RTL taken as free, 10 minutes on four cores of a busy machine | `make eqcheck` |
+| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +50 ps estimated with wires, +48 ps ideal clock, 810k cells | `make synth-full` |
+| Hold at the fast corner after synthesis, default build | reported | -14.0 ps, TNS -617 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +25 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
+| Hold at the fast corner after synthesis, ch4 | reported | -3.5 ps, TNS -456 ps (ideal clock, no wires, before the layout's hold repair) | `make synth` |
+| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | FAILED: 68 router DRC violations, and no timing after routing (see the known issues) | `make pnr` |
+| Routed netlist against the RTL, ch4 | proof | not run on the current RTL, because its layout failed | `make eqcheck` |
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 records bit-exact to the model, from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
@@ -172,16 +171,27 @@ Verilator builds (704 test runs and the coverage run).
   whether or not the bank is readable, and with no release input its lost
   flag pulses about every other line, so the readout unit must follow
   `o_bank_readable` itself.
+- `make pnr` fails on the current RTL. The router ends with 68 DRC
+  violations on M4 and V4 (spacing, end-of-line and shorts), all along one
+  vertical line at x = 133 um near the top edge of the die, where it reports
+  pins or wires hemmed in by obstructions or supply wires. The shorts then
+  stop the final report in extraction (RCX-0577), so there is no timing
+  after routing. The layout of the RTL before the zone finder and the
+  ranging lane were split into stages passed every criterion: all 278,881
+  nets routed, no DRC violation, setup +288 ps (WC) and +926 ps (BC), hold
+  +40 ps (WC) and +6.4 ps (BC), every one of the 878 ports with a minimum
+  and a maximum delay, and the routed netlist proved equal to its RTL. A
+  wider `MACRO_PLACE_HALO` or a lower `PLACE_DENSITY` are the first things
+  to try, and neither has been run.
 - The layout is made at four channels only. The 16-channel default build
   is synthesized and timed but not laid out, and its hold after synthesis
-  is short by 12.9 ps (TNS -678 ps) with ideal clocks, which the layout's
-  hold repair would have to pad. The hold margin of the ch4 layout at the
-  fast corner is 6.4 ps.
+  is short by 14.0 ps (TNS -617 ps) with ideal clocks, which the layout's
+  hold repair would have to pad.
 - The port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
   50 ps minimum at the inputs, -20 ps at the outputs) are our own
-  assumption of the integration. The worst setup path of the layout is the
-  APB read from `i_paddr` to `o_prdata`, which has no register, so its
-  +288 ps rest on that assumption. Synthesis estimates it at only +15 ps.
+  assumption of the integration. In the last layout that passed, the worst
+  setup path was the APB read from `i_paddr` to `o_prdata`, which has no
+  register, so its +288 ps rest on that assumption.
 - The netlist test checks the ports alone (records, register reads and
   the laser), because the netlist keeps none of the internal access points
   of the verification access table. Only `top_line` runs on the netlist.
