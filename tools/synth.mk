@@ -5,7 +5,7 @@
 #   make synth-units   each unit alone at the default build
 
 SYNTH_BUILD ?= ch4
-SYNTH_UNITS ?= clm_chan clm_rng clm_out clm_regs clm_seq
+SYNTH_UNITS ?= clm_chan clm_rng clm_out clm_regs clm_seq clm_dma clm_stat
 SYNTH_THREADS ?= 2
 SYNTH_SDC ?= syn/clm_top.sdc
 SYNTH_OUT = $(or $(OUT),build)/synth
