@@ -150,17 +150,20 @@ def coarse_histogram(accept_bins_per_shot):
     return chist
 
 
-def zone_decision(chist, zones, boxcar, cfar_k, min_sep):
-    c = [int(v) for v in np.asarray(chist).reshape(-1)]
-    if len(c) != COARSE_BINS:
-        raise ValueError("coarse histogram must have 768 bins")
-
-    # ambient from the word sums
+def ambient_a8(c, zones):
+    """Ambient per coarse bin, 8 fraction bits, from the word sums."""
     word_sums = sorted(
         (sum(c[WORD_BINS * w:WORD_BINS * w + WORD_BINS]) for w in range(WORDS)),
         reverse=True)
     rem = sum(word_sums[2 * zones:])
-    a8 = (rem * AMB_RECIP[zones]) >> AMB_SHIFT
+    return (rem * AMB_RECIP[zones]) >> AMB_SHIFT
+
+
+def zone_decision(chist, zones, boxcar, cfar_k, min_sep):
+    c = [int(v) for v in np.asarray(chist).reshape(-1)]
+    if len(c) != COARSE_BINS:
+        raise ValueError("coarse histogram must have 768 bins")
+    a8 = ambient_a8(c, zones)
 
     # threshold
     big_a8 = boxcar * a8

@@ -14,6 +14,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import clm_model as m  # noqa: E402
+import clm_stat_model as s  # noqa: E402
 
 CHECKS = []
 
@@ -507,6 +508,199 @@ def bad_event_file_fails():
         with open(events, "w") as f:
             f.write("cfg num_ch 1\n")
         assert m.main(["clm_model.py", events, os.path.join(tmp, "out")]) == 1
+
+
+# Statistics
+
+
+def write_line_results(path, channels, zones, chist=None):
+    """Line results as the line model writes them, from per-channel
+    (singles, accepts, [(valid, sat) per echo]) and optional coarse bins."""
+    out = []
+    for c in range(len(channels)):
+        bins = chist[c] if chist else [0] * m.COARSE_BINS
+        for w in range(m.WORDS):
+            word = 0
+            for k in range(m.WORD_BINS):
+                word |= bins[m.WORD_BINS * w + k] << (8 * k)
+            out.append("chist %d %d %016x" % (c, w, word))
+    for c, (_, _, echoes) in enumerate(channels):
+        assert len(echoes) == zones
+        for z, (valid, sat) in enumerate(echoes):
+            echo = m.Echo(valid=valid, sat=sat, range=100, intensity=5, width=2, conf=1)
+            out.append("beat %016x" % m.pack_beat(c, z, echo))
+    for c, (singles, accepts, _) in enumerate(channels):
+        out.append("singles %d %d" % (c, singles))
+        out.append("accepts %d %d" % (c, accepts))
+    with open(path, "w") as f:
+        f.write("\n".join(out) + "\n")
+
+
+def run_stat(tmp, num_ch, zones, events):
+    path = os.path.join(tmp, "stat.evt")
+    out = os.path.join(tmp, "stat.exp")
+    with open(path, "w") as f:
+        f.write("cfg num_ch %d\ncfg zones %d\n" % (num_ch, zones))
+        f.write("\n".join(events) + "\n")
+    assert s.main(["clm_stat_model.py", path, out]) == 0
+    states = {}
+    for line in open(out):
+        words = line.split()
+        index = int(words[1])
+        entry = states.setdefault(index, {"snap": {}, "thr": {}})
+        if words[0] == "state":
+            entry.update({words[k]: int(words[k + 1], 16 if words[k].startswith("alarm") else 10)
+                          for k in range(2, len(words), 2)})
+        elif words[0] == "snap":
+            entry["snap"][int(words[2])] = tuple(int(v) for v in words[3:])
+        elif words[0] == "thr":
+            entry["thr"][int(words[2])] = tuple(int(v) for v in words[3:])
+    return states
+
+
+LIVE = (True, False)
+LIVE_SAT = (True, True)
+NONE = (False, False)
+DEAD_SAT = (False, True)
+
+
+@check
+def stat_period_snapshots():
+    # two channels, two zones, STAT_PERIOD 2: lines 1 and 2 make the first
+    # period, line 3 starts the second and leaves the snapshot alone
+    with tempfile.TemporaryDirectory() as tmp:
+        lines = [
+            [(10, 3, [LIVE, NONE]), (7, 0, [NONE, NONE])],
+            [(20, 4, [LIVE_SAT, LIVE]), (1, 1, [DEAD_SAT, NONE])],
+            [(5, 5, [NONE, NONE]), (2, 2, [LIVE, LIVE])],
+        ]
+        events = ["period 2 0xf"]
+        for i, line in enumerate(lines):
+            path = os.path.join(tmp, "line%d.exp" % i)
+            write_line_results(path, line, 2)
+            events.append("line " + path)
+        states = run_stat(tmp, 2, 2, events)
+    assert states[0]["periods"] == 0 and states[0]["snap"][0] == (0, 0, 0, 0)
+    assert states[2]["end"] == 0 and states[2]["irq"] == 0
+    assert states[3]["end"] == 1 and states[3]["irq"] == 1 and states[3]["periods"] == 1
+    # channel 1: no valid echo in either line, one saturated invalid echo
+    assert states[3]["snap"][0] == (30, 7, 0, 1)
+    assert states[3]["snap"][1] == (8, 1, 2, 1)
+    assert states[4]["end"] == 0 and states[4]["snap"] == states[3]["snap"]
+    assert states[4]["periods"] == 1
+
+
+@check
+def stat_restart_and_stop():
+    with tempfile.TemporaryDirectory() as tmp:
+        paths = []
+        for i in range(4):
+            path = os.path.join(tmp, "line%d.exp" % i)
+            write_line_results(path, [(i + 1, 1, [NONE])], 1)
+            paths.append("line " + path)
+        # two lines of a period of three, a restart, then a whole period
+        events = ["period 3 0xf", paths[0], paths[1], "period 0x10003 0x1"]
+        events += [paths[1], paths[2], paths[3]]
+        # STAT_PERIOD 0 holds the counts at zero, with no snapshot or alarm
+        events += ["thr 0 1 0xf", "period 0 0xf", paths[0], paths[1], paths[2]]
+        states = run_stat(tmp, 1, 1, events)
+    assert states[4]["period"] == 3 and states[4]["periods"] == 0
+    assert states[7]["end"] == 1 and states[7]["snap"][0] == (9, 3, 3, 0)
+    assert states[9]["period"] == 0
+    assert states[12]["periods"] == 1 and states[12]["alarm_noret"] == 0
+    assert all(states[i]["irq"] == 0 for i in (10, 11, 12))
+    assert states[12]["snap"][0] == (9, 3, 3, 0)
+
+
+@check
+def stat_alarms():
+    # channel 0 is dark in every line, channel 1 has two saturated echoes
+    with tempfile.TemporaryDirectory() as tmp:
+        path = os.path.join(tmp, "line.exp")
+        write_line_results(path, [(0, 0, [NONE, NONE]), (40, 8, [LIVE_SAT, LIVE_SAT])], 2)
+        line = "line " + path
+        events = ["period 3 0xf", "thr 0 2 0xf", "thr 1 0x50000 0xc"]
+        events += [line, line, line, line]
+        # W1C with strobes: byte 1 only misses channel 0, then byte 0 clears it
+        events += ["clear noret 0xffffffff 0x2", "clear noret 0x1 0x1", "clear sat 0x3 0xf"]
+        events += [line, line, "thr 1 0x10000 0xf", line, line, line]
+        states = run_stat(tmp, 2, 2, events)
+    # NORET 1, 2: crossed in the second line; SAT 2, 4, 6: crossed in the third
+    assert states[4]["alarm_noret"] == 0 and states[4]["irq"] == 0
+    assert states[5]["alarm_noret"] == 1 and states[5]["irq"] == 1 and states[5]["end"] == 0
+    assert states[6]["alarm_sat"] == 2 and states[6]["end"] == 1
+    assert states[3]["thr"][1] == (0, 5)
+    # set across the period end, and no new crossing of NORET in the next
+    # line, where the count is back at 1
+    assert states[7]["alarm_noret"] == 1 and states[7]["irq"] == 0
+    assert states[8]["alarm_noret"] == 1
+    assert states[9]["alarm_noret"] == 0
+    assert states[10]["alarm_sat"] == 0
+    # after the clear, the second line of that period crosses again, while
+    # SAT, at 2, 4 and 6, does not reach 5 until the third
+    assert states[11]["alarm_noret"] == 1 and states[11]["irq"] == 1
+    assert states[11]["alarm_sat"] == 0 and states[11]["end"] == 0
+    assert states[12]["alarm_sat"] == 2 and states[12]["end"] == 1
+    # SAT threshold 1 is crossed in the first line of the next period, and
+    # NORET in the second, each with its bit still set, so no new bit rises.
+    # A crossing in the line that ends a period is not flagged.
+    assert states[13]["thr"][1] == (0, 1)
+    assert states[14]["alarm_sat"] == 2 and states[14]["irq"] == 1 and states[14]["recross"] == 1
+    assert states[15]["alarm_noret"] == 1 and states[15]["irq"] == 1 and states[15]["recross"] == 1
+    assert states[16]["end"] == 1 and states[16]["recross"] == 0
+
+
+@check
+def stat_counts_wrap():
+    stats = s.Statistics(1)
+    stats.write_period(2, 0xF)
+    big = s.LineStats([(1 << 42) - 1], [(1 << 35) - 1], [1], [3], [0])
+    one = s.LineStats([2], [2], [0], [0], [0])
+    stats.line(big)
+    assert stats.line(one)[0]
+    assert stats.snapshot["singles"] == [1] and stats.snapshot["accepts"] == [1]
+    stats.write_period(1, 0xF)
+    for _ in range(65535):
+        stats.line(one)
+    assert stats.periods == 0
+
+
+@check
+def stat_ambient_matches_zone_decision():
+    rng = random.Random(7)
+    with tempfile.TemporaryDirectory() as tmp:
+        for zones in (1, 2, 3):
+            chist = [[rng.choice((0, 0, 1, 2, rng.randint(0, 255))) for _ in range(m.COARSE_BINS)]
+                     for _ in range(2)]
+            path = os.path.join(tmp, "line.exp")
+            write_line_results(path, [(0, 0, [NONE] * zones)] * 2, zones, chist)
+            line = s.read_line_results(path, 2, zones)
+            for c in range(2):
+                assert line.ambient[c] == m.zone_decision(chist[c], zones, 2, 0x30, 16).a8
+
+
+@check
+def stat_bad_files_fail():
+    with tempfile.TemporaryDirectory() as tmp, contextlib.redirect_stderr(io.StringIO()) as err:
+        path = os.path.join(tmp, "line.exp")
+        events = os.path.join(tmp, "stat.evt")
+        out = os.path.join(tmp, "stat.exp")
+        # beats out of channel order
+        write_line_results(path, [(1, 1, [NONE]), (1, 1, [LIVE])], 1)
+        lines = open(path).read().split("\n")
+        first = next(i for i, line in enumerate(lines) if line.startswith("beat"))
+        lines[first], lines[first + 1] = lines[first + 1], lines[first]
+        open(path, "w").write("\n".join(lines))
+        with open(events, "w") as f:
+            f.write("cfg num_ch 2\ncfg zones 1\nperiod 1 0xf\nline %s\n" % path)
+        assert s.main(["clm_stat_model.py", events, out]) == 1
+        assert "is channel 1 echo 0" in err.getvalue()
+        with open(events, "w") as f:
+            f.write("cfg num_ch 2\ncfg zones 1\nthr 2 1 0xf\n")
+        assert s.main(["clm_stat_model.py", events, out]) == 1
+        with open(events, "w") as f:
+            f.write("cfg num_ch 2\nperiod 1 0xf\n")
+        assert s.main(["clm_stat_model.py", events, out]) == 1
 
 
 def main():

@@ -1,0 +1,279 @@
+#!/usr/bin/env python3
+"""Reference model of the statistics periods, snapshots and alarms."""
+
+import os
+import sys
+from dataclasses import dataclass
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import clm_model  # noqa: E402
+
+# Counter widths
+SINGLES_BITS = 42
+ACCEPTS_BITS = 35
+NORET_BITS = 16
+SAT_BITS = 18
+PERIODS_BITS = 16
+PERIOD_BITS = 16
+THR_BITS = 16
+AMBIENT_BITS = 24
+
+KINDS = ("singles", "accepts", "noret", "sat")
+WIDTHS = {"singles": SINGLES_BITS, "accepts": ACCEPTS_BITS, "noret": NORET_BITS, "sat": SAT_BITS}
+ALARM_KINDS = ("noret", "sat")
+
+
+@dataclass
+class LineStats:
+    """Per-channel counts of one line, as the period counters take them."""
+    singles: list
+    accepts: list
+    noret: list
+    sat: list
+    ambient: list
+
+
+def read_line_results(path, num_ch, zones):
+    """Counts of one line from the line model's expected results."""
+    singles = [None] * num_ch
+    accepts = [None] * num_ch
+    words = [[None] * clm_model.WORDS for _ in range(num_ch)]
+    beats = []
+    with open(path) as f:
+        for number, raw in enumerate(f, 1):
+            line = raw.split()
+            if not line:
+                continue
+            where = "%s:%d" % (path, number)
+            kind = line[0]
+            try:
+                if kind in ("singles", "accepts") and len(line) == 3:
+                    c = int(line[1])
+                    if not 0 <= c < num_ch:
+                        raise ValueError("channel out of range")
+                    (singles if kind == "singles" else accepts)[c] = int(line[2])
+                elif kind == "chist" and len(line) == 4:
+                    c, w = int(line[1]), int(line[2])
+                    if not (0 <= c < num_ch and 0 <= w < clm_model.WORDS):
+                        raise ValueError("word out of range")
+                    words[c][w] = int(line[3], 16)
+                elif kind == "beat" and len(line) == 2:
+                    beats.append(int(line[1], 16))
+                elif kind not in ("zone", "guard", "fhist", "range_float"):
+                    raise ValueError("unknown line")
+            except ValueError as exc:
+                raise ValueError("%s: %s: %s" % (where, exc, raw.strip())) from None
+
+    if len(beats) != num_ch * zones:
+        raise ValueError("%s: %d beats, expected %d" % (path, len(beats), num_ch * zones))
+    noret = []
+    sat = []
+    ambient = []
+    for c in range(num_ch):
+        if singles[c] is None or accepts[c] is None:
+            raise ValueError("%s: no counts for channel %d" % (path, c))
+        if any(w is None for w in words[c]):
+            raise ValueError("%s: coarse histogram of channel %d incomplete" % (path, c))
+        valid = 0
+        saturated = 0
+        for z in range(zones):
+            beat = beats[c * zones + z]
+            chan = (beat >> clm_model.CHAN_SHIFT) & 0x1F
+            echo = (beat >> clm_model.ECHO_SHIFT) & 0x3
+            if chan != c or echo != z:
+                raise ValueError("%s: beat %d is channel %d echo %d" % (path, c * zones + z, chan, echo))
+            valid += (beat >> clm_model.VALID_SHIFT) & 1
+            saturated += (beat >> clm_model.SAT_SHIFT) & 1
+        noret.append(1 if valid == 0 else 0)
+        sat.append(saturated)
+        bins = [(word >> (8 * k)) & 0xFF for word in words[c] for k in range(clm_model.WORD_BINS)]
+        ambient.append(clm_model.ambient_a8(bins, zones) & ((1 << AMBIENT_BITS) - 1))
+    return LineStats(singles, accepts, noret, sat, ambient)
+
+
+def merge_bytes(old, data, strobe, bits):
+    """A register write with its byte strobes applied."""
+    value = old
+    for byte in range(4):
+        if (strobe >> byte) & 1:
+            value = (value & ~(0xFF << (8 * byte))) | (data & (0xFF << (8 * byte)))
+    return value & ((1 << bits) - 1)
+
+
+def strobe_mask(strobe):
+    return sum(0xFF << (8 * byte) for byte in range(4) if (strobe >> byte) & 1)
+
+
+class Statistics:
+    """Register-visible state of the statistics of every channel."""
+
+    def __init__(self, num_ch):
+        self.num_ch = num_ch
+        self.reset()
+
+    def reset(self):
+        self.period = 0
+        self.lines = 0
+        self.counts = {kind: [0] * self.num_ch for kind in KINDS}
+        self.snapshot = {kind: [0] * self.num_ch for kind in KINDS}
+        self.periods = 0
+        self.alarm = {kind: 0 for kind in ALARM_KINDS}
+        self.threshold = {kind: [0] * self.num_ch for kind in ALARM_KINDS}
+
+    def write_period(self, data, strobe):
+        # any write restarts the period, whatever the value
+        self.period = merge_bytes(self.period, data, strobe, PERIOD_BITS)
+        self.lines = 0
+        self.counts = {kind: [0] * self.num_ch for kind in KINDS}
+
+    def write_threshold(self, chan, data, strobe):
+        word = self.threshold["noret"][chan] | (self.threshold["sat"][chan] << THR_BITS)
+        word = merge_bytes(word, data, strobe, 2 * THR_BITS)
+        self.threshold["noret"][chan] = word & ((1 << THR_BITS) - 1)
+        self.threshold["sat"][chan] = word >> THR_BITS
+
+    def clear_alarm(self, kind, data, strobe):
+        bits = data & strobe_mask(strobe) & ((1 << self.num_ch) - 1)
+        self.alarm[kind] &= ~bits
+
+    def line(self, stats):
+        """Fold in a written line. Returns (period end, interrupt, re-crossing only)."""
+        if self.period == 0:
+            return False, False, False
+        raised = False
+        crossed_set = False
+        for c in range(self.num_ch):
+            for kind in KINDS:
+                before = self.counts[kind][c]
+                after = (before + getattr(stats, kind)[c]) & ((1 << WIDTHS[kind]) - 1)
+                self.counts[kind][c] = after
+                if kind not in ALARM_KINDS:
+                    continue
+                threshold = self.threshold[kind][c]
+                if threshold == 0 or not before < threshold <= after:
+                    continue
+                if (self.alarm[kind] >> c) & 1:
+                    crossed_set = True
+                else:
+                    self.alarm[kind] |= 1 << c
+                    raised = True
+
+        self.lines += 1
+        end = self.lines == self.period
+        if end:
+            self.snapshot = {kind: list(self.counts[kind]) for kind in KINDS}
+            self.counts = {kind: [0] * self.num_ch for kind in KINDS}
+            self.lines = 0
+            self.periods = (self.periods + 1) & ((1 << PERIODS_BITS) - 1)
+
+        # A crossing on an alarm bit that is already set sets STAT by the
+        # crossing rule, but raises no new bit. It is flagged for the tests.
+        return end, end or raised or crossed_set, crossed_set and not (end or raised)
+
+
+def _number(text):
+    return int(text, 0)
+
+
+def read_events(path):
+    cfg = {}
+    events = []
+    with open(path) as f:
+        for number, raw in enumerate(f, 1):
+            line = raw.split("#", 1)[0].split()
+            if not line:
+                continue
+            where = "%s:%d" % (path, number)
+            kind = line[0]
+            try:
+                if kind == "cfg" and len(line) == 3 and line[1] in ("num_ch", "zones"):
+                    cfg[line[1]] = int(line[2])
+                elif kind == "reset" and len(line) == 1:
+                    events.append(("reset",))
+                elif kind == "period" and len(line) == 3:
+                    events.append(("period", _number(line[1]), _number(line[2])))
+                elif kind == "thr" and len(line) == 4:
+                    events.append(("thr", int(line[1]), _number(line[2]), _number(line[3])))
+                elif kind == "clear" and len(line) == 4 and line[1] in ALARM_KINDS:
+                    events.append(("clear", line[1], _number(line[2]), _number(line[3])))
+                elif kind == "line" and len(line) == 2:
+                    events.append(("line", line[1]))
+                else:
+                    raise ValueError("unknown line")
+            except ValueError as exc:
+                raise ValueError("%s: %s: %s" % (where, exc, raw.strip())) from None
+    for name in ("num_ch", "zones"):
+        if name not in cfg:
+            raise ValueError("%s: missing cfg %s" % (path, name))
+    if not 1 <= cfg["num_ch"] <= 32 or cfg["zones"] not in clm_model.AMB_RECIP:
+        raise ValueError("%s: num_ch must be 1 to 32 and zones 1 to 3" % path)
+    for event in events:
+        if event[0] == "thr" and not 0 <= event[1] < cfg["num_ch"]:
+            raise ValueError("%s: thr of channel %d" % (path, event[1]))
+    return cfg, events
+
+
+def state_lines(index, stats, end, irq, recross):
+    out = ["state %d period %d periods %d alarm_noret %x alarm_sat %x end %d irq %d recross %d" %
+           (index, stats.period, stats.periods, stats.alarm["noret"], stats.alarm["sat"], end, irq,
+            recross)]
+    for c in range(stats.num_ch):
+        out.append("snap %d %d %d %d %d %d" % (index, c, stats.snapshot["singles"][c],
+                                               stats.snapshot["accepts"][c],
+                                               stats.snapshot["noret"][c], stats.snapshot["sat"][c]))
+        out.append("thr %d %d %d %d" % (index, c, stats.threshold["noret"][c],
+                                        stats.threshold["sat"][c]))
+    return out
+
+
+def run_events(event_path, out_path):
+    """State after the reset and after every event, in the order given."""
+    cfg, events = read_events(event_path)
+    stats = Statistics(cfg["num_ch"])
+    out = state_lines(0, stats, 0, 0, 0)
+    for index, event in enumerate(events, 1):
+        end = irq = recross = False
+        kind = event[0]
+        if kind == "reset":
+            stats.reset()
+        elif kind == "period":
+            stats.write_period(event[1], event[2])
+        elif kind == "thr":
+            stats.write_threshold(event[1], event[2], event[3])
+        elif kind == "clear":
+            stats.clear_alarm(event[1], event[2], event[3])
+        else:
+            line = read_line_results(event[1], cfg["num_ch"], cfg["zones"])
+            end, irq, recross = stats.line(line)
+        out.extend(state_lines(index, stats, int(end), int(irq), int(recross)))
+    with open(out_path, "w") as f:
+        f.write("\n".join(out) + "\n")
+    return stats
+
+
+def run_ambient(line_path, num_ch, zones, out_path):
+    """Ambient of every channel's zone decision of one line."""
+    line = read_line_results(line_path, num_ch, zones)
+    with open(out_path, "w") as f:
+        f.write("".join("ambient %d %d\n" % (c, a) for c, a in enumerate(line.ambient)))
+    return line
+
+
+def main(argv):
+    try:
+        if len(argv) == 6 and argv[1] == "--ambient":
+            run_ambient(argv[2], int(argv[3]), int(argv[4]), argv[5])
+        elif len(argv) == 3:
+            run_events(argv[1], argv[2])
+        else:
+            sys.stderr.write("usage: clm_stat_model.py EVENT_FILE OUT_FILE\n"
+                             "       clm_stat_model.py --ambient LINE_RESULTS NUM_CH ZONES OUT_FILE\n")
+            return 2
+    except (OSError, ValueError) as exc:
+        sys.stderr.write("clm_stat_model: %s\n" % exc)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
