@@ -159,9 +159,15 @@ module tb_top;
   longint access_cycle = -1;
   always @(negedge clk) if (apb.psel === 1'b1 && apb.penable === 1'b1) access_cycle = cycle;
 
-  // Interrupt model, exact for LINE, DMA and STAT. DONE follows BUSY, which
-  // has no port, so the model stops comparing while DONE is enabled.
+  // Interrupt model, exact for LINE and DMA. DONE follows BUSY, which has no
+  // port, so the model stops comparing while DONE is enabled. STAT is set
+  // when a line is written into the output FIFO, which the ports do not show
+  // to the cycle. Its bit is known only at settled times, after every line
+  // that could set it has left and before the next line's last gate ends
+  // (stat_irq_next), and neither it nor o_irq is compared in between.
   bit irq_check = 0;
+  bit stat_unknown = 0;
+  bit stat_unknown_before = 0;
   bit irq_compared = 0;
   logic [3:0] irq_status_model = '0;
   logic [3:0] irq_enable_model = '0;
@@ -175,12 +181,14 @@ module tb_top;
       irq_model = 1'b0;
       done_enabled_before = 1'b0;
       line_event_d = 1'b0;
+      stat_unknown = 0;
+      stat_unknown_before = 0;
     end else begin
       logic [3:0] status_next;
       logic apb_access;
       apb_access = apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1;
 
-      if (irq_check && !irq_enable_model[1] && !done_enabled_before) begin
+      if (irq_check && !irq_enable_model[1] && !done_enabled_before && !stat_unknown_before) begin
         irq_compared = 1;
         if (irq !== irq_model)
           sb.fail($sformatf(
@@ -194,13 +202,15 @@ module tb_top;
       end
       irq_model = |(irq_status_model & irq_enable_model);
       done_enabled_before = irq_enable_model[1];
+      stat_unknown_before = stat_unknown && irq_enable_model[3];
 
       // Register reads against the model, DONE aside
       if (irq_check && apb_access && apb.pwrite === 1'b0) begin
         if (apb.paddr == APB_ADDR_W'(clm_tb_reg(
                 "IRQ_STATUS", 0
-            )) && ({apb.prdata[31:2], apb.prdata[0]} !==
-                   {28'h0, irq_status_model[3:2], irq_status_model[0]}))
+            )) && ({apb.prdata[31:4], apb.prdata[3] & !stat_unknown, apb.prdata[2],
+                    apb.prdata[0]} !== {28'h0, irq_status_model[3] & !stat_unknown,
+                                        irq_status_model[2], irq_status_model[0]}))
           sb.fail($sformatf(
                   "cycle %0d: IRQ_STATUS reads %08h, model %04b with DONE unknown",
                   cycle,
@@ -226,7 +236,7 @@ module tb_top;
       if (line_event_d) status_next[0] = 1'b1;
       line_event_d = tvalid === 1'b1 && tready === 1'b1 && tlast === 1'b1;
       status_next[2] = 1'b0;
-      status_next[3] = 1'b0;
+      status_next[3] = stat_irq_next(status_next[3], stat_unknown);
       irq_status_model = status_next;
     end
   end

@@ -1,5 +1,787 @@
-// Statistics: tests and checks
+// Statistics: model runs, register checks and tests
+
+localparam int STAT_RETURN = 0;
+localparam int STAT_DARK = 1;
+localparam int STAT_SATURATED = 2;
+localparam int STAT_KINDS = 3;
+// Cycles after the last beat of a line before its counts are taken as
+// settled. The line is written into the output FIFO before that beat leaves,
+// and the snapshot and STAT follow within two cycles.
+localparam longint STAT_SETTLE = 4;
+// Zone decisions this close before a read leave ST_AMBIENT uncompared
+localparam longint STAT_AMBIENT_GAP = 4;
+
+bit stat_on = 0;
+
+// Lines made by the statistics tests since reset, in firing order, with the
+// ambient of each channel's zone decision
+clm_tb_line stat_fired[$];
+int stat_ambient[$];
+
+// Lines streamed since reset, with the cycle their counts settle and the
+// STAT event the model gives them
+int stat_streamed = 0;
+longint stat_settled[$];
+bit stat_line_irq[$];
+bit stat_line_recross[$];
+int stat_irq_applied = 0;
+bit stat_lost = 0;
+
+// Events since reset, and the model's state after the last one
+string stat_events[$];
+bit stat_dirty = 1;
+int stat_period_model;
+int stat_periods_model;
+logic [31:0] stat_alarm_model[2];
+longint stat_snap_model[NUM_CH][4];
+logic [31:0] stat_thr_model[NUM_CH];
+bit stat_irq_model;
+bit stat_recross_model;
+
+// Zone decisions since reset
+int stat_zone_loads[NUM_CH];
+longint stat_zone_cycle[NUM_CH];
+
+// What the checks have seen
+int stat_checks = 0;
+int stat_ambient_compared = 0;
+int stat_ambient_skipped = 0;
+bit stat_seen_alarm[2];
+bit stat_seen_below[2];
+
+function automatic int stat_reg(logic [4:0] field, int chan);
+  return int'(REG_ST) + REG_CH_STRIDE * chan + int'(field);
+endfunction
+
+function automatic int stat_thr_reg(int chan);
+  return int'(REG_CH) + REG_CH_STRIDE * chan + int'(REG_CH_ALARM);
+endfunction
+
+// Model runs
+function automatic void stat_model_run();
+  string path;
+  string out;
+  string text;
+  int fd;
+  int last;
+  bit found;
+  path = {sb.dir, "/stat.evt"};
+  out  = {sb.dir, "/stat.exp"};
+  fd   = $fopen(path, "w");
+  if (fd == 0) $fatal(1, "cannot write %s", path);
+  $fdisplay(fd, "cfg num_ch %0d", NUM_CH);
+  $fdisplay(fd, "cfg zones %0d", ZONES);
+  foreach (stat_events[i]) $fdisplay(fd, "%s", stat_events[i]);
+  $fclose(fd);
+  if ($system($sformatf("python3 dv/model/clm_stat_model.py %s %s", path, out)) != 0)
+    $fatal(1, "statistics model failed on %s", path);
+
+  // Only the state after the last event is kept
+  last  = stat_events.size();
+  found = 0;
+  fd    = $fopen(out, "r");
+  if (fd == 0) $fatal(1, "cannot open %s", out);
+  while ($fgets(
+      text, fd
+  ) > 0) begin
+    string kind;
+    int index;
+    int c;
+    int noret;
+    int sat;
+    int end_bit;
+    int irq_bit;
+    int recross_bit;
+    longint count[4];
+    if ($sscanf(text, "%s %d", kind, index) != 2) $fatal(1, "%s: bad line %s", out, text);
+    if (index != last) continue;
+    if (kind == "state") begin
+      if ($sscanf(
+              text,
+              "state %d period %d periods %d alarm_noret %h alarm_sat %h end %d irq %d recross %d",
+              index,
+              stat_period_model,
+              stat_periods_model,
+              stat_alarm_model[0],
+              stat_alarm_model[1],
+              end_bit,
+              irq_bit,
+              recross_bit
+          ) != 8)
+        $fatal(1, "%s: bad line %s", out, text);
+      stat_irq_model = irq_bit != 0;
+      stat_recross_model = recross_bit != 0;
+      found = 1;
+    end else if (kind == "snap") begin
+      if ($sscanf(
+              text, "snap %d %d %d %d %d %d", index, c, count[0], count[1], count[2], count[3]
+          ) != 6 || c < 0 || c >= NUM_CH)
+        $fatal(1, "%s: bad line %s", out, text);
+      foreach (count[k]) stat_snap_model[c][k] = count[k];
+    end else if (kind == "thr") begin
+      if ($sscanf(text, "thr %d %d %d %d", index, c, noret, sat) != 4 || c < 0 || c >= NUM_CH)
+        $fatal(1, "%s: bad line %s", out, text);
+      stat_thr_model[c] = 32'(noret) | (32'(sat) << 16);
+    end else begin
+      $fatal(1, "%s: unknown line %s", out, text);
+    end
+  end
+  $fclose(fd);
+  if (!found) $fatal(1, "%s: no state after event %0d", out, last);
+  stat_dirty = 0;
+endfunction
+
+// Make a line, and take the ambient of its zone decisions from the model
+function automatic void stat_make_line();
+  clm_tb_line line;
+  string results;
+  string out;
+  string text;
+  int fd;
+  int seen;
+  sb.make_line(cfg, spad);
+  line = sb.drive_q[$];
+  stat_fired.push_back(line);
+  results = $sformatf("%s/line%0d.exp", sb.dir, line.index);
+  out = $sformatf("%s/line%0d.amb", sb.dir, line.index);
+  if ($system(
+          $sformatf(
+              "python3 dv/model/clm_stat_model.py --ambient %s %0d %0d %s",
+              results,
+              NUM_CH,
+              ZONES,
+              out
+          )
+      ) != 0)
+    $fatal(1, "statistics model failed on %s", results);
+  fd = $fopen(out, "r");
+  if (fd == 0) $fatal(1, "cannot open %s", out);
+  seen = 0;
+  while ($fgets(
+      text, fd
+  ) > 0) begin
+    int c;
+    int value;
+    if ($sscanf(text, "ambient %d %d", c, value) != 2 || c != seen)
+      $fatal(1, "%s: bad line %s", out, text);
+    stat_ambient.push_back(value);
+    seen++;
+  end
+  $fclose(fd);
+  if (seen != NUM_CH) $fatal(1, "%s: %0d channels", out, seen);
+endfunction
+
+// A line is unsettled from the end of its last gate, before which it cannot
+// be written, until STAT_SETTLE cycles after its last beat
+function automatic bit stat_unsettled(longint at);
+  foreach (stat_fired[k]) begin
+    if (stat_fired[k].fine_end < 0 || at < stat_fired[k].fine_end) continue;
+    if (k >= stat_streamed || at < stat_settled[k]) return 1;
+  end
+  return 0;
+endfunction
+
+// Lines as they leave, and the zone decisions
+always @(negedge clk) begin
+  if (rst_n !== 1'b1) begin
+    stat_fired.delete();
+    stat_ambient.delete();
+    stat_settled.delete();
+    stat_line_irq.delete();
+    stat_line_recross.delete();
+    stat_events.delete();
+    stat_streamed = 0;
+    stat_irq_applied = 0;
+    stat_lost = 0;
+    stat_dirty = 1;
+    foreach (stat_zone_loads[c]) begin
+      stat_zone_loads[c] = 0;
+      stat_zone_cycle[c] = -1;
+    end
+  end else if (stat_on) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (u_dut.zone_load[c] === 1'b1) begin
+        stat_zone_loads[c]++;
+        stat_zone_cycle[c] = cycle;
+      end
+    end
+    while (stat_streamed < sb.lines_since_reset) begin
+      clm_tb_line line;
+      if (stat_streamed >= stat_fired.size()) begin
+        sb.fail($sformatf("cycle %0d: a line left that the statistics tests did not make", cycle));
+        stat_on = 0;
+        break;
+      end
+      line = stat_fired[stat_streamed];
+      stat_events.push_back($sformatf("line %s/line%0d.exp", sb.dir, line.index));
+      stat_model_run();
+      stat_settled.push_back(cycle + STAT_SETTLE);
+      stat_line_irq.push_back(stat_irq_model);
+      stat_line_recross.push_back(stat_recross_model);
+      stat_streamed++;
+    end
+  end
+end
+
+// Next IRQ_STATUS.STAT of the interrupt model, and whether it is known.
+// It is unknown while a line is unsettled, and after a clear written then or
+// a crossing of an alarm that was already set, until STAT is cleared at a
+// settled time.
+function automatic logic stat_irq_next(logic value, output bit unknown);
+  bit clear;
+  bit unsettled;
+  unknown = 0;
+  if (!stat_on) return value;
+  clear = apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1 &&
+      apb.pwrite === 1'b1 && apb.pstrb[0] === 1'b1 && apb.paddr == REG_IRQ_STATUS &&
+      apb.pwdata[IRQ_STAT] === 1'b1;
+  unsettled = stat_unsettled(cycle);
+  if (clear) stat_lost = unsettled;
+  while (stat_irq_applied < stat_settled.size() && stat_settled[stat_irq_applied] <= cycle) begin
+    if (stat_line_irq[stat_irq_applied]) value = 1'b1;
+    if (stat_line_recross[stat_irq_applied]) stat_lost = 1;
+    stat_irq_applied++;
+  end
+  unknown = unsettled || stat_lost;
+  return value;
+endfunction
+
+// Register access at settled times
+task automatic stat_wait_settled();
+  while (stat_streamed < sb.lines_since_reset || stat_unsettled(
+      cycle
+  )) begin
+    @(posedge clk);
+    if (cycle > watchdog - 10) break;
+  end
+endtask
+
+task automatic stat_wait_lines(int lines);
+  while (stat_streamed < lines && cycle < watchdog - 10) @(posedge clk);
+  stat_wait_settled();
+endtask
+
+task automatic stat_write(int addr, logic [31:0] data, logic [3:0] strobe, string event_text);
+  apb.write(addr, data, strobe);
+  if (stat_unsettled(access_cycle))
+    sb.fail(
+        $sformatf(
+        "testbench: %s written in cycle %0d, while a line was unsettled", event_text, access_cycle
+        ));
+  stat_events.push_back(event_text);
+  stat_dirty = 1;
+endtask
+
+task automatic stat_write_period(logic [31:0] data, logic [3:0] strobe = 4'hF);
+  stat_write(int'(REG_STAT_PERIOD), data, strobe, $sformatf("period 0x%0h 0x%0h", data, strobe));
+endtask
+
+task automatic stat_write_thr(int chan, logic [31:0] data, logic [3:0] strobe = 4'hF);
+  stat_write(stat_thr_reg(chan), data, strobe, $sformatf("thr %0d 0x%0h 0x%0h", chan, data, strobe
+             ));
+endtask
+
+task automatic stat_clear_alarm(bit sat, logic [31:0] data, logic [3:0] strobe = 4'hF);
+  stat_write(sat ? int'(REG_ALARM_SAT) : int'(REG_ALARM_NORET), data, strobe, $sformatf(
+             "clear %s 0x%0h 0x%0h", sat ? "sat" : "noret", data, strobe));
+endtask
+
+task automatic stat_clear_irq();
+  stat_wait_settled();
+  apb.write(int'(REG_IRQ_STATUS), 32'(1) << IRQ_STAT);
+endtask
+
+// One read against the model, which must fall in a settled time
+task automatic stat_expect(int addr, logic [31:0] expected, string where, string name);
+  logic [31:0] data;
+  longint when;
+  read_timed(addr, data, when);
+  if (stat_unsettled(when))
+    sb.fail($sformatf("testbench: %s read in cycle %0d, while a line was unsettled", name, when));
+  else if (data !== expected)
+    sb.fail($sformatf("%s: %s reads %08h, model %08h", where, name, data, expected));
+endtask
+
+// Every statistics register against the model
+task automatic stat_check(string where);
+  int streamed;
+  stat_wait_settled();
+  if (stat_dirty) stat_model_run();
+  streamed = stat_streamed;
+
+  stat_expect(int'(REG_STAT_STATUS), 32'(stat_periods_model), where, "STAT_STATUS");
+  stat_expect(int'(REG_STAT_PERIOD), 32'(stat_period_model), where, "STAT_PERIOD");
+  stat_expect(int'(REG_ALARM_NORET), stat_alarm_model[0], where, "ALARM_NORET");
+  stat_expect(int'(REG_ALARM_SAT), stat_alarm_model[1], where, "ALARM_SAT");
+  for (int c = 0; c < NUM_CH; c++) begin
+    logic [STAT_SINGLES_W-1:0] singles;
+    logic [STAT_ACCEPTS_W-1:0] accepts;
+    logic [31:0] data;
+    longint when;
+    singles = STAT_SINGLES_W'(stat_snap_model[c][0]);
+    accepts = STAT_ACCEPTS_W'(stat_snap_model[c][1]);
+    stat_expect(stat_thr_reg(c), stat_thr_model[c], where, $sformatf("CH_ALARM[%0d]", c));
+    stat_expect(stat_reg(REG_ST_SINGLES_LO, c), singles[31:0], where, $sformatf(
+                "ST_SINGLES_LO[%0d]", c));
+    stat_expect(stat_reg(REG_ST_SINGLES_HI, c), 32'(singles[STAT_SINGLES_W-1:32]), where, $sformatf(
+                "ST_SINGLES_HI[%0d]", c));
+    stat_expect(stat_reg(REG_ST_ACCEPTS_LO, c), accepts[31:0], where, $sformatf(
+                "ST_ACCEPTS_LO[%0d]", c));
+    stat_expect(stat_reg(REG_ST_ACCEPTS_HI, c), 32'(accepts[STAT_ACCEPTS_W-1:32]), where, $sformatf(
+                "ST_ACCEPTS_HI[%0d]", c));
+    stat_expect(stat_reg(REG_ST_NORET, c), 32'(STAT_NORET_W'(stat_snap_model[c][2])), where,
+                $sformatf("ST_NORET[%0d]", c));
+    stat_expect(stat_reg(REG_ST_SAT, c), 32'(STAT_SAT_W'(stat_snap_model[c][3])), where, $sformatf(
+                "ST_SAT[%0d]", c));
+
+    // The latest zone decision of the channel, unless one was just made
+    read_timed(stat_reg(REG_ST_AMBIENT, c), data, when);
+    if (stat_zone_cycle[c] >= 0 && stat_zone_cycle[c] >= when - STAT_AMBIENT_GAP) begin
+      stat_ambient_skipped++;
+    end else begin
+      int loads;
+      logic [31:0] expected;
+      loads = stat_zone_loads[c];
+      expected = 0;
+      if (loads > stat_fired.size())
+        sb.fail($sformatf(
+                "channel %0d: %0d zone decisions for %0d lines", c, loads, stat_fired.size()));
+      else if (loads > 0) expected = 32'(AMB_W'(stat_ambient[(loads-1)*NUM_CH+c]));
+      stat_ambient_compared++;
+      if (data !== expected)
+        sb.fail($sformatf(
+                "%s: ST_AMBIENT[%0d] reads %08h, model %08h after %0d decisions",
+                where,
+                c,
+                data,
+                expected,
+                loads
+                ));
+    end
+
+    // What the alarm checks have covered, at each period end
+    if (stat_snap_model[c][2] != 0 && stat_snap_model[c][2] < longint'(stat_thr_model[c][15:0]))
+      stat_seen_below[0] = 1;
+    if (stat_snap_model[c][3] != 0 && stat_snap_model[c][3] < longint'(stat_thr_model[c][31:16]))
+      stat_seen_below[1] = 1;
+  end
+  stat_expect(int'(REG_STAT_STATUS), 32'(stat_periods_model), where, "STAT_STATUS again");
+  if (stat_alarm_model[0] != 0) stat_seen_alarm[0] = 1;
+  if (stat_alarm_model[1] != 0) stat_seen_alarm[1] = 1;
+
+  // IRQ_STATUS is compared by the interrupt model, which must know STAT here
+  if (irq_check) begin
+    logic [31:0] data;
+    apb.read(int'(REG_IRQ_STATUS), data);
+    if (stat_unknown)
+      sb.fail($sformatf("testbench: %s: STAT unknown to the interrupt model", where));
+  end
+  if (stat_streamed != streamed)
+    sb.fail($sformatf("testbench: %s: a line left during the register checks", where));
+  stat_checks++;
+  $display("cycle %0d: %s: PERIODS %0d, ALARM_NORET %08h, ALARM_SAT %08h, STAT %0b", cycle, where,
+           stat_periods_model, stat_alarm_model[0], stat_alarm_model[1],
+           irq_status_model[IRQ_STAT]);
+endtask
+
+// Scenes
+function automatic int stat_kind(int chan, int step);
+  return (chan + step) % STAT_KINDS;
+endfunction
+
+// Hits on N SPADs in one gate bin of every shot
+function automatic void stat_fixed(clm_tb_scene sc, int chan, int gate, bit fine);
+  for (int s = 0; s < cfg.coinc_n; s++) begin
+    int hit;
+    hit = (s << OFFSET_BITS) | (cfg.t0[chan] + gate);
+    sc.fixed_coarse.push_back(hit);
+    if (fine) sc.fixed_fine.push_back(hit);
+  end
+endfunction
+
+// A return channel has a fixed coarse peak, so its zone is certain, and a
+// weak return that the fine shots detect only now and then, so its echo is
+// seldom saturated. A saturating channel sees its returns in every shot.
+function automatic void stat_scene(int step);
+  scene_clear();
+  for (int c = 0; c < NUM_CH; c++) begin
+    clm_tb_scene sc;
+    int gate;
+    sc   = spad.scene[c];
+    gate = $urandom_range(300, 2500);
+    case (stat_kind(
+        c, step
+    ))
+      STAT_RETURN: begin
+        sc.ambient   = 2.0e-4;
+        sc.dead_bins = 4;
+        stat_fixed(sc, c, gate, 0);
+        sc.add_return(real'(cfg.t0[c] + gate) + 0.5, 1.0, 0.8);
+      end
+      STAT_SATURATED: begin
+        for (int z = 0; z < (ZONES > 1 ? 2 : 1); z++) begin
+          stat_fixed(sc, c, gate, 1);
+          gate = gate + 8 * (cfg.min_sep + cfg.boxcar) + $urandom_range(100, 1000);
+        end
+      end
+      default: ;
+    endcase
+  end
+endfunction
+
+// Settings shared by the tests: short lines, every hit a coincidence
+task automatic stat_begin(logic [3:0] irq_enable);
+  stat_on  = 1;
+  watchdog = cycle + 600000;
+  cfg_random_channels();
+  cfg.kc = 2;
+  cfg.kf = 4;
+  cfg.coinc_n = 1;
+  cfg.clamp_all();
+  irq_check = 1;
+  apb.write(clm_tb_reg("IRQ_ENABLE", 0), 32'(irq_enable));
+endtask
+
+// Make the lines of a run, each with its own scene, and start it
+task automatic stat_run(int lines, int step);
+  for (int i = 0; i < lines; i++) begin
+    stat_scene(step + i);
+    stat_make_line();
+  end
+  cfg.line_count = lines;
+  configure(cfg);
+  apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
+endtask
+
+// The kinds of channel that the scenes must have given
+function automatic void stat_scene_report();
+  int valid = 0;
+  int saturated = 0;
+  int dark = 0;
+  foreach (stat_fired[k]) begin
+    if (stat_fired[k].beats.size() != LINE_BEATS) continue;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (stat_fired[k].valid_echoes(c) == 0) dark++;
+      for (int z = 0; z < ZONES; z++) begin
+        logic [BEAT_W-1:0] beat;
+        beat = stat_fired[k].beats[c*ZONES+z];
+        if (beat[56] && !beat[55]) valid++;
+        if (beat[55]) saturated++;
+      end
+    end
+  end
+  $display("statistics scenes: %0d valid echoes without SAT, %0d with SAT, %0d dark channel lines",
+           valid, saturated, dark);
+  if (valid == 0) sb.fail("the scenes gave no valid echo without SAT");
+  if (saturated == 0) sb.fail("the scenes gave no saturated echo");
+  if (dark == 0) sb.fail("the scenes gave no channel without a valid echo");
+endfunction
+
+function automatic void stat_end();
+  $display("statistics: %0d register checks, ST_AMBIENT %0d compared and %0d left out",
+           stat_checks, stat_ambient_compared, stat_ambient_skipped);
+  if (stat_checks == 0 || stat_ambient_compared == 0)
+    sb.fail("the statistics registers were never compared");
+  if (!irq_compared) sb.fail("o_irq was never compared with the model");
+endfunction
+
+// Tests
+task automatic test_stat_periods();
+  int masked;
+  int step;
+  stat_begin(4'(1 << IRQ_STAT));
+  stat_check("after reset");
+  step = $urandom_range(0, STAT_KINDS - 1);
+
+  // Periods of two lines over a run of seven
+  stat_write_period(2);
+  stat_check("STAT_PERIOD written");
+  stat_run(7, step);
+  for (int i = 1; i <= 7; i++) begin
+    stat_wait_lines(i);
+    stat_check($sformatf("line %0d of 7", i));
+    stat_clear_irq();
+  end
+  wait_idle();
+
+  // One channel masked off. The first line ends the period that the last
+  // run left open, and a restart after the second discards it.
+  masked = $urandom_range(0, NUM_CH - 1);
+  cfg.mask[masked] = 0;
+  $display("channel %0d masked off", masked);
+  stat_run(5, step + 7);
+  for (int i = 1; i <= 5; i++) begin
+    stat_wait_lines(7 + i);
+    stat_check($sformatf("line %0d of 5", i));
+    stat_clear_irq();
+    if (i == 2) begin
+      stat_write_period(3);
+      stat_check("restart in mid-run");
+    end
+  end
+  wait_idle();
+  for (int k = 7; k < 12; k++)
+    if (stat_fired[k].singles[masked] != 0)
+      sb.fail($sformatf("masked channel %0d has singles in line %0d", masked, k));
+  cfg.mask[masked] = (1 << SPADS) - 1;
+
+  // Periods of one line, then the statistics stopped. The high bytes of
+  // the write are ignored.
+  stat_write_period(32'hABCD_0001, 4'b1101);
+  stat_run(2, step + 12);
+  for (int i = 1; i <= 2; i++) begin
+    stat_wait_lines(12 + i);
+    stat_check($sformatf("line %0d of 2", i));
+    stat_clear_irq();
+  end
+  wait_idle();
+  stat_write_period(0);
+  stat_run(1, step + 14);
+  stat_wait_lines(15);
+  stat_check("line with the statistics stopped");
+  wait_idle();
+  stat_check("after the last run");
+  stat_scene_report();
+  stat_end();
+endtask
+
+task automatic test_stat_alarms();
+  localparam int LINES = 3;
+  int phases;
+  int saturated;
+  bit shown;
+  phases = NUM_CH >= 2 * STAT_KINDS ? 2 : 2 * STAT_KINDS;
+  saturated = ZONES > 1 ? 2 : 1;
+  shown = 0;
+  stat_begin(0);
+  stat_write_period(LINES);
+
+  for (int phase = 0; phase < phases; phase++) begin
+    // Thresholds that the dark and saturating channels crossing, or stay below
+    for (int c = 0; c < NUM_CH; c++) begin
+      bit crossing;
+      int noret;
+      int sat;
+      crossing = ((c / STAT_KINDS) + (phase / STAT_KINDS)) % 2 == 0;
+      noret = 0;
+      sat = 0;
+      case (stat_kind(
+          c, phase
+      ))
+        STAT_DARK: begin
+          noret = crossing ? 2 : LINES + 1;
+          sat   = 1;
+        end
+        STAT_SATURATED: begin
+          noret = 1;
+          sat   = crossing ? saturated + 1 : LINES * saturated + 1;
+        end
+        default: ;
+      endcase
+      if ($urandom_range(0, 1) == 1) begin
+        stat_write_thr(c, 32'(noret) | (32'(sat) << 16));
+      end else begin
+        stat_write_thr(c, 32'(noret) | 32'hDD00_0000, 4'b0011);
+        stat_write_thr(c, 32'(sat) << 16 | 32'h0000_00EE, 4'b1100);
+      end
+    end
+
+    // Every line of the phase has the same scene
+    for (int i = 0; i < LINES; i++) begin
+      stat_scene(phase);
+      stat_make_line();
+    end
+    cfg.line_count = LINES;
+    configure(cfg);
+    apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
+
+    for (int i = 1; i <= LINES; i++) begin
+      stat_wait_lines(phase * LINES + i);
+      stat_check($sformatf("phase %0d line %0d", phase, i));
+
+      // STAT masked, then enabled, then cleared
+      if (!shown && irq_status_model[IRQ_STAT]) begin
+        if (irq !== 1'b0) sb.fail("o_irq high with STAT set and masked");
+        apb.write(clm_tb_reg("IRQ_ENABLE", 0), 32'(1) << IRQ_STAT);
+        repeat (3) @(posedge clk);
+        if (irq !== 1'b1) sb.fail("o_irq low with STAT set and enabled");
+        shown = 1;
+      end
+      stat_clear_irq();
+      repeat (3) @(posedge clk);
+      if (irq !== 1'b0) sb.fail("o_irq high after STAT was cleared");
+
+      // In odd phases the alarms are cleared in mid-period, and the
+      // remaining lines, still at or above the thresholds, leave them clear
+      if (phase % 2 == 1 && i == 2) begin
+        stat_clear_alarm(0, 32'hFFFF_FFFF);
+        stat_clear_alarm(1, 32'hFFFF_FFFF);
+        stat_check($sformatf("phase %0d alarms cleared in mid-period", phase));
+      end
+    end
+    wait_idle();
+
+    // Clear with random data and byte strobes, then the rest
+    stat_clear_alarm(0, $urandom, 4'($urandom));
+    stat_clear_alarm(1, $urandom, 4'($urandom));
+    stat_check($sformatf("phase %0d random clear", phase));
+    stat_clear_alarm(0, 32'hFFFF_FFFF);
+    stat_clear_alarm(1, 32'hFFFF_FFFF);
+    stat_check($sformatf("phase %0d all clear", phase));
+  end
+
+  if (!shown) sb.fail("STAT was never set while masked");
+  if (!stat_seen_alarm[0] || !stat_seen_alarm[1])
+    sb.fail($sformatf("alarms raised: NORET %0b SAT %0b", stat_seen_alarm[0], stat_seen_alarm[1]));
+  if (!stat_seen_below[0] || !stat_seen_below[1])
+    sb.fail(
+        $sformatf(
+        "period counts below a threshold: NORET %0b SAT %0b", stat_seen_below[0], stat_seen_below[1]
+        ));
+  stat_end();
+endtask
+
+// A reset with a read of a statistics register in the first cycle after it
+task automatic stat_reset_read(int addr, string name);
+  logic [31:0] data;
+  logic err;
+  hold_reset(4);
+  apb.transfer(0, addr, '0, '0, data, err, 1);
+  if (data !== '0 || err !== 1'b0)
+    sb.fail($sformatf("%s read in the first cycle after reset: %08h, pslverr %b", name, data, err));
+  if (apb.wait_states < 1)
+    sb.fail($sformatf("%s read in the first cycle after reset: no wait", name));
+endtask
+
+// A statistics register that the model holds nonzero, for the read after reset
+task automatic stat_pick_nonzero(output int addr, output string name);
+  int kinds[$];
+  int addrs[$];
+  string names[$];
+  int present[$];
+  int choices[$];
+  int kind;
+  int pick;
+  if (stat_dirty) stat_model_run();
+
+  // Candidates, each with its kind of register
+  if (stat_periods_model != 0) begin
+    kinds.push_back(0);
+    addrs.push_back(int'(REG_STAT_STATUS));
+    names.push_back("STAT_STATUS");
+  end
+  if (stat_period_model != 0) begin
+    kinds.push_back(1);
+    addrs.push_back(int'(REG_STAT_PERIOD));
+    names.push_back("STAT_PERIOD");
+  end
+  for (int k = 0; k < 2; k++) begin
+    if (stat_alarm_model[k] != 0) begin
+      kinds.push_back(2 + k);
+      addrs.push_back(k == 1 ? int'(REG_ALARM_SAT) : int'(REG_ALARM_NORET));
+      names.push_back(k == 1 ? "ALARM_SAT" : "ALARM_NORET");
+    end
+  end
+  for (int c = 0; c < NUM_CH; c++) begin
+    logic [4:0] fields[4] = '{REG_ST_SINGLES_LO, REG_ST_ACCEPTS_LO, REG_ST_NORET, REG_ST_SAT};
+    string field_names[4] = '{"ST_SINGLES_LO", "ST_ACCEPTS_LO", "ST_NORET", "ST_SAT"};
+    for (int k = 0; k < 4; k++) begin
+      if (stat_snap_model[c][k] != 0) begin
+        kinds.push_back(4 + k);
+        addrs.push_back(stat_reg(fields[k], c));
+        names.push_back($sformatf("%s[%0d]", field_names[k], c));
+      end
+    end
+    if (stat_thr_model[c] != 0) begin
+      kinds.push_back(8);
+      addrs.push_back(stat_thr_reg(c));
+      names.push_back($sformatf("CH_ALARM[%0d]", c));
+    end
+  end
+  if (kinds.size() == 0) begin
+    sb.fail("testbench: no statistics register is nonzero before the reset");
+    addr = int'(REG_STAT_STATUS);
+    name = "STAT_STATUS";
+    return;
+  end
+
+  // A kind first, so that the many channel registers do not crowd out the others
+  for (int k = 0; k < 9; k++) begin
+    foreach (kinds[i]) begin
+      if (kinds[i] == k) begin
+        present.push_back(k);
+        break;
+      end
+    end
+  end
+  kind = present[$urandom_range(0, present.size()-1)];
+  foreach (kinds[i]) if (kinds[i] == kind) choices.push_back(i);
+  pick = choices[$urandom_range(0, choices.size()-1)];
+  addr = addrs[pick];
+  name = names[pick];
+endtask
+
+task automatic test_stat_reset();
+  int addr;
+  string name;
+  int step;
+  stat_begin(4'(1 << IRQ_STAT));
+  step = $urandom_range(0, STAT_KINDS - 1);
+  stat_write_period(2);
+  for (int c = 0; c < NUM_CH; c++) stat_write_thr(c, 32'h0001_0001);
+
+  // One period ends, the next is half counted, and the reset falls in the
+  // gates of the line after. The alarms are cleared at the period end, so
+  // that the third line raises them again.
+  stat_run(4, step);
+  stat_wait_lines(2);
+  stat_check("first period end");
+  stat_clear_alarm(0, 32'hFFFF_FFFF);
+  stat_clear_alarm(1, 32'hFFFF_FFFF);
+  stat_clear_irq();
+  stat_wait_lines(3);
+  stat_check("before the reset");
+  stat_pick_nonzero(addr, name);
+  while (sb.drive_q.size() != 0 && sb.drive_q[0].next_shot < 2 && cycle < watchdog - 10)
+    @(posedge clk);
+  repeat ($urandom_range(10, 700)) @(posedge clk);
+  $display("reset in mid-period, %s read in the first cycle after it", name);
+  stat_reset_read(addr, name);
+  stat_check("after the reset in mid-period");
+
+  // The statistics stay stopped, and the thresholds do nothing
+  for (int c = 0; c < NUM_CH; c++) stat_write_thr(c, 32'h0001_0001);
+  stat_run(2, step + 4);
+  for (int i = 1; i <= 2; i++) begin
+    stat_wait_lines(i);
+    stat_check($sformatf("stopped, line %0d", i));
+  end
+  wait_idle();
+
+  // A new period of one line counts only the lines after the reset
+  stat_write_period(1);
+  stat_run(2, step + 6);
+  for (int i = 1; i <= 2; i++) begin
+    stat_wait_lines(2 + i);
+    stat_check($sformatf("after the reset, line %0d", i));
+    stat_clear_irq();
+  end
+  wait_idle();
+
+  // A reset at a quiet time, with another register read at once
+  stat_pick_nonzero(addr, name);
+  $display("reset while idle, %s read in the first cycle after it", name);
+  stat_reset_read(addr, name);
+  stat_check("after the reset while idle");
+  stat_end();
+endtask
 
 task automatic stat_test(string name, output bit found);
-  found = 0;
+  found = 1;
+  case (name)
+    "top_stat_periods": test_stat_periods();
+    "top_stat_alarms":  test_stat_alarms();
+    "top_stat_reset":   test_stat_reset();
+    default:            found = 0;
+  endcase
 endtask
