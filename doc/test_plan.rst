@@ -69,6 +69,46 @@ top_clamp_apply         Out-of-range settings are clamped at the apply
 top_random              A whole random configuration, scene and sink per seed, with updates in mid-run
 ======================= ===============================================================
 
+Statistics
+----------
+
+The statistics are checked at the top level against a second model
+(``dv/model/clm_stat_model.py``). It takes the line model's results of each
+line that has left the block (singles, accepts, and the VALID and SAT bits of
+every record) and the writes to ``STAT_PERIOD``, ``CH_ALARM`` and the alarm
+registers, in the order they happened, and gives the period counts, the
+snapshots, ``PERIODS``, the alarm bits and the ``STAT`` events after each.
+It also gives the ambient of every zone decision from the coarse histogram.
+
+The ports do not show the cycle in which a line is written into the output
+FIFO, so the testbench reads the statistics registers only between lines: from
+four cycles after a line's last beat until the next line's last gate ends, when
+no line can be written. Every statistics register is read after every line.
+The ``STAT`` bit of the interrupt model and ``o_irq`` are compared at those
+times only, and ``ST_AMBIENT`` is left out of a read that comes within four
+cycles of the channel's zone decision. A write that meets a line in the same
+cycle cannot be placed from the ports, and is left to the unit's own
+testbench.
+
+The scenes mix three kinds of channel. A return channel has a fixed coarse
+peak and a weak return that only some fine shots detect, so its echo is valid
+and seldom saturated. A dark channel has no hits, or has its SPADs masked off.
+A saturating channel sees one or two returns in every shot.
+
+================ ==========================================================================
+Test             What it shows
+================ ==========================================================================
+top_stat_periods Periods of two lines over a run of seven, a period that spans two runs, a
+                 restart in mid-run, periods of one line and ``STAT_PERIOD`` 0, with every
+                 snapshot register, ``PERIODS``, ``ST_AMBIENT`` and ``STAT`` after every line
+top_stat_alarms  NORET and SAT thresholds crossed and not crossed, alarms held across period
+                 ends, W1C clears with byte strobes and in mid-period, ``STAT`` through
+                 ``IRQ_STATUS`` and ``o_irq`` while masked and enabled
+top_stat_reset   A reset in mid-period and one while idle, each with a statistics register
+                 read in the first cycle after it, and the statistics stopped after reset
+                 until ``STAT_PERIOD`` is written
+================ ==========================================================================
+
 Targets
 -------
 
@@ -117,5 +157,3 @@ are planned as follows.
 * An error response in mid-capture: the outstanding writes drain, no new
   burst starts, and the status and address are reported with the interrupt.
 * A bank reclaimed during a slow capture: overrun status on the same path.
-* Statistics periods: counters copied and cleared at the period end, and the
-  alarm interrupts at their thresholds.
