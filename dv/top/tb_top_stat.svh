@@ -493,6 +493,10 @@ task automatic test_stat_periods();
   stat_check("after reset");
   step = $urandom_range(0, STAT_KINDS - 1);
 
+  // The unused word of a block, and the block past the last channel
+  apb.check(stat_reg(5'h1C, $urandom_range(0, NUM_CH - 1)), 0, 1);
+  if (NUM_CH < 32) apb.check(stat_reg(REG_ST_SINGLES_LO, NUM_CH), 0, 1);
+
   // Periods of two lines over a run of seven
   stat_write_period(2);
   stat_check("STAT_PERIOD written");
