@@ -401,17 +401,19 @@ endfunction
 
 // A return channel has a fixed coarse peak, so its zone is certain, and a
 // weak return that the fine shots detect only now and then, so its echo is
-// seldom saturated. A saturating channel sees its returns in every shot.
-function automatic void stat_scene(int step);
+// seldom saturated. A saturating channel sees its returns in every shot. With
+// edges, both kinds also have a hit in the first and in the last gate cycle of
+// every shot.
+function automatic void stat_scene(int step, bit edges = 0);
   scene_clear();
   for (int c = 0; c < NUM_CH; c++) begin
     clm_tb_scene sc;
     int gate;
+    int kind;
     sc   = spad.scene[c];
     gate = $urandom_range(300, 2500);
-    case (stat_kind(
-        c, step
-    ))
+    kind = stat_kind(c, step);
+    case (kind)
       STAT_RETURN: begin
         sc.ambient   = 2.0e-4;
         sc.dead_bins = 4;
@@ -426,6 +428,16 @@ function automatic void stat_scene(int step);
       end
       default: ;
     endcase
+    if (edges && kind != STAT_DARK) begin
+      int first;
+      int last;
+      first = cfg.t0[c] + $urandom_range(0, 7);
+      last  = cfg.t0[c] + GATE_BINS - 1 - $urandom_range(0, 7);
+      sc.fixed_coarse.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | first);
+      sc.fixed_fine.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | first);
+      sc.fixed_coarse.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | last);
+      sc.fixed_fine.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | last);
+    end
   end
 endfunction
 
@@ -443,9 +455,9 @@ task automatic stat_begin(logic [3:0] irq_enable);
 endtask
 
 // Make the lines of a run, each with its own scene, and start it
-task automatic stat_run(int lines, int step);
+task automatic stat_run(int lines, int step, bit edges = 0);
   for (int i = 0; i < lines; i++) begin
-    stat_scene(step + i);
+    stat_scene(step + i, edges);
     stat_make_line();
   end
   cfg.line_count = lines;
@@ -529,10 +541,10 @@ task automatic test_stat_periods();
       sb.fail($sformatf("masked channel %0d has singles in line %0d", masked, k));
   cfg.mask[masked] = (1 << SPADS) - 1;
 
-  // Periods of one line, then the statistics stopped. The high bytes of
-  // the write are ignored.
+  // Periods of one line, with hits in the first and last gate cycles, then
+  // the statistics stopped. The high bytes of the write are ignored.
   stat_write_period(32'hABCD_0001, 4'b1101);
-  stat_run(2, step + 12);
+  stat_run(2, step + 12, 1);
   for (int i = 1; i <= 2; i++) begin
     stat_wait_lines(12 + i);
     stat_check($sformatf("line %0d of 2", i));
@@ -545,6 +557,7 @@ task automatic test_stat_periods();
   stat_check("line with the statistics stopped");
   wait_idle();
   stat_check("after the last run");
+  check_counters("after the last run");
   stat_scene_report();
   stat_end();
 endtask
