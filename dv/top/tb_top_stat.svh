@@ -399,17 +399,19 @@ function automatic void stat_fixed(clm_tb_scene sc, int chan, int gate, bit fine
   end
 endfunction
 
-// A return channel has a fixed coarse peak, so its zone is certain, and a
-// weak return that the fine shots detect only now and then, so its echo is
-// seldom saturated. A saturating channel sees its returns in every shot. With
-// edges, both kinds also have a hit in the first and in the last gate cycle of
+// A return channel has a fixed coarse peak over two coarse bins, so its zone
+// is certain, and a weak return that the fine shots detect only now and then,
+// so its echo is seldom saturated. Its coarse shots also have a hit in the
+// first and in the last gate cycle. A saturating channel sees its returns in
 // every shot.
-function automatic void stat_scene(int step, bit edges = 0);
+function automatic void stat_scene(int step);
   scene_clear();
   for (int c = 0; c < NUM_CH; c++) begin
     clm_tb_scene sc;
     int gate;
     int kind;
+    int first;
+    int last;
     sc   = spad.scene[c];
     gate = $urandom_range(300, 2500);
     kind = stat_kind(c, step);
@@ -418,7 +420,12 @@ function automatic void stat_scene(int step, bit edges = 0);
         sc.ambient   = 2.0e-4;
         sc.dead_bins = 4;
         stat_fixed(sc, c, gate, 0);
-        sc.add_return(real'(cfg.t0[c] + gate) + 0.5, 1.0, 0.8);
+        stat_fixed(sc, c, gate + 8, 0);
+        sc.add_return(real'(cfg.t0[c] + gate) + 4.5, 1.0, 0.8);
+        first = cfg.t0[c] + $urandom_range(0, 7);
+        last  = cfg.t0[c] + GATE_BINS - 1 - $urandom_range(0, 7);
+        sc.fixed_coarse.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | first);
+        sc.fixed_coarse.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | last);
       end
       STAT_SATURATED: begin
         for (int z = 0; z < (ZONES > 1 ? 2 : 1); z++) begin
@@ -428,16 +435,6 @@ function automatic void stat_scene(int step, bit edges = 0);
       end
       default: ;
     endcase
-    if (edges && kind != STAT_DARK) begin
-      int first;
-      int last;
-      first = cfg.t0[c] + $urandom_range(0, 7);
-      last  = cfg.t0[c] + GATE_BINS - 1 - $urandom_range(0, 7);
-      sc.fixed_coarse.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | first);
-      sc.fixed_fine.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | first);
-      sc.fixed_coarse.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | last);
-      sc.fixed_fine.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | last);
-    end
   end
 endfunction
 
@@ -455,9 +452,9 @@ task automatic stat_begin(logic [3:0] irq_enable);
 endtask
 
 // Make the lines of a run, each with its own scene, and start it
-task automatic stat_run(int lines, int step, bit edges = 0);
+task automatic stat_run(int lines, int step);
   for (int i = 0; i < lines; i++) begin
-    stat_scene(step + i, edges);
+    stat_scene(step + i);
     stat_make_line();
   end
   cfg.line_count = lines;
@@ -541,10 +538,10 @@ task automatic test_stat_periods();
       sb.fail($sformatf("masked channel %0d has singles in line %0d", masked, k));
   cfg.mask[masked] = (1 << SPADS) - 1;
 
-  // Periods of one line, with hits in the first and last gate cycles, then
-  // the statistics stopped. The high bytes of the write are ignored.
+  // Periods of one line, then the statistics stopped. The high bytes of
+  // the write are ignored.
   stat_write_period(32'hABCD_0001, 4'b1101);
-  stat_run(2, step + 12, 1);
+  stat_run(2, step + 12);
   for (int i = 1; i <= 2; i++) begin
     stat_wait_lines(12 + i);
     stat_check($sformatf("line %0d of 2", i));
