@@ -92,8 +92,9 @@ testbench.
 
 The scenes mix three kinds of channel. A return channel has a fixed coarse
 peak and a weak return that only some fine shots detect, so its echo is valid
-and seldom saturated. A dark channel has no hits, or has its SPADs masked off.
-A saturating channel sees one or two returns in every shot.
+and seldom saturated, and its coarse shots have a hit in the first and in the
+last gate cycle. A dark channel has no hits, or has its SPADs masked off. A
+saturating channel sees one or two returns in every shot.
 
 ================ ==========================================================================
 Test             What it shows
