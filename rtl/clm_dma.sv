@@ -60,6 +60,9 @@ module clm_dma
   localparam int unsigned ISSUE_PTR_W = $clog2(DMA_OUTSTANDING);
   localparam int unsigned WQ_DEPTH = 3;
   localparam int unsigned WQ_PTR_W = 2;
+  // The queue holds three beats, and its storage spans the whole pointer
+  // range so that the pointers wrap by themselves
+  localparam int unsigned WQ_SLOTS = 1 << WQ_PTR_W;
   localparam int unsigned SETTLE = 4;
   localparam logic [CH_ADDR_W-1:0] LAST_WORD = CH_ADDR_W'(CH_WORDS - 1);
   localparam logic [2:0] AXSIZE = 3'($clog2(BEAT_BYTES));
@@ -69,6 +72,11 @@ module clm_dma
     for (int c = NUM_CH - 1; c >= 0; c--) begin
       if (bits[c]) lowest = CH_W'(c);
     end
+  endfunction
+
+  // A channel index, held at 0 in the one-channel build
+  function automatic logic [CH_W-1:0] chan(logic [CH_W-1:0] ch);
+    return (NUM_CH > 1) ? ch : '0;
   endfunction
 
   // Byte offset of a channel region, 768 * c
@@ -166,7 +174,9 @@ module clm_dma
   logic [      PAGE_W:0] to_page;
 
   assign can_take = (state_r == S_COPY) && !stop_r && next_valid_r && (settle_r == 3'(SETTLE))
-      && ready_r[next_ch_r];
+      && ready_r[chan(
+      next_ch_r
+  )];
   assign to_page = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(next_region_r[11:DMA_ALIGN_W]);
 
   always_ff @(posedge i_clk) begin
@@ -212,7 +222,7 @@ module clm_dma
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      gnt[s]      = req_r[s] && i_rd_gnt[ch_r[s]];
+      gnt[s]      = req_r[s] && i_rd_gnt[chan(ch_r[s])];
       last_gnt[s] = gnt[s] && (word_r[s] == LAST_WORD);
     end
     take[0] = can_take && (!active_r[0] || last_gnt[0]);
@@ -322,7 +332,7 @@ module clm_dma
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      rd_word[s] = i_rd_data[ch_p2_r[s]];
+      rd_word[s] = i_rd_data[chan(ch_p2_r[s])];
       rd_beat[s] = OFF_W'(word_p2_r[s] >> 1);
     end
   end
@@ -618,8 +628,8 @@ module clm_dma
   );
 
   // Output queue, its head drives W
-  logic [WQ_DEPTH-1:0][AXI_DATA_W-1:0] wq_data_r;
-  logic [WQ_DEPTH-1:0]                 wq_last_r;
+  logic [WQ_SLOTS-1:0][AXI_DATA_W-1:0] wq_data_r;
+  logic [WQ_SLOTS-1:0]                 wq_last_r;
   logic [WQ_PTR_W-1:0]                 wq_head_r;
   logic [WQ_PTR_W-1:0]                 wq_tail_r;
   logic [WQ_PTR_W-1:0]                 wq_cnt_nxt;
@@ -646,10 +656,10 @@ module clm_dma
       wq_cnt_r <= wq_cnt_nxt;
       wvalid_r <= (wq_cnt_nxt != '0);
       if (inflight_r) begin
-        wq_tail_r <= (wq_tail_r == WQ_PTR_W'(WQ_DEPTH - 1)) ? '0 : wq_tail_r + 1'b1;
+        wq_tail_r <= wq_tail_r + 1'b1;
       end
       if (w_hs) begin
-        wq_head_r <= (wq_head_r == WQ_PTR_W'(WQ_DEPTH - 1)) ? '0 : wq_head_r + 1'b1;
+        wq_head_r <= wq_head_r + 1'b1;
       end
     end
   end
@@ -854,9 +864,16 @@ module clm_dma
     else $error("clm_dma: read data of stream %0d missing", s);
   end
 
-  a_streams_apart :
+  a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
-      NUM_CH > 1 && req_r[0] && req_r[1] |-> ch_r[0] != ch_r[1])
-  else $error("clm_dma: both streams on one channel");
+      inflight_r && !w_hs |-> 32'(wq_cnt_r) < WQ_DEPTH)
+  else $error("clm_dma: W queue over its depth");
+
+  if (NUM_CH > 1) begin : g_pair_sva
+    a_streams_apart :
+    assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+        req_r[0] && req_r[1] |-> ch_r[0] != ch_r[1])
+    else $error("clm_dma: both streams on one channel");
+  end
 
 endmodule

@@ -24,6 +24,8 @@ module tb_clm_dma;
 
   dma_cfg_t                                      cfg;
   logic                                          arm;
+  logic                                          arm_in;
+  bit                                            arm_while_busy = 0;
   dma_status_t                                   status;
   logic                                          irq_event;
   shot_t                                         shot;
@@ -57,7 +59,7 @@ module tb_clm_dma;
       .i_rst_n        (rst_n),
       .i_port_rst_n   (port_rst_n),
       .i_cfg          (cfg),
-      .i_arm          (arm),
+      .i_arm          (arm_in),
       .o_status       (status),
       .o_irq_event    (irq_event),
       .i_shot         (shot),
@@ -87,6 +89,9 @@ module tb_clm_dma;
       .i_bresp        (bresp)
   );
 
+  // An ARM in every cycle that reads BUSY, the last cycle of a capture included
+  assign arm_in = arm || (arm_while_busy && status.busy === 1'b1);
+
   // Cycle count; a posedge block sees the number of the cycle that ends
   int now = 0;
 
@@ -114,7 +119,9 @@ module tb_clm_dma;
   int refuse_percent = 20;
   int awready_percent = 70;
   int wready_percent = 70;
+  int b_latency_min = 0;
   int b_latency_max = 6;
+  int most_outstanding = 0;
   int err_burst = -1;
   logic [1:0] err_resp = 2'b10;
   bit [NUM_CH-1:0] starve = '0;
@@ -391,7 +398,7 @@ module tb_clm_dma;
           int due;
           void'(w_queue.pop_front());
           w_beat = 0;
-          due = now + 1 + $urandom_range(0, b_latency_max);
+          due = now + 1 + $urandom_range(b_latency_min, b_latency_max);
           if (b_due.size() != 0 && due <= b_due[$]) due = b_due[$] + 1;
           b_wait.push_back(burst);
           b_due.push_back(due);
@@ -447,6 +454,7 @@ module tb_clm_dma;
         aw_queue.push_back(burst);
         w_queue.push_back(burst);
         outstanding++;
+        if (outstanding > most_outstanding) most_outstanding = outstanding;
         if (outstanding > int'(DMA_OUTSTANDING))
           fail($sformatf("%0d bursts outstanding", outstanding));
       end
@@ -723,7 +731,13 @@ module tb_clm_dma;
     schedule_on = 0;
   endtask
 
+  function automatic int min_int(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
   // Scenarios
+  int first_burst;
+
   initial begin
     int seed;
     dma_cfg_t c;
@@ -778,18 +792,20 @@ module tb_clm_dma;
       wait_idle();
     end
 
-    // ARM pulses and new settings during a capture are ignored
+    // ARM and new settings during a capture are ignored, up to the last
+    // cycle that reads BUSY
     c = random_cfg(1);
     arm_capture(c);
+    arm_while_busy = 1;
     repeat (20) begin
       repeat ($urandom_range(1, 60)) @(posedge clk);
-      if (!capturing || total_beats > 24 * $countones(c.mask)) break;
+      if (!capturing) break;
       cfg <= random_cfg(1);
-      arm <= 1'b1;
-      @(posedge clk);
-      arm <= 1'b0;
     end
-    wait_idle();
+    while (capturing) @(posedge clk);
+    arm_while_busy = 0;
+    repeat (5) @(posedge clk);
+    if (status.busy !== 1'b0 || status.done !== 1'b1) fail("ARM while busy started a capture");
 
     // Mask zero
     c = random_cfg(0);
@@ -822,6 +838,19 @@ module tb_clm_dma;
           48 * NUM_CH, span, (NUM_CH > 1) ? 1 : 0, w_bubbles);
       if (span > bound) fail($sformatf("full-speed copy took %0d cycles, bound %0d", span, bound));
     end
+
+    // Slow responses hold the outstanding bursts at their limit
+    b_latency_min = 100;
+    b_latency_max = 200;
+    most_outstanding = 0;
+    c = random_cfg(1);
+    c.mask = '1;
+    first_burst = bursts_accepted;
+    arm_capture(c);
+    wait_idle();
+    if (most_outstanding != min_int(DMA_OUTSTANDING, bursts_accepted - first_burst))
+      fail($sformatf("slow responses reached only %0d bursts outstanding", most_outstanding));
+    b_latency_min   = 0;
 
     // Error responses, then a clean capture
     refuse_percent  = 20;
@@ -874,12 +903,25 @@ module tb_clm_dma;
     arm_capture(c);
     wait_idle();
 
-    // Reset in mid-burst, then an arm in the first cycle out of reset
+    // Reset in mid-burst, then an arm in the first cycle out of reset. The
+    // memory stops taking W beats and then AW, so both valids are held up
+    // into the reset.
     c = random_cfg(1);
     c.mask = '1;
+    wready_percent = 0;
     arm_capture(c);
-    while (!(awvalid === 1'b1 && wvalid === 1'b1) && capturing) @(posedge clk);
+    while (wvalid !== 1'b1 && capturing) @(posedge clk);
+    awready_percent = 0;
+    for (int wait_cycles = 0; wait_cycles < 200; wait_cycles++) begin
+      @(posedge clk);
+      if (awvalid === 1'b1 && wvalid === 1'b1 && wait_cycles > 2) break;
+    end
+    if (awvalid !== 1'b1 || wvalid !== 1'b1)
+      fail("AWVALID and WVALID not both held before the reset");
+    if (!capturing) fail("capture ended before the reset");
     pulse_reset($urandom_range(1, 4));
+    awready_percent = 70;
+    wready_percent  = 70;
     @(posedge clk iff (u_reset.stage_r[0] === 1'b1 && rst_n !== 1'b1));
     origin = now + 40;
     line_base = line_base + 1000;
