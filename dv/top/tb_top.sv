@@ -159,10 +159,16 @@ module tb_top;
   longint access_cycle = -1;
   always @(negedge clk) if (apb.psel === 1'b1 && apb.penable === 1'b1) access_cycle = cycle;
 
-  // Interrupt model, exact for LINE, DMA and STAT. DONE follows BUSY, which
-  // has no port, so the model stops comparing while DONE is enabled. The DMA
-  // bit is left out in the same way while the readout marks it unknown.
+  // Interrupt model, exact for LINE and DMA. DONE follows BUSY, which has no
+  // port, so the model stops comparing while DONE is enabled. The DMA bit is
+  // left out in the same way while the readout marks it unknown. STAT is set
+  // when a line is written into the output FIFO, which the ports do not show
+  // to the cycle. Its bit is known only at settled times, after every line
+  // that could set it has left and before the next line's last gate ends
+  // (stat_irq_next), and neither it nor o_irq is compared in between.
   bit irq_check = 0;
+  bit stat_unknown = 0;
+  bit stat_unknown_before = 0;
   bit irq_compared = 0;
   logic [3:0] irq_status_model = '0;
   logic [3:0] irq_enable_model = '0;
@@ -178,16 +184,19 @@ module tb_top;
       irq_model = 1'b0;
       done_enabled_before = 1'b0;
       line_event_d = 1'b0;
+      stat_unknown = 0;
+      stat_unknown_before = 0;
     end else begin
       logic [3:0] status_next;
       logic [3:0] known;
       logic apb_access;
       bit dma_hidden;
       apb_access = apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1;
-      known = {1'b1, !dma_irq_unknown, 1'b0, 1'b1};
+      known = {!stat_unknown, !dma_irq_unknown, 1'b0, 1'b1};
       dma_hidden = dma_unknown_before || (dma_irq_unknown && irq_enable_model[2]);
 
-      if (irq_check && !irq_enable_model[1] && !done_enabled_before && !dma_hidden) begin
+      if (irq_check && !irq_enable_model[1] && !done_enabled_before && !dma_hidden &&
+          !stat_unknown_before) begin
         irq_compared = 1;
         if (irq !== irq_model)
           sb.fail($sformatf(
@@ -202,6 +211,7 @@ module tb_top;
       irq_model = |(irq_status_model & irq_enable_model);
       done_enabled_before = irq_enable_model[1];
       dma_unknown_before = dma_irq_unknown && irq_enable_model[2];
+      stat_unknown_before = stat_unknown && irq_enable_model[3];
 
       // Register reads against the model, DONE and an unknown DMA aside
       if (irq_check && apb_access && apb.pwrite === 1'b0) begin
@@ -234,7 +244,7 @@ module tb_top;
       if (line_event_d) status_next[0] = 1'b1;
       line_event_d = tvalid === 1'b1 && tready === 1'b1 && tlast === 1'b1;
       if (dma_irq_sets(cycle + 1)) status_next[2] = 1'b1;
-      status_next[3]   = 1'b0;
+      status_next[3] = stat_irq_next(status_next[3], stat_unknown);
       irq_status_model = status_next;
     end
   end
