@@ -244,7 +244,7 @@ module tb_top;
       if (line_event_d) status_next[0] = 1'b1;
       line_event_d = tvalid === 1'b1 && tready === 1'b1 && tlast === 1'b1;
       if (dma_irq_sets(cycle + 1)) status_next[2] = 1'b1;
-      status_next[3] = stat_irq_next(status_next[3], stat_unknown);
+      status_next[3]   = stat_irq_next(status_next[3], stat_unknown);
       irq_status_model = status_next;
     end
   end
