@@ -88,6 +88,10 @@ make -j$(nproc) ci
 | `make synth`       | synthesis and timing of `clm_top` at `SYNTH_BUILD` (default `ch4`)                    |
 | `make synth-full`  | synthesis and timing of `clm_top` in the default build                                |
 | `make synth-units` | synthesis and timing of each unit alone                                               |
+| `make pnr`         | synthesis and layout of `clm_top` at `PNR_BUILD` (default `ch4`), then the pass criteria |
+| `make netlist-test` | `top_line` on the synthesized netlist at `PNR_BUILD`                                 |
+| `make netlist-reset` | the synthesized netlist from an unknown state through reset                         |
+| `make eqcheck`     | the routed netlist of the last `make pnr` against its RTL                             |
 
 A subset runs with `TESTS`, `BUILDS` and `SIMS`, for example
 `make test TESTS=top_line BUILDS=ch1 SIMS=verilator`. The simulators are
@@ -101,6 +105,30 @@ per test, build and simulator, and closes with the line `N passed, N failed`.
 Known failures are listed in `dv/known_failures.txt`. They still run and are
 reported as XFAIL, and a listed test that passes fails the run, so the list
 stays current. The list is empty today.
+
+## Layout
+
+`make pnr` synthesizes `clm_top` at four channels and hands the netlist to
+the stock OpenROAD flow on ASAP7, run by the router, with the settings of
+`syn/config.mk` and the constraints of `syn/clm_top.sdc`. The coarse
+histogram banks are `fakeram7_128x64` macros, and the burst buffer of the
+readout, the one FIFO over 4,096 bits, is two `fakeregfile_128x64` macros
+side by side. Setup and hold are timed at the slow (WC) and the fast (BC)
+corner.
+The script `syn/check_layout.py` then reads the flow's reports and passes
+the layout only if every net is routed, the router reports no DRC
+violation, no setup or hold slack is negative at either corner at 384 MHz,
+and every port has a minimum and a maximum delay. A missing or unreadable
+report, a crash or a time-out fails it.
+
+We lay out the block whole at four channels, the size the requirements ask
+for. At 247k cells it is far past the 40,000 at which a block may be taken
+unit by unit or at a reduced size, but the router takes it whole in about
+20 minutes on four or five cores, so there was no need to split it. The
+16-channel default build is synthesized and timed only (`make synth-full`).
+`make pnr` runs outside the per-landing CI, because of its run time and
+its 3.5 GB of memory. The port delays of the SDC are our assumption of the
+integration, and the file gives the reasons.
 
 ## Measured results
 
@@ -122,10 +150,16 @@ seed per test.
 | One increment per accept in the coarse accumulator, across bank swaps | proof | proved by k-induction, depth 16, one tracked bin, one-word RAM model | `make formal` |
 | One increment per accept in every fine bin of each zone that holds it, across buffer swaps | proof | proved by k-induction, depth 3, one tracked bin | `make formal` |
 | Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser | `make formal` |
-| Planted faults | 30, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Planted faults | 30, at most two waived | 40 rows (30 drawn, 2 left with their lines, 12 added by a later draw), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.3 % of lines (1680 of 1691), 99.1 % of branches (1258 of 1269), no exclusion | `make coverage` |
-| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +44 ps estimated with wires, +63 ps ideal clock, 770k cells | `make synth-full` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +64 ps estimated, +143 ps ideal clock, 230k cells | `make synth` |
+| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +50 ps estimated with wires, +48 ps ideal clock, 810k cells | `make synth-full` |
+| Hold at the fast corner after synthesis, default build | reported | -14.0 ps, TNS -617 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +25 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
+| Hold at the fast corner after synthesis, ch4 | reported | -3.5 ps, TNS -456 ps (ideal clock, no wires, before the layout's hold repair) | `make synth` |
+| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | FAILED: 68 router DRC violations, and no timing after routing (see the known issues) | `make pnr` |
+| Routed netlist against the RTL, ch4 | proof | not run on the current RTL, because its layout failed | `make eqcheck` |
+| Synthesized netlist, ch4 | `top_line` passes | passed, 16 records bit-exact to the model, from an unknown state | `make netlist-test` |
+| Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
 A full `make ci` took 26 to 38 minutes on eight cores, most of it in
 Verilator builds (704 test runs and the coverage run).
@@ -140,13 +174,34 @@ Verilator builds (704 test runs and the coverage run).
   whether or not the bank is readable, and with no release input its lost
   flag pulses about every other line, so the readout unit must follow
   `o_bank_readable` itself.
-- Place and route (`make pnr`), the equivalence check of a routed netlist,
-  and the gate-level test of the synthesized netlist have not been run.
-  Synthesis times setup at the slow corner only, and hold and the fast
-  corner are not checked. The port delays in `syn/clm_top.sdc` (a fifth of
-  the period on each side) are our own assumption. At 230k cells even the
-  4-channel build is far past the size that the router takes whole, so a
-  layout will have to go unit by unit or at one channel.
+- `make pnr` fails on the current RTL. The router ends with 68 DRC
+  violations on M4 and V4 (spacing, end-of-line and shorts), all along one
+  vertical line at x = 133 um near the top edge of the die, where it reports
+  pins or wires hemmed in by obstructions or supply wires. The shorts then
+  stop the final report in extraction (RCX-0577), so there is no timing
+  after routing. The layout of the RTL before the zone finder and the
+  ranging lane were split into stages passed every criterion: all 278,881
+  nets routed, no DRC violation, setup +288 ps (WC) and +926 ps (BC), hold
+  +40 ps (WC) and +6.4 ps (BC), every one of the 878 ports with a minimum
+  and a maximum delay, and the routed netlist proved equal to its RTL. A
+  wider `MACRO_PLACE_HALO` or a lower `PLACE_DENSITY` are the first things
+  to try, and neither has been run.
+- The layout is made at four channels only. The 16-channel default build
+  is synthesized and timed but not laid out, and its hold after synthesis
+  is short by 14.0 ps (TNS -617 ps) with ideal clocks, which the layout's
+  hold repair would have to pad.
+- The port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
+  50 ps minimum at the inputs, -20 ps at the outputs) are our own
+  assumption of the integration. In the last layout that passed, the worst
+  setup path was the APB read from `i_paddr` to `o_prdata`, which has no
+  register, so its +288 ps rest on that assumption.
+- The netlist test checks the ports alone (records, register reads and
+  the laser), because the netlist keeps none of the internal access points
+  of the verification access table. Only `top_line` runs on the netlist.
+- The equivalence proof treats an x of the RTL as a free value
+  (`golden_x: dont_care`), because the RTL can read past the end of three
+  circular buffers (the synthesis lint warnings below). The netlist may
+  give any value there.
 - The test plan's cover points are not written as covergroups, so coverage
   is measured on lines and branches only.
 - The record packer's beat order is only checked to depth 12, which covers
@@ -163,10 +218,13 @@ Verilator builds (704 test runs and the coverage run).
   must follow any change of that register. The front end's 3-cycle latency,
   part of the 9 cycles from the gate end to the last tap word that the bound
   takes, is not proved. The test plan gives what each proof abstracts.
-- Mutants: no line of `clm_coinc`, `clm_out` or `clm_rng` was drawn, so the
-  draw says nothing about their tests. Row m11 is waived on an argument about
-  the tap protocol that the equivalence checker could not prove, and m25
-  (the zone set loads two cycles later, inside the bound) is waived as well.
+- Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
+  have two rows each from a later draw. Row m11 is waived on an argument
+  about the tap protocol that the equivalence checker could not prove, and
+  m25 (the zone set loads two cycles later, inside the bound) is waived as
+  well. Rows m14 and m30 of `clm_regs` left the table because the register
+  block was extended and their lines are gone. The mutants run with the
+  simulator only, each in its own build.
 - The 640-cycle record bound holds in every shipped build. By the design's
   own estimate, a build of more than 24 channels with three zones would miss
   it.
