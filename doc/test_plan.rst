@@ -247,9 +247,9 @@ emitted one bin a cycle since the second cycle after word 0, and names the
 serialiser's step count (``step_r``) for it. Without this lemma the engine had
 not finished after 40 minutes. The bound of 151 cycles takes word 95 to come
 at most 9 cycles after the end of the gate, as the stream timing in the
-design description gives it, which makes 160 cycles from the gate end. Of that path, the
-detector's 3 cycles and the accumulator's 3 cycles from the last beat of a
-word to its tap are proved. The front end's 3 cycles are not.
+design description gives it, which makes 160 cycles from the gate end. Of
+that path, the detector's 3 cycles and the accumulator's 3 cycles from the
+last beat of a word to its tap are proved. The front end's 3 cycles are not.
 
 Planted faults
 --------------
