@@ -6,3 +6,4 @@ dv/top/clm_tb_apb_if.sv
 dv/top/clm_tb_laser_mon.sv
 dv/top/clm_tb_axis_sink.sv
 dv/top/tb_top.sv
+-f dv/cover/files.f

@@ -1,0 +1,22 @@
+// Cover points of the record packer
+module clm_cover_out
+  import clm_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_tvalid,
+    input logic i_tready,
+    input logic i_tlast
+);
+
+  c_stall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_tvalid && !i_tready);
+
+  c_stall_last :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_tvalid && !i_tready && i_tlast);
+
+  c_stall_long :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_tvalid && !i_tready) [*4] ##1 (i_tvalid && i_tready));
+
+endmodule
