@@ -41,7 +41,7 @@ VLT_COMPILE := $(VLT_DPI) && verilator --binary --assert --timing -Wno-fatal \
 export CLM_SIM_verilator_COMPILE := $(VLT_COMPILE)
 export CLM_SIM_verilator_RUN := {obj}/sim +verilator+rand+reset+2 \
   +verilator+seed+{seed} {plusargs}
-export CLM_SIM_coverage_COMPILE := $(VLT_COMPILE) --coverage-line
+export CLM_SIM_coverage_COMPILE := $(VLT_COMPILE) --coverage-line --coverage-user
 export CLM_SIM_coverage_RUN := {obj}/sim +verilator+rand+reset+2 \
   +verilator+seed+{seed} +verilator+coverage+file+{work}/coverage.dat \
   {plusargs}
@@ -135,7 +135,9 @@ $(FORMAL_TARGETS): formal-%: $(FORMAL_ROOT)/%.sby
 mutants:
 	@python3 dv/mutants/run.py --jobs 4 $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)')
 
-# Line and branch coverage of the top-level tests, default build
+# Line and branch coverage of the top-level tests, default build, and the
+# cover points of dv/cover. Only the line and branch floor fails the target,
+# and a missed cover point is listed.
 coverage:
 	@rm -rf $(OUT)/coverage
 	@status=0; \
@@ -156,6 +158,15 @@ coverage:
 	         printf "branch coverage %.1f%% (%d of %d)\n", branch_pct, branches_hit, branches; \
 	         if (line_pct < least || branch_pct < least) { printf "coverage: below %d%%\n", least; exit 1 } }' \
 	  $(OUT)/coverage/merged.info || status=1; \
+	awk -F'[:,]' \
+	  '/^SF:/ { file = $$2; rtl = (file ~ /(^|\/)rtl\//) } \
+	   rtl && /^DA:/ && $$3 == 0 { print file ":" $$2 ": line not run" } \
+	   rtl && /^BRDA:/ && ($$5 == "-" || $$5 == 0) { print file ":" $$2 ": branch " $$4 " not taken" }' \
+	  $(OUT)/coverage/merged.info > $(OUT)/coverage/missed.txt || status=1; \
+	echo "missed RTL lines and branches are listed in $(OUT)/coverage/missed.txt"; \
+	python3 dv/cover/cover_report.py $$(find $(OUT)/coverage -name coverage.dat) \
+	  > $(OUT)/coverage/cover_points.txt || status=1; \
+	cat $(OUT)/coverage/cover_points.txt; \
 	exit $$status
 
 clean:
