@@ -98,6 +98,76 @@ clm_out_order                    Beats in channel and echo order, TLAST on the l
                                  payload of one tracked slot
 ================================ =========================================================== ==============
 
+Cover points
+------------
+
+The corner cases of the specification and the hard cases of each unit are
+written as cover points in ``dv/cover``. Each unit gets a small module of
+covergroups and cover properties, bound into it from the top-level file list,
+so no RTL file names them. Every instance of a unit adds to the same points,
+so a point is hit when any channel or lane reaches it. ``make coverage``
+builds the top-level tests in Verilator with user coverage on and lists every
+point with its count next to the line and branch figures. A missed point does
+not fail the target, and each one is listed with the known issues in the
+README. A coverage file that the report cannot read fails the target.
+
+A covergroup point has one bin per value or range named in the table, and a
+cover property counts the cycles in which it holds.
+
+======================================== ======================================================== ============
+Point                                    What it shows                                            Sampled in
+======================================== ======================================================== ============
+cg_fe.cp_shift                           A gate started at each of the eight sub-bin shifts of    clm_fe
+                                         phase plus T0
+clm_cover_fe.c_t0_prev_cycle             A hit moved by T0 into the previous gate cycle           clm_fe
+clm_cover_fe.c_blank_return              A hit of an enabled SPAD removed by blanking             clm_fe
+cg_coinc.cp_sub                          An accept at each of the eight sub-phases                clm_coinc
+cg_coinc.cp_n                            Accepts at N of 1, of 2 to SPADS - 1 and of SPADS        clm_coinc
+cg_coinc.cp_holdoff                      Accepts at holdoff 8, 9 to 31 and 32                     clm_coinc
+cg_coinc.cp_window                       Accepts at a window of 2, of 3 to WIN_MAX - 1 and of     clm_coinc
+                                         WIN_MAX
+clm_cover_coinc.c_window_straddle        An accept that counts a hit of the previous cycle        clm_coinc
+clm_cover_coinc.c_accept_back_to_back    Accepts in two consecutive cycles                        clm_coinc
+clm_cover_coinc.c_cnt_clr_accept         A counter clear in the cycle of an accept                clm_coinc
+cg_peak.cp_zones                         Zone decisions with 0 to ZONES valid zones               clm_peak
+clm_cover_peak.c_zone_clip_first         A valid zone that starts before the first coarse bin     clm_peak
+clm_cover_peak.c_zone_clip_last          A valid zone that ends past the last coarse bin          clm_peak
+clm_cover_peak.c_close_suppressed        A peak less than MIN_SEP after the leading peak, passed  clm_peak
+                                         over
+clm_cover_peak.c_zones_min_sep           Two valid zones exactly MIN_SEP apart                    clm_peak
+cg_lane.cp_groups                        Ambient guard groups usable: none, the first, the        clm_rng_lane
+                                         second, both
+cg_lane.cp_offset                        Centroid numerator negative, zero and positive           clm_rng_lane
+clm_cover_lane.c_saturated_echo          A valid echo flagged saturated                           clm_rng_lane
+clm_cover_lane.c_invalid_echo_valid_zone An invalid echo of a valid zone, with no peak or no      clm_rng_lane
+                                         signal
+clm_cover_seq.c_credit_hold              A line start held because the output buffer lacks room,  clm_seq
+                                         so the laser is held
+clm_cover_seq.c_apply_running            An apply at a line boundary while EN is set              clm_seq
+clm_cover_out.c_stall                    The stream held with TVALID high and TREADY low          clm_out
+clm_cover_out.c_stall_last               The last beat of a line held                             clm_out
+clm_cover_out.c_stall_long               Four stalled cycles followed by a transfer               clm_out
+clm_cover_regs.c_pslverr                 An access answered with PSLVERR                          clm_regs
+clm_cover_regs.c_write_in_apply          A register write in the apply cycle                      clm_regs
+clm_cover_regs.c_w1c_clear_collide       An IRQ_STATUS clear in the cycle of the event it clears  clm_regs
+cg_regs.cp_w1c_collide                   An IRQ_STATUS write in the cycle of a LINE, DONE, DMA or clm_regs
+                                         STAT event
+clm_cover_regs.c_arm_busy                An ARM written while the readout is busy, and ignored    clm_regs
+cg_dma.cp_end                            A capture ending done, with SLVERR, with DECERR and with clm_dma
+                                         an overrun
+cg_dma.cp_len                            Bursts of 1, of 2 to 15 and of 16 beats                  clm_dma
+clm_cover_dma.c_split_4k                 A burst shortened to end at a 4 KB boundary              clm_dma
+clm_cover_dma.c_outstanding_full         Eight bursts outstanding                                 clm_dma
+clm_cover_dma.c_aw_stall                 AWVALID held while AWREADY is low                        clm_dma
+clm_cover_dma.c_zero_mask                A capture armed with an empty channel mask               clm_dma
+clm_cover_stat.c_period_end              A line that completes a statistics period                clm_stat
+clm_cover_stat.c_noret_alarm             A NORET alarm raised                                     clm_stat
+clm_cover_stat.c_sat_alarm               A SAT alarm raised                                       clm_stat
+clm_cover_stat.c_alarm_clear             An alarm cleared by its W1C write                        clm_stat
+clm_cover_stat.c_restart_mid_period      A restart with lines of the period already counted       clm_stat
+clm_cover_stat.c_period_zero             A line written with STAT_PERIOD at 0                     clm_stat
+======================================== ======================================================== ============
+
 Planted faults
 --------------
 
