@@ -30,18 +30,23 @@ bind clm_coinc clm_cover_coinc u_cover (
 );
 
 bind clm_peak clm_cover_peak u_cover (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_cfg       (i_cfg),
-    .i_zone_load (o_zone_load),
-    .i_zones     (o_zones),
-    .i_cand_valid(a_valid_r),
-    .i_cand_peak (a_r.y != '0),
-    .i_cand_lead (new_lead),
-    .i_cand_far  (in_suffix)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_cfg      (i_cfg),
+    .i_zone_load(o_zone_load),
+    .i_zones    (o_zones)
 );
 
-bind clm_rng_lane clm_cover_lane u_cover (
+bind clm_peak_sel clm_cover_peak_sel u_cover (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(i_valid),
+    .i_peak (i_peak.y != '0),
+    .i_lead (new_lead),
+    .i_far  (in_suffix)
+);
+
+bind clm_rng_stage_b clm_cover_lane u_cover (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_amb_step   (b_busy_r && (b_step_r == 4'd0) && !b_sum_r.inv),

@@ -6,11 +6,7 @@ module clm_cover_peak
     input logic      i_rst_n,
     input cfg_t      i_cfg,
     input logic      i_zone_load,
-    input zone_set_t i_zones,
-    input logic      i_cand_valid,
-    input logic      i_cand_peak,
-    input logic      i_cand_lead,
-    input logic      i_cand_far
+    input zone_set_t i_zones
 );
 
   // Zones reaching past either end of the gate
@@ -61,10 +57,6 @@ module clm_cover_peak
 
   c_zone_clip_last :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_zone_load && clip_last);
-
-  c_close_suppressed :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cand_valid && i_cand_peak && !i_cand_lead && !i_cand_far);
 
   c_zones_min_sep :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_zone_load && at_min_sep);

@@ -2,6 +2,7 @@ dv/cover/clm_cover_top.sv
 dv/cover/clm_cover_fe.sv
 dv/cover/clm_cover_coinc.sv
 dv/cover/clm_cover_peak.sv
+dv/cover/clm_cover_peak_sel.sv
 dv/cover/clm_cover_lane.sv
 dv/cover/clm_cover_seq.sv
 dv/cover/clm_cover_out.sv
