@@ -112,14 +112,18 @@ not fail the target, and each one is listed with the known issues in the
 README. A coverage file that the report cannot read fails the target.
 
 A covergroup point has one bin per value or range named in the table, and a
-cover property counts the cycles in which it holds.
+cover property counts the cycles in which it holds. Every flop starts random,
+and the units can run one cycle from that state before the staged reset
+reaches them, so we zero every count (lines and branches too) in the first
+cycle of internal reset.
 
-======================================== ======================================================== ============
+======================================== ======================================================== ===============
 Point                                    What it shows                                            Sampled in
-======================================== ======================================================== ============
+======================================== ======================================================== ===============
 cg_fe.cp_shift                           A gate started at each of the eight sub-bin shifts of    clm_fe
                                          phase plus T0
-clm_cover_fe.c_t0_prev_cycle             A hit moved by T0 into the previous gate cycle           clm_fe
+clm_cover_fe.c_t0_prev_cycle             A hit moved into the previous gate cycle by the sub-bin  clm_fe
+                                         shift of phase plus T0
 clm_cover_fe.c_blank_return              A hit of an enabled SPAD removed by blanking             clm_fe
 cg_coinc.cp_sub                          An accept at each of the eight sub-phases                clm_coinc
 cg_coinc.cp_n                            Accepts at N of 1, of 2 to SPADS - 1 and of SPADS        clm_coinc
@@ -132,14 +136,14 @@ clm_cover_coinc.c_cnt_clr_accept         A counter clear in the cycle of an acce
 cg_peak.cp_zones                         Zone decisions with 0 to ZONES valid zones               clm_peak
 clm_cover_peak.c_zone_clip_first         A valid zone that starts before the first coarse bin     clm_peak
 clm_cover_peak.c_zone_clip_last          A valid zone that ends past the last coarse bin          clm_peak
-clm_cover_peak.c_close_suppressed        A peak less than MIN_SEP after the leading peak, passed  clm_peak
+clm_cover_peak.c_close_suppressed        A peak less than MIN_SEP after the leading peak, passed  clm_peak_sel
                                          over
 clm_cover_peak.c_zones_min_sep           Two valid zones exactly MIN_SEP apart                    clm_peak
-cg_lane.cp_groups                        Ambient guard groups usable: none, the first, the        clm_rng_lane
+cg_lane.cp_groups                        Ambient guard groups usable: none, the first, the        clm_rng_stage_b
                                          second, both
-cg_lane.cp_offset                        Centroid numerator negative, zero and positive           clm_rng_lane
-clm_cover_lane.c_saturated_echo          A valid echo flagged saturated                           clm_rng_lane
-clm_cover_lane.c_invalid_echo_valid_zone An invalid echo of a valid zone, with no peak or no      clm_rng_lane
+cg_lane.cp_offset                        Centroid numerator negative, zero and positive           clm_rng_stage_b
+clm_cover_lane.c_saturated_echo          A valid echo flagged saturated                           clm_rng_stage_b
+clm_cover_lane.c_invalid_echo_valid_zone An invalid echo of a valid zone, with no peak or no      clm_rng_stage_b
                                          signal
 clm_cover_seq.c_credit_hold              A line start held because the output buffer lacks room,  clm_seq
                                          so the laser is held
@@ -166,7 +170,7 @@ clm_cover_stat.c_sat_alarm               A SAT alarm raised                     
 clm_cover_stat.c_alarm_clear             An alarm cleared by its W1C write                        clm_stat
 clm_cover_stat.c_restart_mid_period      A restart with lines of the period already counted       clm_stat
 clm_cover_stat.c_period_zero             A line written with STAT_PERIOD at 0                     clm_stat
-======================================== ======================================================== ============
+======================================== ======================================================== ===============
 
 Planted faults
 --------------
