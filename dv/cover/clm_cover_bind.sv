@@ -1,10 +1,5 @@
 // Cover points bound into the units
 
-bind clm_top clm_cover_top u_cover (
-    .i_clk  (i_clk),
-    .i_rst_n(rst_n)
-);
-
 bind clm_fe clm_cover_fe u_cover (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),

@@ -1,4 +1,3 @@
-dv/cover/clm_cover_top.sv
 dv/cover/clm_cover_fe.sv
 dv/cover/clm_cover_coinc.sv
 dv/cover/clm_cover_peak.sv
