@@ -112,10 +112,12 @@ not fail the target, and each one is listed with the known issues in the
 README. A coverage file that the report cannot read fails the target.
 
 A covergroup point has one bin per value or range named in the table, and a
-cover property counts the cycles in which it holds. Every flop starts random,
-and the units can run one cycle from that state before the staged reset
-reaches them, so we zero every count (lines and branches too) in the first
-cycle of internal reset.
+cover property counts the cycles in which it holds. Counts start at time zero.
+Every flop starts random, so a clocked block can run one cycle from that state
+before the staged reset reaches it, and a line or branch taken only then
+counts as reached. We keep that cycle, because Verilator counts many
+combinational blocks only once, when they settle at time zero, and zeroing the
+counts at reset marks those blocks as never run.
 
 ======================================== ======================================================== ===============
 Point                                    What it shows                                            Sampled in
