@@ -84,7 +84,7 @@ make -j$(nproc) ci
 | `make formal`      | every proof `dv/formal/*/*.sby`                                                       |
 | `make mutants`     | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the tree           |
 | `make ci`          | lint, elab, formal, mutants and coverage, then test                                   |
-| `make coverage`    | line and branch coverage of the top-level tests in the default build, at least 90 %  |
+| `make coverage`    | line and branch coverage of the top-level tests in the default build, at least 90 %, and the test plan's cover points, hit and missed |
 | `make synth`       | synthesis and timing of `clm_top` at `SYNTH_BUILD` (default `ch4`)                    |
 | `make synth-full`  | synthesis and timing of `clm_top` in the default build                                |
 | `make synth-units` | synthesis and timing of each unit alone                                               |
@@ -120,7 +120,8 @@ seed per test.
 | Stream held stable under backpressure, closed after a port reset (record packer, 2 channels) | proof | proved (property-directed reachability) | `make formal` |
 | Beat order, TLAST and payload of the record packer | proof | bounded check to depth 12 only, about one line | `make formal` |
 | Planted faults | 30, at most two waived | 40 rows (30 drawn, 2 left with their lines, 12 added by a later draw), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.3 % of lines (1680 of 1691), 99.1 % of branches (1258 of 1269), no exclusion | `make coverage` |
+| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 96.6 % of lines (2134 of 2210), 95.8 % of branches (1082 of 1130), no exclusion, `clm_dma` 272 of 323 lines and 143 of 173 branches | `make coverage` |
+| Cover points of the test plan, top-level tests, default build | every point listed | 51 of 76 bins hit, the missed ones under known issues | `make coverage` |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +44 ps estimated with wires, +63 ps ideal clock, 770k cells | `make synth-full` |
 | Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +64 ps estimated, +143 ps ideal clock, 230k cells | `make synth` |
 
@@ -144,8 +145,23 @@ Verilator builds (704 test runs and the coverage run).
   the period on each side) are our own assumption. At 230k cells even the
   4-channel build is far past the size that the router takes whole, so a
   layout will have to go unit by unit or at one channel.
-- The test plan's cover points are not written as covergroups, so coverage
-  is measured on lines and branches only.
+- `make coverage` misses 25 of the 76 cover point bins of the test plan,
+  all in behaviour that no top-level test drives yet. The histogram readout
+  is never armed, so every `cg_dma` bin and `clm_cover_dma` point and
+  `c_arm_busy` are missed. No statistics period ends and no alarm is raised
+  (`c_period_end`, `c_noret_alarm`, `c_sat_alarm`, `c_alarm_clear`,
+  `c_restart_mid_period`). No top-level test makes an unmapped access,
+  writes a register in the apply cycle or clears IRQ_STATUS or the counters
+  in the cycle of their event (`c_pslverr`, `c_write_in_apply`,
+  `c_w1c_clear_collide`, every `cg_regs.cp_w1c_collide` bin,
+  `c_cnt_clr_accept`). The register testbench drives the register cases at
+  unit level, but its runs are not part of the coverage run.
+- Verilator's line coverage counts many combinational blocks only once, when
+  they settle at time zero, so such a line counts as run whether or not a
+  test ever changes its inputs. Counts also start before the staged reset
+  reaches the units, while every flop still holds its random start value.
+  Both make the line and branch figures higher than what the tests drive.
+  In the readout, most lines count as run although no capture is armed.
 - The proofs of a single increment per accept across bank swaps and of the
   zone-decision bound are not written, and the record packer's beat order
   is only checked to depth 12, which covers about one line and no buffer
