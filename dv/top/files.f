@@ -7,3 +7,4 @@ dv/top/clm_tb_laser_mon.sv
 dv/top/clm_tb_axis_sink.sv
 dv/top/clm_tb_axi_mem.sv
 dv/top/tb_top.sv
+-f dv/cover/files.f
