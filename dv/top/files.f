@@ -8,3 +8,6 @@ dv/top/clm_tb_axis_sink.sv
 dv/top/clm_tb_axi_mem.sv
 dv/top/tb_top.sv
 -f dv/cover/files.f
+dv/sva/clm_chist_sva.sv
+dv/sva/clm_fhist_sva.sv
+dv/sva/clm_peak_sva.sv

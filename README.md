@@ -147,6 +147,9 @@ seed per test.
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
 | Stream held stable under backpressure, closed after a port reset (record packer, 2 channels) | proof | proved (property-directed reachability) | `make formal` |
 | Beat order, TLAST and payload of the record packer | proof | bounded check to depth 12 only, about one line | `make formal` |
+| One increment per accept in the coarse accumulator, across bank swaps | proof | proved by k-induction, depth 16, one tracked bin, one-word RAM model | `make formal` |
+| One increment per accept in every fine bin of each zone that holds it, across buffer swaps | proof | proved by k-induction, depth 3, one tracked bin | `make formal` |
+| Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser | `make formal` |
 | Planted faults | 30, at most two waived | 40 rows (30 drawn, 2 left with their lines, 12 added by a later draw), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 96.6 % of lines (2134 of 2210), 95.8 % of branches (1082 of 1130), no exclusion, `clm_dma` 272 of 323 lines and 143 of 173 branches | `make coverage` |
 | Cover points of the test plan, top-level tests, default build | every point listed | 51 of 76 bins hit, the missed ones under known issues | `make coverage` |
@@ -234,6 +237,20 @@ Verilator builds (704 test runs and the coverage run).
   the beat order against the model. The packer's own
   concurrent assertions are not part of its proof, because the proof tool
   reads it with assertions ignored.
+- The record packer's beat order is only checked to depth 12, which covers
+  about one line and no buffer wrap. The testbenches check the beat order
+  against the model. The packer's own concurrent assertions are not part of
+  its proof, because the proof tool reads it with assertions ignored, and the
+  concurrent versions of the detector and packer properties in their proof
+  harnesses are not run by any simulation.
+- The accumulator proof lets the words of a gate come in any order, because
+  the gate length is fixed at 768 cycles in the package and a proof cannot
+  shorten it. A build parameter for the gate length would let it run on the
+  real word order at a small size. The zone-finder bound is proved with one
+  lemma that names the bin serialiser's step count (`step_r`), so the lemma
+  must follow any change of that register. The front end's 3-cycle latency,
+  part of the 9 cycles from the gate end to the last tap word that the bound
+  takes, is not proved. The test plan gives what each proof abstracts.
 - Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
   have two rows each from a later draw. Row m11 is waived on an argument
   about the tap protocol that the equivalence checker could not prove, and
