@@ -34,13 +34,6 @@ module clm_out
 
   localparam int unsigned BANK_ADDR_W = $clog2(2 * bank_line(0));
 
-  // Each bank is rounded up to a power of two words, so that no address of
-  // its width can pass the end. Only builds whose bank holds a number of
-  // beats that is not a power of two (three zones) carry unused words.
-  function automatic int unsigned bank_depth(int unsigned bank);
-    return 2 ** $clog2(2 * bank_line(bank));
-  endfunction
-
   // Slot of a beat in stream order and its address in its bank
   function automatic logic [SLOT_W-1:0] slot_of(logic parity, logic [CH_W-1:0] chan,
                                                 logic [1:0] echo);
@@ -158,16 +151,20 @@ module clm_out
   logic                         inflight_bank_r;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    // Each bank is rounded up to a power of two words, so that no address of
+    // its width can pass the end. With three zones this leaves unused words.
+    localparam int unsigned DEPTH = 2 ** $clog2(2 * bank_line(bank));
+
     clm_ram_1r1w #(
-        .DEPTH(bank_depth(bank)),
+        .DEPTH(DEPTH),
         .WIDTH(BEAT_W)
     ) u_ram (
         .i_clk  (i_clk),
         .i_we   (wr_en_r[bank]),
-        .i_waddr(wr_addr_r[bank][$clog2(bank_depth(bank))-1:0]),
+        .i_waddr(wr_addr_r[bank][$clog2(DEPTH)-1:0]),
         .i_wdata(wr_beat_r[bank]),
         .i_re   (issue && rd_bank == bank[0]),
-        .i_raddr(rd_addr[$clog2(bank_depth(bank))-1:0]),
+        .i_raddr(rd_addr[$clog2(DEPTH)-1:0]),
         .o_rdata(bank_data[bank])
     );
   end
