@@ -13,9 +13,10 @@ Build parameters
 
 The build parameters are set by the macros ``CLM_NUM_CH``, ``CLM_SPADS``,
 ``CLM_WIN_MAX`` and ``CLM_ZONES`` and can be read back from the ``BUILD``
-register. Every target of this specification is met inside the ranges below,
-and ``clm_top`` refuses any other build at elaboration with an error that
-names the parameter.
+register. The design is meant to meet every target of this specification in
+any build inside the ranges below, and ``clm_top`` refuses any other build at
+elaboration with an error that names the parameter. Only the shipped builds
+are tested.
 
 ========= ======= ============== ======= =======================================
 Parameter Default Shipped builds Range   Meaning
@@ -578,30 +579,30 @@ enabled, so it rises in the cycle after a bit and its enable are both set.
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
-================================================ ================================================
-Case                                             Outcome
-================================================ ================================================
+================================================= ================================================
+Case                                              Outcome
+================================================= ================================================
 APB write to a staged register in the apply cycle The active copy gets the clamped value from before the write. In staging, the written byte lanes take the written bytes and the others the clamped value.
-UPDATE written in the apply cycle                The apply happens and UPDATE stays pending for the next one.
-IRQ_STATUS bit cleared as its event recurs       The event wins and the bit stays set.
-CNT_CLR while a counter counts                   The clear wins and that cycle's count is lost.
-Register written in mid-gate                     Only staging changes, so the gate is not affected.
-EN written 0 in mid-line                         The line completes with all its records.
-EN written 0 and then 1 within one line          The line completes, and the run continues at the next slot.
+UPDATE written in the apply cycle                 The apply happens and UPDATE stays pending for the next one.
+IRQ_STATUS bit cleared as its event recurs        The event wins and the bit stays set.
+CNT_CLR while a counter counts                    The clear wins and that cycle's count is lost.
+Register written in mid-gate                      Only staging changes, so the gate is not affected.
+EN written 0 in mid-line                          The line completes with all its records.
+EN written 0 and then 1 within one line           The line completes, and the run continues at the next slot.
 ARM written while DMA_STATUS.BUSY reads 1         Ignored, and the running capture goes on. This includes an ARM in the last cycle of a capture.
-ARM with DMA_MASK of zero                        No transfer. DONE with ERR 0 reads from the second cycle after the access phase, with the DMA interrupt.
-ARM in the cycle a channel's bank completes      The captured line is chosen by its last coarse shot, so the bank completing changes nothing.
-DMA_BASE or DMA_MASK written during a capture    The capture keeps the values taken at its arm.
-DMA_STATUS read in the cycle it changes          The read returns the value before the change.
-Error response and overrun in the same cycle     The error response decides ERR and DMA_ADDR.
-Accumulator and readout on one coarse bank       The accumulator wins, and the readout waits for a free cycle.
-STAT_PERIOD written                              The period restarts. From the cycle after the access phase the line count and the period counts are zero, and a line written in that cycle counts in the new period. A line written in the access phase itself belongs to the old period, so it is dropped with it unless it completes it.
-Period end in the cycle of a snapshot read       The read returns the old snapshot.
-Period end in the cycle of CNT_CLR               Independent. CNT_CLR clears only SINGLES and ACCEPTS.
-Period end in the cycle STAT_PERIOD is written   The period ends with its snapshot and interrupt, and the restart follows.
-Alarm raised in the cycle its bit is cleared     The alarm wins and the bit stays set.
-Event in the cycle its period count restarts     Counts wait in per-line counts until their line is written, so a restart or period end never loses or splits a line.
-================================================ ================================================
+ARM with DMA_MASK of zero                         No transfer. DONE with ERR 0 reads from the second cycle after the access phase, with the DMA interrupt.
+ARM in the cycle a channel's bank completes       The captured line is chosen by its last coarse shot, so the bank completing changes nothing.
+DMA_BASE or DMA_MASK written during a capture     The capture keeps the values taken at its arm.
+DMA_STATUS read in the cycle it changes           The read returns the value before the change.
+Error response and overrun in the same cycle      The error response decides ERR and DMA_ADDR.
+Accumulator and readout on one coarse bank        The accumulator wins, and the readout waits for a free cycle.
+STAT_PERIOD written                               The period restarts. From the cycle after the access phase the line count and the period counts are zero, and a line written in that cycle counts in the new period. A line written in the access phase itself belongs to the old period, so it is dropped with it unless it completes it.
+Period end in the cycle of a snapshot read        The read returns the old snapshot.
+Period end in the cycle of CNT_CLR                Independent. CNT_CLR clears only SINGLES and ACCEPTS.
+Period end in the cycle STAT_PERIOD is written    The period ends with its snapshot and interrupt, and the restart follows.
+Alarm raised in the cycle its bit is cleared      The alarm wins and the bit stays set.
+Event in the cycle its period count restarts      Counts wait in per-line counts until their line is written, so a restart or period end never loses or splits a line.
+================================================= ================================================
 
 Error and limit cases
 ---------------------
