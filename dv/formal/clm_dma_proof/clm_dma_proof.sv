@@ -8,17 +8,17 @@
 module clm_dma_proof
   import clm_pkg::*;
 (
-    input logic                             i_clk,
-    input logic                             i_rst_n,
-    input dma_cfg_t                         i_cfg,
-    input logic                             i_arm,
-    input shot_t                            i_shot,
-    input logic     [   NUM_CH-1:0]         i_gnt,
-    input logic     [   NUM_CH-1:0][   1:0] i_readable,
-    input logic                             i_awready,
-    input logic                             i_wready,
-    input logic                             i_bvalid,
-    input logic     [          1:0]         i_bresp
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input dma_cfg_t                   i_cfg,
+    input logic                       i_arm,
+    input shot_t                      i_shot,
+    input logic     [NUM_CH-1:0]      i_gnt,
+    input logic     [NUM_CH-1:0][1:0] i_readable,
+    input logic                       i_awready,
+    input logic                       i_wready,
+    input logic                       i_bvalid,
+    input logic     [       1:0]      i_bresp
 );
 
   localparam int unsigned REGION_BYTES = 768;
@@ -42,27 +42,27 @@ module clm_dma_proof
   end
 
   // Readout
-  dma_status_t                                 status;
-  logic                                        irq_event;
-  logic        [      NUM_CH-1:0]              rd_req;
-  logic                                        rd_bank;
+  dma_status_t                                   status;
+  logic                                          irq_event;
+  logic        [      NUM_CH-1:0]                rd_req;
+  logic                                          rd_bank;
   logic        [      NUM_CH-1:0][CH_ADDR_W-1:0] rd_addr;
-  logic        [      NUM_CH-1:0]              rd_gnt;
-  logic        [      NUM_CH-1:0]              rd_valid;
+  logic        [      NUM_CH-1:0]                rd_gnt;
+  logic        [      NUM_CH-1:0]                rd_valid;
   logic        [      NUM_CH-1:0][   WORD_W-1:0] rd_data;
   logic        [      NUM_CH-1:0][          1:0] bank_lost;
-  logic                                        awvalid;
-  logic        [  AXI_ADDR_W-1:0]              awaddr;
-  logic        [             7:0]              awlen;
-  logic        [             2:0]              awsize;
-  logic        [             1:0]              awburst;
-  logic        [             3:0]              awcache;
-  logic        [             2:0]              awprot;
-  logic                                        wvalid;
-  logic        [  AXI_DATA_W-1:0]              wdata;
-  logic        [AXI_DATA_W/8-1:0]              wstrb;
-  logic                                        wlast;
-  logic                                        bready;
+  logic                                          awvalid;
+  logic        [  AXI_ADDR_W-1:0]                awaddr;
+  logic        [             7:0]                awlen;
+  logic        [             2:0]                awsize;
+  logic        [             1:0]                awburst;
+  logic        [             3:0]                awcache;
+  logic        [             2:0]                awprot;
+  logic                                          wvalid;
+  logic        [  AXI_DATA_W-1:0]                wdata;
+  logic        [AXI_DATA_W/8-1:0]                wstrb;
+  logic                                          wlast;
+  logic                                          bready;
 
   clm_dma u_dut (
       .i_clk          (i_clk),
@@ -100,11 +100,11 @@ module clm_dma_proof
   );
 
   // Bank ports
-  logic [NUM_CH-1:0][1:0]              readable_r;
-  logic [NUM_CH-1:0]                   pipe_valid_r;
-  logic [NUM_CH-1:0][CH_ADDR_W-1:0]    pipe_word_r;
-  logic [NUM_CH-1:0]                   valid_r;
-  logic [NUM_CH-1:0][CH_ADDR_W-1:0]    word_r;
+  logic [NUM_CH-1:0][          1:0] readable_r;
+  logic [NUM_CH-1:0]                pipe_valid_r;
+  logic [NUM_CH-1:0][CH_ADDR_W-1:0] pipe_word_r;
+  logic [NUM_CH-1:0]                valid_r;
+  logic [NUM_CH-1:0][CH_ADDR_W-1:0] word_r;
 
   assign rd_gnt = rd_req & i_gnt;
 
@@ -225,7 +225,7 @@ module clm_dma_proof
 
   assign track_addr = cfg_r.base + AXI_ADDR_W'(track_chan_r) * REGION_BYTES
       + (AXI_ADDR_W'(track_word_r) << 3);
-  assign track_hit  = w_hs && (w_addr == {track_addr[AXI_ADDR_W-1:DMA_ALIGN_W], 4'h0});
+  assign track_hit = w_hs && (w_addr == {track_addr[AXI_ADDR_W-1:DMA_ALIGN_W], 4'h0});
   assign track_data = track_word_r[0] ? wdata[AXI_DATA_W-1:WORD_W] : wdata[WORD_W-1:0];
 
   always_ff @(posedge i_clk) begin
@@ -264,7 +264,11 @@ module clm_dma_proof
       // every beat lands in a masked region, with that region's two words
       if (w_hs) assert (w_inside && cfg_r.mask[w_chan]);
       if (w_hs && w_inside)
-        assert (wdata == {word_of(w_chan, CH_ADDR_W'(w_word + 1)), word_of(w_chan, CH_ADDR_W'(w_word))});
+        assert (wdata == {word_of(
+            w_chan, CH_ADDR_W'(w_word + 1)
+        ), word_of(
+            w_chan, CH_ADDR_W'(w_word)
+        )});
       if (w_hs) assert (wstrb == '1);
 
       // the tracked word is written at most once a capture, with its data
