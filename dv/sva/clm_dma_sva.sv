@@ -1,0 +1,195 @@
+// Every word of every masked channel written once, at its address, with the
+// word read from its bank
+module clm_dma_sva
+  import clm_pkg::*;
+(
+    input logic                                        i_clk,
+    input logic                                        i_port_rst_n,
+    input dma_cfg_t                                    i_cfg,
+    input logic                                        i_arm,
+    input dma_status_t                                 i_status,
+    input logic                                        i_irq_event,
+    input logic        [    NUM_CH-1:0][CH_ADDR_W-1:0] i_rd_addr,
+    input logic        [    NUM_CH-1:0]                i_rd_gnt,
+    input logic        [    NUM_CH-1:0]                i_rd_valid,
+    input logic        [    NUM_CH-1:0][   WORD_W-1:0] i_rd_data,
+    input logic                                        i_awvalid,
+    input logic                                        i_awready,
+    input logic        [AXI_ADDR_W-1:0]                i_awaddr,
+    input logic        [           7:0]                i_awlen,
+    input logic                                        i_wvalid,
+    input logic                                        i_wready,
+    input logic        [AXI_DATA_W-1:0]                i_wdata,
+    input logic                                        i_wlast
+);
+
+  localparam int unsigned REGION_BYTES = DMA_CH_BYTES;
+  localparam int unsigned REGION_BEATS = DMA_CH_BYTES / (AXI_DATA_W / 8);
+  localparam int unsigned QUEUE_DEPTH = 16;
+  localparam int unsigned QUEUE_PTR_W = 4;
+
+  // Capture settings
+  logic     arm_taken;
+  dma_cfg_t cfg_r;
+
+  assign arm_taken = i_arm && !i_status.busy;
+
+  always_ff @(posedge i_clk) begin
+    if (arm_taken) cfg_r <= i_cfg;
+  end
+
+  // Bank words as read, two cycles after their grant
+  logic [NUM_CH-1:0][CH_ADDR_W-1:0] addr_p1_r;
+  logic [NUM_CH-1:0][CH_ADDR_W-1:0] addr_p2_r;
+  logic [WORD_W-1:0]                read_word_r[NUM_CH][CH_WORDS];
+
+  always_ff @(posedge i_clk) begin
+    addr_p1_r <= i_rd_addr;
+    addr_p2_r <= addr_p1_r;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (i_rd_valid[c] && 32'(addr_p2_r[c]) < CH_WORDS)
+        read_word_r[c][addr_p2_r[c]] <= i_rd_data[c];
+    end
+  end
+
+  // Bursts in AW order, and the address of each W beat
+  logic [QUEUE_DEPTH-1:0][AXI_ADDR_W-1:0] aw_addr_r;
+  logic [QUEUE_DEPTH-1:0][           7:0] aw_len_r;
+  logic [QUEUE_PTR_W-1:0]                 aw_tail_r;
+  logic [QUEUE_PTR_W-1:0]                 w_head_r;
+  logic [            7:0]                 w_beat_r;
+  logic [           31:0]                 aw_count_r;
+  logic [           31:0]                 wlast_count_r;
+  logic                                   aw_hs;
+  logic                                   w_hs;
+  logic [ AXI_ADDR_W-1:0]                 w_addr;
+
+  assign aw_hs  = i_awvalid && i_awready;
+  assign w_hs   = i_wvalid && i_wready;
+  assign w_addr = aw_addr_r[w_head_r] + (AXI_ADDR_W'(w_beat_r) << DMA_ALIGN_W);
+
+  always_ff @(posedge i_clk) begin
+    if (aw_hs) begin
+      aw_addr_r[aw_tail_r] <= i_awaddr;
+      aw_len_r[aw_tail_r]  <= i_awlen;
+    end
+    if (!i_port_rst_n) begin
+      aw_tail_r     <= '0;
+      w_head_r      <= '0;
+      w_beat_r      <= '0;
+      aw_count_r    <= '0;
+      wlast_count_r <= '0;
+    end else begin
+      if (aw_hs) begin
+        aw_tail_r  <= aw_tail_r + 1'b1;
+        aw_count_r <= aw_count_r + 1'b1;
+      end
+      if (w_hs) begin
+        w_beat_r <= i_wlast ? '0 : w_beat_r + 1'b1;
+        if (i_wlast) begin
+          w_head_r      <= w_head_r + 1'b1;
+          wlast_count_r <= wlast_count_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Region and beat of each W beat
+  logic [AXI_ADDR_W-1:0] w_offset;
+  logic [      CH_W-1:0] w_chan;
+  logic [AXI_ADDR_W-1:0] w_beat;
+  logic                  w_inside;
+  logic [    WORD_W-1:0] w_low;
+  logic [    WORD_W-1:0] w_high;
+
+  assign w_offset = w_addr - cfg_r.base;
+
+  always_comb begin
+    w_chan   = '0;
+    w_beat   = '0;
+    w_inside = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (w_offset >= AXI_ADDR_W'(c * REGION_BYTES) && w_offset < AXI_ADDR_W'((c + 1) * REGION_BYTES))
+      begin
+        w_chan   = CH_W'(c);
+        w_beat   = (w_offset - AXI_ADDR_W'(c * REGION_BYTES)) >> DMA_ALIGN_W;
+        w_inside = 1'b1;
+      end
+    end
+    w_low  = read_word_r[w_chan][2*w_beat];
+    w_high = read_word_r[w_chan][2*w_beat+1];
+  end
+
+  // Beats written in this capture
+  logic [NUM_CH-1:0][REGION_BEATS-1:0] written_r;
+  logic                                all_written;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_port_rst_n || arm_taken) begin
+      written_r <= '0;
+    end else if (w_hs && w_inside) begin
+      written_r[w_chan][w_beat] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    all_written = 1'b1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (cfg_r.mask[c] && written_r[c] != '1) all_written = 1'b0;
+    end
+  end
+
+  // Checks
+  a_w_inside :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) w_hs |-> w_inside && cfg_r.mask[w_chan])
+  else $error("clm_dma_sva: W beat at 0x%08h outside the masked regions", w_addr);
+
+  a_w_once :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) w_hs && w_inside |-> !written_r[w_chan][w_beat])
+  else $error("clm_dma_sva: W beat at 0x%08h written twice", w_addr);
+
+  a_w_data :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      w_hs && w_inside |-> i_wdata == {w_high, w_low})
+  else $error("clm_dma_sva: W beat at 0x%08h does not hold its bank words", w_addr);
+
+  a_w_after_aw :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) w_hs |-> aw_count_r != wlast_count_r)
+  else $error("clm_dma_sva: W beat without an accepted burst");
+
+  a_wlast :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) w_hs |-> i_wlast == (w_beat_r == aw_len_r[w_head_r]))
+  else $error("clm_dma_sva: WLAST not on the last beat of its burst");
+
+  a_end_drained :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) i_irq_event |-> wlast_count_r == aw_count_r)
+  else
+    $error("clm_dma_sva: capture ended with %0d bursts short of data", aw_count_r - wlast_count_r);
+
+  a_end_complete :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      i_irq_event && i_status.err == DMA_OK |-> all_written)
+  else $error("clm_dma_sva: capture ended OK with masked words unwritten");
+
+endmodule
+
+bind clm_dma clm_dma_sva u_dma_sva (
+    .i_clk       (i_clk),
+    .i_port_rst_n(i_port_rst_n),
+    .i_cfg       (i_cfg),
+    .i_arm       (i_arm),
+    .i_status    (o_status),
+    .i_irq_event (o_irq_event),
+    .i_rd_addr   (o_rd_addr),
+    .i_rd_gnt    (i_rd_gnt),
+    .i_rd_valid  (i_rd_valid),
+    .i_rd_data   (i_rd_data),
+    .i_awvalid   (o_awvalid),
+    .i_awready   (i_awready),
+    .i_awaddr    (o_awaddr),
+    .i_awlen     (o_awlen),
+    .i_wvalid    (o_wvalid),
+    .i_wready    (i_wready),
+    .i_wdata     (o_wdata),
+    .i_wlast     (o_wlast)
+);
