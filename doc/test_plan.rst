@@ -217,6 +217,17 @@ clm_fhist_incr   Every bin read through either lane port holds the fine accepts 
                  buffer swaps, with every input free
 clm_peak_bound   The zone set loads within 151 cycles of tap word 95 and at no      unbounded (PDR),
                  other time, for any tap data and settings, ZONES 1, 2 and 3        one job per ZONES
+clm_dma_proof    Readout, 1 channel, abstract bank ports (any grant, data a fixed    bounded, 24
+                 function of channel and word, lost when readable falls) and an
+                 abstract AXI slave (any ready, any response after the last beat).
+                 Every W beat lies in a masked region and holds its two words,
+                 the tracked word is written at most once a capture, WLAST ends
+                 each burst at AWLEN and no beat precedes its AW. The capture-end
+                 checks (tracked word written once, WLAST count equal to AW
+                 count) are in the harness but no capture ends within 24 cycles,
+                 so they are not proved. Reset only in the first cycle.
+clm_dma_reach    The bounded readout proof reaches a write of the tracked word and  cover, 24
+                 a W burst of more than one beat
 ================ ================================================================== =================
 
 The accumulator proof tracks one bank, one word and one bin, each free but
