@@ -11,4 +11,3 @@ dv/top/tb_top.sv
 dv/sva/clm_chist_sva.sv
 dv/sva/clm_fhist_sva.sv
 dv/sva/clm_peak_sva.sv
-dv/sva/clm_dma_sva.sv

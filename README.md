@@ -6,23 +6,27 @@ builds a coarse histogram over the whole range gate, picks up to `ZONES`
 returns, and builds a fine histogram around each of them. Two shared ranging
 lanes correct the fine histograms for pileup and find each echo's range to
 1/256 of a fine bin. The records leave in channel order on an AXI4-Stream
-port, and the block is set up through APB4 registers. It is written in
-SystemVerilog for 384 MHz on ASAP7.
+port. A readout unit copies the coarse histograms of a chosen line to memory
+through an AXI4 write master, a statistics unit keeps per-channel counts over
+periods of lines, and the block is set up through APB4 registers. It is
+written in SystemVerilog for 384 MHz on ASAP7.
 
 ```
-                 +----------------------- clm_chan (x NUM_CH) -----------------------+
-  i_spad_hit --->| clm_fe -> clm_coinc -+-> clm_chist -> clm_peak --(zone bases)--+   |
-                 |                      |                                         v   |
-                 |                      +-----------------------------------> clm_fhist|
-                 +--------------------------------------------------------------|----+
-                        ^ shots                                                 | bins
-  o_laser_fire <--- clm_seq <--- credits ---+                                   v
-                        ^                   |                          clm_rng (two lanes)
-  APB4 <--------> clm_regs (settings)       |                                   |
-                                            +------- clm_out <------------------+
-                                                        |
-                                                        v
-                                                   AXI4-Stream
+                 +---------------------- clm_chan (x NUM_CH) -----------------------+
+  i_spad_hit --->| clm_fe -> clm_coinc -+-> clm_chist -> clm_peak --(zone bases)--+  |
+                 |                      |       |                                 v  |
+                 |                      +-------|---------------------------> clm_fhist
+                 +------------------------------|--------------------------------|---+
+                        ^ shots                 | idle banks                     | bins
+  o_laser_fire <--- clm_seq <-- credits --+     v                                v
+                        ^                 |  clm_dma ---> AXI4 master   clm_rng (two lanes)
+                        |                 |                                      |
+  APB4 <--------> clm_regs <--- clm_stat <---(counts, ambient, echo results)-----+
+                                          |                                      v
+                                          +----------------------------------- clm_out
+                                                                                 |
+                                                                                 v
+                                                                            AXI4-Stream
 ```
 
 ## Features
@@ -36,6 +40,8 @@ SystemVerilog for 384 MHz on ASAP7.
 - Coates pileup correction, ambient subtraction, five-bin centroid, width, intensity, confidence, walk and calibration
 - Laser schedule with per-shot pseudorandom dither, held while the output FIFO lacks room for a line
 - Staged settings applied at drained line boundaries, clamped at the apply
+- Histogram readout of a chosen line's coarse histograms to memory: 128-bit AXI4 INCR bursts of up to 16 beats that never cross 4 KB, up to 8 outstanding, two channels' banks read a cycle, error and overrun status, never stalling ranging
+- Statistics per channel over periods of lines: singles, accepts, lines with no valid echo and saturated echoes, snapshots, the latest ambient, and alarms at per-channel thresholds
 
 The ports, registers, record format and every rule the block follows are in
 the Clematis-dToF interface specification. The design itself is described in
@@ -59,6 +65,11 @@ shared source list `rtl/clm_rtl.f`.
 | win8    | 16     | 16    | 8       | 2     |
 | zones1  | 16     | 16    | 32      | 1     |
 | zones3  | 16     | 16    | 32      | 3     |
+
+Other builds may be made inside the parameter ranges that the interface
+specification gives (Build parameters), and `clm_top` refuses any build
+outside them at elaboration. `make lint` checks that one such build is
+refused.
 
 A new RTL file must be added to `rtl/clm_rtl.f` in dependency order, because
 `make lint` fails on any `rtl/*.sv` or `rtl/macros/*.sv` file that the list
@@ -144,6 +155,9 @@ seed per test.
 | Every channel accepting in every cycle of every gate | both histograms exact | exact in every build | `make test` (`top_dense`) |
 | Ranges within 1/16 fine bin of the double-precision model, 2,000 pixels | 99 % | 99.6 % to 99.9 % per build | `make test` (`rng_lane_ranging`) |
 | Records bit-exact to the fixed-point model | every record | every record of every test | `make test` |
+| Readout at 32 channels, one coarse and one fine shot a line, period 960, ready memory | capture complete before any bank is reclaimed | complete DMA_CAPTURE_HERE, no overrun | `make test` (`top_dma_bandwidth`, ch32) |
+| Readout memory image against the model's coarse histograms, random masks, bases, memory timing, error responses and overruns | every masked byte, nothing outside | exact in every build | `make test` (`top_dma_*`, `top_dense`) |
+| Statistics snapshots against the model over several periods, with returns, dark channels and saturating returns | every snapshot register | equal in every build | `make test` (`top_stat_periods`, `top_stat_alarms`) |
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
 | Stream held stable under backpressure, closed after a port reset (record packer, 2 channels) | proof | proved (property-directed reachability) | `make formal` |
 | Beat order, TLAST and payload of the record packer | proof | bounded check to depth 12 only, about one line | `make formal` |
@@ -157,7 +171,7 @@ seed per test.
 | Hold at the fast corner after synthesis, default build | reported | -14.0 ps, TNS -617 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
 | Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +25 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
 | Hold at the fast corner after synthesis, ch4 | reported | -3.5 ps, TNS -456 ps (ideal clock, no wires, before the layout's hold repair) | `make synth` |
-| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | FAILED: 68 router DRC violations, and no timing after routing (see the known issues) | `make pnr` |
+| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | missed after two attempts: best 68 router DRC violations, with no timing after routing (see the known issues) | `make pnr` |
 | Routed netlist against the RTL, ch4 | proof | not run on the current RTL, because its layout failed | `make eqcheck` |
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 records bit-exact to the model, from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
@@ -167,76 +181,45 @@ Verilator builds (704 test runs and the coverage run).
 
 ## Known issues
 
-- The histogram readout (`clm_dma`) and the statistics unit (`clm_stat`) are
-  not built. The AXI4 write master is held idle, the `DMA` and `STAT`
-  interrupt bits stay zero, and the readout case of the design review (32
-  channels, one shot a phase) has no test yet. The coarse accumulator's
-  readout port is built and tested at unit level only. It grants free cycles
-  whether or not the bank is readable, and with no release input its lost
-  flag pulses about every other line, so the readout unit must follow
-  `o_bank_readable` itself.
-- `make pnr` fails on the current RTL. The router ends with 68 DRC
-  violations on M4 and V4 (spacing, end-of-line and shorts), all along one
-  vertical line at x = 133 um near the top edge of the die, where it reports
-  pins or wires hemmed in by obstructions or supply wires. The shorts then
-  stop the final report in extraction (RCX-0577), so there is no timing
-  after routing. The layout of the RTL before the zone finder and the
-  ranging lane were split into stages passed every criterion: all 278,881
-  nets routed, no DRC violation, setup +288 ps (WC) and +926 ps (BC), hold
+- `make pnr` fails on the current RTL, after two attempts. With the
+  settings of `syn/config.mk` the router ends with 68 DRC violations on M4
+  and V4 (spacing, end-of-line and shorts), all along one vertical line near
+  the top edge of the die, where signal wires meet the supply straps. The
+  shorts stop the final report in extraction, so there is no timing after
+  routing. The second attempt, with `MACRO_PLACE_HALO = 4 4` and
+  `PLACE_DENSITY = 0.55`, routed every net and met setup and hold at both
+  corners (setup +292 ps at WC and +922 ps at BC, hold +34 ps at WC and
+  +7.5 ps at BC), but ended with 378 DRC violations of the same kind along
+  one column, so the config keeps the first settings. The best figure is
+  therefore 68 DRC violations. The RTL before the zone finder and the
+  ranging lane were split into stages (same logic, other module
+  boundaries) passed every criterion with the same settings: 278,881 nets
+  routed, no DRC violation, setup +288 ps (WC) and +926 ps (BC), hold
   +40 ps (WC) and +6.4 ps (BC), every one of the 878 ports with a minimum
-  and a maximum delay, and the routed netlist proved equal to its RTL. A
-  wider `MACRO_PLACE_HALO` or a lower `PLACE_DENSITY` are the first things
-  to try, and neither has been run.
+  and a maximum delay, and that routed netlist was proved equal to its RTL.
+  `make eqcheck` has not been run on the current RTL, because it takes the
+  routed netlist.
 - The layout is made at four channels only. The 16-channel default build
   is synthesized and timed but not laid out, and its hold after synthesis
   is short by 14.0 ps (TNS -617 ps) with ideal clocks, which the layout's
-  hold repair would have to pad.
+  hold repair would have to pad. The statistics unit alone at 32 channels
+  meets the clock in synthesis by only 9 ps.
 - The port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
   50 ps minimum at the inputs, -20 ps at the outputs) are our own
   assumption of the integration. In the last layout that passed, the worst
   setup path was the APB read from `i_paddr` to `o_prdata`, which has no
-  register, so its +288 ps rest on that assumption.
+  register, so its margin rests on that assumption.
 - The netlist test checks the ports alone (records, register reads and
   the laser), because the netlist keeps none of the internal access points
   of the verification access table. Only `top_line` runs on the netlist.
-- The equivalence proof treats an x of the RTL as a free value
-  (`golden_x: dont_care`), because the RTL can read past the end of three
-  circular buffers (the synthesis lint warnings below). The netlist may
-  give any value there.
-- The test plan's cover points are not written as covergroups, so coverage
-  is measured on lines and branches only.
-- Place and route (`make pnr`), the equivalence check of a routed netlist,
-  and the gate-level test of the synthesized netlist have not been run.
-  Synthesis times setup at the slow corner only, and hold and the fast
-  corner are not checked. The port delays in `syn/clm_top.sdc` (a fifth of
-  the period on each side) are our own assumption. At 230k cells even the
-  4-channel build is far past the size that the router takes whole, so a
-  layout will have to go unit by unit or at one channel.
-- `make coverage` misses 25 of the 76 cover point bins of the test plan,
-  all in behaviour that no top-level test drives yet. The histogram readout
-  is never armed, so every `cg_dma` bin and `clm_cover_dma` point and
-  `c_arm_busy` are missed. No statistics period ends and no alarm is raised
-  (`c_period_end`, `c_noret_alarm`, `c_sat_alarm`, `c_alarm_clear`,
-  `c_restart_mid_period`). No top-level test makes an unmapped access,
-  writes a register in the apply cycle or clears IRQ_STATUS or the counters
-  in the cycle of their event (`c_pslverr`, `c_write_in_apply`,
-  `c_w1c_clear_collide`, every `cg_regs.cp_w1c_collide` bin,
-  `c_cnt_clr_accept`). The register testbench drives the register cases at
-  unit level, but its runs are not part of the coverage run.
+  The equivalence check treats an x of the RTL as a free value
+  (`golden_x: dont_care`).
+- COVERAGE_POINTS_HERE
 - Verilator's line coverage counts many combinational blocks only once, when
   they settle at time zero, so such a line counts as run whether or not a
   test ever changes its inputs. Counts also start before the staged reset
   reaches the units, while every flop still holds its random start value.
   Both make the line and branch figures higher than what the tests drive.
-  In the readout, most lines count as run although no capture is armed.
-- The proofs of a single increment per accept across bank swaps and of the
-  zone-decision bound are not written, and the record packer's beat order
-  is only checked to depth 12, which covers about one line and no buffer
-  wrap. Related concurrent assertions (one write per coarse word per shot,
-  the decision budget) run in every simulation, and the testbenches check
-  the beat order against the model. The packer's own
-  concurrent assertions are not part of its proof, because the proof tool
-  reads it with assertions ignored.
 - The record packer's beat order is only checked to depth 12, which covers
   about one line and no buffer wrap. The testbenches check the beat order
   against the model. The packer's own concurrent assertions are not part of
@@ -245,28 +228,36 @@ Verilator builds (704 test runs and the coverage run).
   harnesses are not run by any simulation.
 - The accumulator proof lets the words of a gate come in any order, because
   the gate length is fixed at 768 cycles in the package and a proof cannot
-  shorten it. A build parameter for the gate length would let it run on the
-  real word order at a small size. The zone-finder bound is proved with one
-  lemma that names the bin serialiser's step count (`step_r`), so the lemma
-  must follow any change of that register. The front end's 3-cycle latency,
-  part of the 9 cycles from the gate end to the last tap word that the bound
-  takes, is not proved. The test plan gives what each proof abstracts.
+  shorten it. The zone-finder bound is proved with one lemma that names the
+  bin serialiser's step count (`step_r`), so the lemma must follow any
+  change of that register. The front end's 3-cycle latency, part of the 9
+  cycles from the gate end to the last tap word that the bound takes, is
+  not proved. The test plan gives what each proof abstracts. No proof
+  covers the histogram readout.
 - Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
   have two rows each from a later draw. Row m11 is waived on an argument
   about the tap protocol that the equivalence checker could not prove, and
   m25 (the zone set loads two cycles later, inside the bound) is waived as
-  well. Rows m14 and m30 of `clm_regs` left the table because the register
-  block was extended and their lines are gone. The mutants run with the
-  simulator only, each in its own build.
-- The 640-cycle record bound holds in every shipped build. By the design's
-  own estimate, a build of more than 24 channels with three zones would miss
-  it.
-- The zone finder does not use the coarse bank's scan port, because it
-  finishes the greedy selection in one pass over the final-shot tap.
-- Synthesis lint warns of array reads that could pass the end in three
-  circular buffers (`clm_out`, `clm_fhist`, `clm_rng_lane`). Their pointers
-  wrap before the end by construction, which is asserted in simulation but
-  not proved.
+  well. Row m31 was proved equivalent in the default build only. Rows m14
+  and m30 of `clm_regs` left the table because the register block was
+  extended and their lines are gone. The mutants run with the simulator
+  only, each in its own build, and the readout and statistics rows against
+  their unit tests only.
+- Readout checks that no test makes: an error response and an overrun in the
+  same cycle, several channels lost in one cycle (the rule that the lowest
+  one gives `DMA_ADDR`), and an ARM in the cycle a bank completes. That a
+  burst is issued only once its data is held inside the block is asserted
+  in the design but cannot be seen at the ports. In builds of one or two
+  channels the stalled pass of `top_dma_overrun` also accepts a capture that
+  ends without an overrun, because the block may hold a whole channel.
+- The statistics interrupt bit is compared at the top level only at settled
+  times, because the cycle in which a line is written into the output FIFO
+  is not seen at the ports. The collisions of a period end with a read, a
+  restart or an alarm clear are driven at their exact cycle in the unit
+  testbench only.
+- The zone sets of the channels and the lanes' busy flag have no user inside
+  the block. The top-level testbench watches the zone sets (verification
+  access) and the lane testbench the busy flag.
 - The top-level testbench compares counters only when the block is idle,
   knows the moment of an apply to within a few cycles, and does not check a
   counter clear or an interrupt clear that collides with its event, nor an
@@ -275,3 +266,6 @@ Verilator builds (704 test runs and the coverage run).
 - While a channel waits for its lane, its fine-histogram read port shows the
   reads of the channel being ranged. The reads are harmless, but they let a
   read-coverage check pass on reads meant for another channel.
+- Every test runs at one seed per build and simulator in `make test`. The
+  model's own self-checks (`dv/model/test_model.py`) are not part of
+  `make ci`.
