@@ -197,7 +197,10 @@ properties. The accumulator, fine-histogram and zone-finder properties are
 written again as concurrent assertions in bind modules under ``dv/sva``.
 Their file lists are part of those units' testbenches and of the top-level
 testbench, so every simulation of them checks every bin and every decision,
-in the simulator and in Verilator.
+in the simulator and in Verilator. The readout properties are bound into the
+readout's unit testbench only, where every capture ends, and there they also
+check at each capture end that every issued burst has all its beats and that
+every masked word was written once when ERR is OK.
 
 ================ ================================================================== =================
 Proof            Property                                                           Kind, depth
