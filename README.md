@@ -155,7 +155,7 @@ seed per test.
 | Every channel accepting in every cycle of every gate | both histograms exact | exact in every build | `make test` (`top_dense`) |
 | Ranges within 1/16 fine bin of the double-precision model, 2,000 pixels | 99 % | 99.6 % to 99.9 % per build | `make test` (`rng_lane_ranging`) |
 | Records bit-exact to the fixed-point model | every record | every record of every test | `make test` |
-| Readout at 32 channels, one coarse and one fine shot a line, period 960, ready memory | capture complete before any bank is reclaimed | complete DMA_CAPTURE_HERE, no overrun | `make test` (`top_dma_bandwidth`, ch32) |
+| Readout at 32 channels, one coarse and one fine shot a line, period 960, ready memory | capture complete before any bank is reclaimed | complete 2,460 cycles after the last coarse shot, the first bank reclaimed at 3,859, no overrun | `make test` (`top_dma_bandwidth`, ch32) |
 | Readout memory image against the model's coarse histograms, random masks, bases, memory timing, error responses and overruns | every masked byte, nothing outside | exact in every build | `make test` (`top_dma_*`, `top_dense`) |
 | Statistics snapshots against the model over several periods, with returns, dark channels and saturating returns | every snapshot register | equal in every build | `make test` (`top_stat_periods`, `top_stat_alarms`) |
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
@@ -164,9 +164,10 @@ seed per test.
 | One increment per accept in the coarse accumulator, across bank swaps | proof | proved by k-induction, depth 16, one tracked bin, one-word RAM model | `make formal` |
 | One increment per accept in every fine bin of each zone that holds it, across buffer swaps | proof | proved by k-induction, depth 3, one tracked bin | `make formal` |
 | Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser | `make formal` |
+| Readout writes: every beat inside a masked region with its words, the tracked word at most once, WLAST at AWLEN, no beat before its AW (1 channel, abstract banks and slave) | proof | bounded check to depth 24 only, which no capture end reaches | `make formal` |
 | Planted faults | 30, at most two waived | 40 rows (30 drawn, 2 left with their lines, 12 added by a later draw), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 96.6 % of lines (2134 of 2210), 95.8 % of branches (1082 of 1130), no exclusion, `clm_dma` 272 of 323 lines and 143 of 173 branches | `make coverage` |
-| Cover points of the test plan, top-level tests, default build | every point listed | 51 of 76 bins hit, the missed ones under known issues | `make coverage` |
+| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.7 % of lines (2202 of 2208), 99.1 % of branches (1120 of 1130), no exclusion | `make coverage` |
+| Cover points of the test plan, top-level tests, default build | every point listed | 68 of 76 bins hit, the missed ones under known issues | `make coverage` |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +50 ps estimated with wires, +48 ps ideal clock, 810k cells | `make synth-full` |
 | Hold at the fast corner after synthesis, default build | reported | -14.0 ps, TNS -617 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
 | Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +25 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
@@ -176,8 +177,10 @@ seed per test.
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 records bit-exact to the model, from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
-A full `make ci` took 26 to 38 minutes on eight cores, most of it in
-Verilator builds (704 test runs and the coverage run).
+`make ci` runs 828 test runs (46 tests in nine builds and two simulators),
+the coverage run, nine proofs and 40 planted faults. On eight cores that
+were also busy with other jobs, lint, elab, formal, mutants and coverage
+took about 30 minutes and the test runs most of an hour.
 
 ## Known issues
 
@@ -214,7 +217,14 @@ Verilator builds (704 test runs and the coverage run).
   of the verification access table. Only `top_line` runs on the netlist.
   The equivalence check treats an x of the RTL as a free value
   (`golden_x: dont_care`).
-- COVERAGE_POINTS_HERE
+- `make coverage` misses 8 of the 76 cover-point bins of the test plan, in
+  cases that no top-level test drives: an IRQ_STATUS clear in the cycle its
+  event recurs (`c_w1c_clear_collide` and the four `cg_regs.cp_w1c_collide`
+  bins), a register write in the apply cycle (`c_write_in_apply`), a
+  CNT_CLR in the cycle of an accept (`c_cnt_clr_accept`) and the readout's
+  limit of 8 outstanding bursts (`c_outstanding_full`). The register and
+  readout unit testbenches drive these cases, but their runs are not part of
+  the coverage run.
 - Verilator's line coverage counts many combinational blocks only once, when
   they settle at time zero, so such a line counts as run whether or not a
   test ever changes its inputs. Counts also start before the staged reset
@@ -232,8 +242,12 @@ Verilator builds (704 test runs and the coverage run).
   bin serialiser's step count (`step_r`), so the lemma must follow any
   change of that register. The front end's 3-cycle latency, part of the 9
   cycles from the gate end to the last tap word that the bound takes, is
-  not proved. The test plan gives what each proof abstracts. No proof
-  covers the histogram readout.
+  not proved. The test plan gives what each proof abstracts. The readout
+  proof is bounded at depth 24 on one channel, so its checks at the end of a
+  capture (every masked word written exactly once, every issued burst
+  complete) are never reached there. They run as concurrent assertions in
+  the readout's unit testbench, where captures end, and not in the
+  top-level tests. The two-stream case of the readout is not proved.
 - Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
   have two rows each from a later draw. Row m11 is waived on an argument
   about the tap protocol that the equivalence checker could not prove, and
