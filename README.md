@@ -177,8 +177,8 @@ seed per test.
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 records bit-exact to the model, from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
-`make ci` runs 828 test runs (46 tests in nine builds and two simulators),
-the coverage run, nine proofs and 40 planted faults. On eight cores that
+`make ci` runs 918 test runs (51 tests in nine builds and two simulators),
+the coverage run, ten proofs and 40 planted faults. On eight cores that
 were also busy with other jobs, lint, elab, formal, mutants and coverage
 took about 30 minutes and the test runs most of an hour.
 
