@@ -150,7 +150,7 @@ seed per test.
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
 | Zone decision after the last coarse gate's end | 160 cycles | 28 to 30 cycles in every build | `make test` (`top_zone_latency` and others) |
-| Last record after the last fine gate's end, sink ready | 640 cycles | default 293, ch1 68, ch4 101, ch32 547, spads4 249, spads12 292, win8 290, zones1 153, zones3 389 | `make test` (`top_record_latency` and others) |
+| Last record after the last fine gate's end, sink ready | 640 cycles | default 293, ch1 68, ch4 102, ch32 548, spads4 293, spads12 292, win8 294, zones1 164, zones3 422 | `make test` (`top_record_latency` and others) |
 | Sink ready at random 50 % | no record lost, laser held | no record lost, no shot fired without room, every build | `make test` (`top_backpressure`) |
 | Every channel accepting in every cycle of every gate | both histograms exact | exact in every build | `make test` (`top_dense`) |
 | Ranges within 1/16 fine bin of the double-precision model, 2,000 pixels | 99 % | 99.6 % to 99.9 % per build | `make test` (`rng_lane_ranging`) |
