@@ -177,10 +177,12 @@ seed per test.
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 records bit-exact to the model, from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
-`make ci` runs 918 test runs (51 tests in nine builds and two simulators),
-the coverage run, ten proofs and 40 planted faults. On eight cores that
-were also busy with other jobs, lint, elab, formal, mutants and coverage
-took about 30 minutes and the test runs most of an hour.
+`make ci` makes 902 test runs (51 tests, all but one in every build, in
+both simulators), the coverage run, ten proofs and 40 planted faults. On
+eight cores that were also busy with other jobs, lint, elab, formal,
+mutants and coverage took about 30 minutes, the simulator's 451 test runs
+about 15 minutes, and the Verilator runs longer than that, most of it in
+building the top-level testbench for each build.
 
 ## Known issues
 
