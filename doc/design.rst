@@ -38,16 +38,24 @@ The register block also sends the active settings to all units.
 Hierarchy
 ---------
 
-=============================== ============ =========== ==============================================
-Instance                        Module       Count       Contents
-=============================== ============ =========== ==============================================
-u_regs                          clm_regs     1           APB slave, staging and active settings, interrupts
-u_seq                           clm_seq      1           Shot timer, line state, dither, fire delay, credits
-g_chan[c].u_chan                clm_chan     NUM_CH      u_fe, u_coinc, u_chist, u_peak, u_fhist
-u_chist.g_bank[b].u_ram         clm_ram_1rw  2 per slice Coarse banks, one per line parity
-u_rng.g_lane[l].g_used.u_lane   clm_rng_lane 1 or 2      Ranging lane with eight clm_ln_table instances
-u_out.g_bank[b].u_ram           clm_ram_1r1w 1 or 2      Record buffer, one bank per lane
-=============================== ============ =========== ==============================================
+=============================== =============== =========== ==============================================
+Instance                        Module          Count       Contents
+=============================== =============== =========== ==============================================
+u_regs                          clm_regs        1           APB slave, staging and active settings, interrupts
+u_seq                           clm_seq         1           Shot timer, line state, dither, fire delay, credits
+g_chan[c].u_chan                clm_chan        NUM_CH      u_fe, u_coinc, u_chist, u_peak, u_fhist
+u_chist.g_bank[b].u_ram         clm_ram_1rw     2 per slice Coarse banks, one per line parity
+u_peak.u_sel                    clm_peak_sel    1 per slice Greedy selection machines
+u_peak.u_amb                    clm_peak_amb    1 per slice Ambient and threshold path
+u_rng.g_lane[l].g_used.u_lane   clm_rng_lane    1 or 2      Ranging lane, u_stage_a and u_stage_b
+u_lane.u_stage_a                clm_rng_stage_a 1 per lane  Issue, rates with eight clm_ln_table instances,
+                                                            zone summary
+u_lane.u_stage_b                clm_rng_stage_b 1 per lane  Summary queue, zone buffer, ranging steps
+u_out.g_bank[b].u_ram           clm_ram_1r1w    1 or 2      Record buffer, one bank per lane
+=============================== =============== =========== ==============================================
+
+The peak candidate type and the lane's zone summary are defined in the
+packages clm_peak_pkg and clm_rng_pkg, next to clm_pkg.
 
 The one-channel build has a single lane and a single record bank, because
 lane 1 has no channel to serve.
@@ -271,13 +279,17 @@ report.
 Zone finder
 -----------
 
-clm_peak works only from the tap. A reader might expect it to scan the bank
-after the last coarse shot, and the scan port is there for that, but it is
-not requested. The tap delivers eight bins per eight cycles, a serialiser
-turns that into one bin per cycle, and one bin per cycle is all that the
-selection needs. The whole decision therefore runs in a single pass while
-the last coarse shot streams in, finishes about 30 cycles after the gate, and
-leaves the bank port to the readout.
+clm_peak works only from the tap and never reads the bank back. The tap
+delivers eight bins per eight cycles, a serialiser turns that into one bin
+per cycle, and one bin per cycle is all that the selection needs. The whole
+decision therefore runs in a single pass while the last coarse shot streams
+in, finishes about 30 cycles after the gate, and leaves the bank port to the
+readout.
+
+clm_peak itself holds the serialiser, the boxcar sums, the peak test, the
+ring of peak sums described below, and the final threshold test and sort.
+The selection machines are in clm_peak_sel and the ambient path is in
+clm_peak_amb.
 
 The bin stream is padded with four zero bins, so a shift register of the
 last four bins gives the boxcar sum ``y[j]`` of each position including
@@ -350,7 +362,9 @@ next channel in turn to be ready rather than taking whichever is ready first,
 which keeps its results in channel order for clm_out.
 
 A lane works in two stages, connected by a six-entry summary queue and a
-double zone buffer of 64 rates. Stage A issues one token per cycle, four
+double zone buffer of 64 rates. Stage A is clm_rng_stage_a. Stage B is
+clm_rng_stage_b, which also holds the queue and the zone buffer, and
+clm_rng_lane only connects the two. Stage A issues one token per cycle, four
 data bins each, so a valid zone takes 16 cycles. An invalid zone takes a
 single token, and stage B turns its empty summary into a result with
 ``valid`` clear in one cycle. The lane does not read the guard bins. The
@@ -439,22 +453,32 @@ fits. Both flop versions behave like the macros, including a read output that
 holds its value through a write. The macro models in ``rtl/macros`` serve
 simulation only, and the layout uses the macro views of the PDK.
 
-================ ============== ============================== =========================
-Storage          Unit           Size                           Implementation
-================ ============== ============================== =========================
-Coarse banks     clm_chist      2 per channel, 96 x 64         SRAM macro in all builds
-Record buffer    clm_out        1 bank per lane, 2 lines of    Flops in all shipped
-                                ``ceil(NUM_CH / 2) * ZONES``   build, register-file
-                                beats                          macro from 21 channels
-                                                               with three zones
-Fine histograms  clm_fhist      2 x ZONES x 96 x 8 bits        Flops
-Zone buffer      clm_rng_lane   2 x 64 x 16 bits               Flops
-Peak ring        clm_peak       64 or 128 x 10 bits            Flops
-================ ============== ============================== =========================
+================ =============== ============================== =========================
+Storage          Unit            Size                           Implementation
+================ =============== ============================== =========================
+Coarse banks     clm_chist       2 per channel, 96 x 64         SRAM macro in all builds
+Record buffer    clm_out         1 bank per lane, 2 lines of    Flops in all shipped
+                                 ``ceil(NUM_CH / 2) * ZONES``   build, register-file
+                                 beats, rounded up to a power   macro from 21 channels
+                                 of two                         with three zones
+Fine histograms  clm_fhist       2 x ZONES x 96 x 8 bits        Flops
+Zone buffer      clm_rng_stage_b 2 x 64 x 16 bits               Flops
+Peak ring        clm_peak        64 or 128 x 10 bits            Flops
+================ =============== ============================== =========================
 
 The largest shipped record bank, in the 32-channel build, is 64 words of 64
 bits, which is 4096 bits and still within the flop limit. The logarithm table
 ``clm_ln_table`` is a constant case table written by ``rtl/gen_ln_table.py``.
+
+No array read can pass the end of its array in any build (``make elab``), so
+synthesis never has to pick a value for a missing entry. The record banks get
+a power of two words for this, which costs 16 unused words per bank in the
+three-zone build. Where a pointer wraps before the end of its array (the
+record queue, the slot flags of clm_out and the lane's summary queue), where
+an index has codes beyond its array (the lane's channel and zone selects in
+some builds) or where it may run past bin 95 (the fine-histogram read ports),
+the read goes through a copy of the array padded with constant zeros to the
+full range of the index, which holds no state.
 
 Latency budgets
 ---------------
@@ -484,7 +508,9 @@ Limits
 
 * With three zones and more than 24 channels, the record estimate exceeds
   the 640-cycle budget (804 cycles at 32 channels), because each lane needs
-  16 cycles per zone. No shipped build is affected.
+  16 cycles per zone. clm_top refuses such builds at elaboration, together
+  with every build outside the ranges of the interface specification (Build
+  parameters).
 * The decision budget assertion in clm_peak counts from the tap of word 95
   and allows 3 cycles from the end of the gate to that tap. The tap comes 8
   or 9 cycles after the gate, so the assertion accepts a decision up to about

@@ -13,9 +13,10 @@ Build parameters
 
 The build parameters are set by the macros ``CLM_NUM_CH``, ``CLM_SPADS``,
 ``CLM_WIN_MAX`` and ``CLM_ZONES`` and can be read back from the ``BUILD``
-register. Every target of this specification is met inside the ranges below,
-and ``clm_top`` refuses any other build at elaboration with an error that
-names the parameter.
+register. The design is meant to meet every target of this specification in
+any build inside the ranges below, and ``clm_top`` refuses any other build at
+elaboration with an error that names the parameter. Only the shipped builds
+are tested.
 
 ========= ======= ============== ======= =======================================
 Parameter Default Shipped builds Range   Meaning

@@ -60,6 +60,13 @@ shared source list `rtl/clm_rtl.f`.
 | zones1  | 16     | 16    | 32      | 1     |
 | zones3  | 16     | 16    | 32      | 3     |
 
+Other builds are possible within the ranges of the interface specification
+(Build parameters): 1 to 32 channels, 1 to 16 SPADs, a window of 2 to 32
+fine bins, 1 to 3 zones, and at most 72 channels times zones, which keeps
+the last record of a line inside its 640-cycle bound. `clm_top` stops at
+elaboration with a plain error for any build outside them, and `make lint`
+checks that 32 channels with three zones are refused.
+
 A new RTL file must be added to `rtl/clm_rtl.f` in dependency order, because
 `make lint` fails on any `rtl/*.sv` or `rtl/macros/*.sv` file that the list
 does not name.
@@ -78,7 +85,7 @@ make -j$(nproc) ci
 
 | Target             | What it does                                                                          |
 |--------------------|---------------------------------------------------------------------------------------|
-| `make lint`        | file list check, Verible format check, Verilator `-Wall` and slang on every build    |
+| `make lint`        | file list check, Verible format check, refusal of an unsupported build, Verilator `-Wall` and slang on every build |
 | `make elab`        | synthesis lint of every build, refusing latches, loops and undriven or multiply driven nets |
 | `make test`        | every test of `dv/tests.txt`, in the simulator and in Verilator                      |
 | `make formal`      | every proof `dv/formal/*/*.sby`                                                       |
@@ -111,7 +118,7 @@ seed per test.
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
 | Zone decision after the last coarse gate's end | 160 cycles | 28 to 30 cycles in every build | `make test` (`top_zone_latency` and others) |
-| Last record after the last fine gate's end, sink ready | 640 cycles | default 293, ch1 68, ch4 101, ch32 547, spads4 249, spads12 292, win8 290, zones1 153, zones3 389 | `make test` (`top_record_latency` and others) |
+| Last record after the last fine gate's end, sink ready | 640 cycles | default 294, ch1 68, ch4 102, ch32 544, spads4 275, spads12 271, win8 284, zones1 163, zones3 422 | `make test` (`top_line`, `top_dense`, `top_record_latency`, both simulators) |
 | Sink ready at random 50 % | no record lost, laser held | no record lost, no shot fired without room, every build | `make test` (`top_backpressure`) |
 | Every channel accepting in every cycle of every gate | both histograms exact | exact in every build | `make test` (`top_dense`) |
 | Ranges within 1/16 fine bin of the double-precision model, 2,000 pixels | 99 % | 99.6 % to 99.9 % per build | `make test` (`rng_lane_ranging`) |
@@ -119,10 +126,11 @@ seed per test.
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
 | Stream held stable under backpressure, closed after a port reset (record packer, 2 channels) | proof | proved (property-directed reachability) | `make formal` |
 | Beat order, TLAST and payload of the record packer | proof | bounded check to depth 12 only, about one line | `make formal` |
+| Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
 | Planted faults | 30, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.3 % of lines (1680 of 1691), 99.1 % of branches (1258 of 1269), no exclusion | `make coverage` |
-| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +44 ps estimated with wires, +63 ps ideal clock, 770k cells | `make synth-full` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +64 ps estimated, +143 ps ideal clock, 230k cells | `make synth` |
+| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.5 % of lines (1671 of 1679), 98.8 % of branches (859 of 869), no exclusion | `make coverage` |
+| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +12 ps estimated with wires, +61 ps ideal clock, 769k cells | `make synth-full` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +89 ps estimated, +155 ps ideal clock, 230k cells | `make synth` |
 
 A full `make ci` took 26 to 38 minutes on eight cores, most of it in
 Verilator builds (704 test runs and the coverage run).
@@ -158,15 +166,6 @@ Verilator builds (704 test runs and the coverage run).
   draw says nothing about their tests. Row m11 is waived on an argument about
   the tap protocol that the equivalence checker could not prove, and m25
   (the zone set loads two cycles later, inside the bound) is waived as well.
-- The 640-cycle record bound holds in every shipped build. By the design's
-  own estimate, a build of more than 24 channels with three zones would miss
-  it.
-- The zone finder does not use the coarse bank's scan port, because it
-  finishes the greedy selection in one pass over the final-shot tap.
-- Synthesis lint warns of array reads that could pass the end in three
-  circular buffers (`clm_out`, `clm_fhist`, `clm_rng_lane`). Their pointers
-  wrap before the end by construction, which is asserted in simulation but
-  not proved.
 - The top-level testbench compares counters only when the block is idle,
   knows the moment of an apply to within a few cycles, and does not check a
   counter clear or an interrupt clear that collides with its event, nor an
