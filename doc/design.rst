@@ -8,7 +8,9 @@ line, decides the zones from the last coarse shot and counts the fine
 histogram of those zones over the fine shots. Two ranging lanes then take the
 finished fine histograms one channel at a time, and the record output puts
 their results back into stream order. A sequencer times the shots and lines,
-and a register block holds the settings.
+and a register block holds the settings. Beside the ranging path, the
+readout copies the idle coarse banks of a chosen line to memory, and the
+statistics unit counts each channel's events over periods of lines.
 
 Everything that can be seen at the ports, including the arithmetic behind
 each record field, is defined in the interface specification and is not
@@ -30,8 +32,11 @@ repeated here.
             enable,   |     | credit,                | results
             apply     |     | line_written           v
     APB4 <-------> clm_regs +------------------- clm_out -------> AXI4-Stream
-                      ^                              |
-                      +--------- line_sent ----------+
+                   ^  ^   ^                          |
+                   |  |   +------- line_sent --------+
+                   |  |
+                   |  +-- clm_dma <-- idle coarse banks, shot ---> AXI4 master
+                   +----- clm_stat <-- counts, ambient, results, line_written
 
 The register block also sends the active settings to all units.
 
@@ -52,6 +57,9 @@ u_lane.u_stage_a                clm_rng_stage_a 1 per lane  Issue, rates with ei
                                                             zone summary
 u_lane.u_stage_b                clm_rng_stage_b 1 per lane  Summary queue, zone buffer, ranging steps
 u_out.g_bank[b].u_ram           clm_ram_1r1w    1 or 2      Record buffer, one bank per lane
+u_dma                           clm_dma         1           Histogram readout, AXI4 write master
+u_dma.u_buf                     clm_ram_1r1w    1           Burst buffer, 64 x 128 bits, two macros
+u_stat                          clm_stat        1           Line and period counts, snapshots, alarms
 =============================== =============== =========== ==============================================
 
 The peak candidate type and the lane's zone summary are defined in the
@@ -59,11 +67,6 @@ packages clm_peak_pkg and clm_rng_pkg, next to clm_pkg.
 
 The one-channel build has a single lane and a single record bank, because
 lane 1 has no channel to serve.
-
-The histogram readout master and the statistics unit are not built yet. The
-readout port of each coarse accumulator is tied off in clm_top, the AXI4
-outputs are constants, and the zone set, zone load and ambient outputs of
-each zone finder reach the top unused, ready for those units.
 
 Clock and reset
 ---------------
@@ -270,8 +273,9 @@ neither of the other two wants that bank.
 
 The words written in the last coarse shot leave on the tap in the cycle of
 their write, so the tap carries the complete final histogram, one word per
-eight cycles. A bank becomes readable for the readout one cycle after bank
-done, when the zone finder releases it. It stays readable until the first
+eight cycles. A bank becomes readable for the readout in the cycle after the
+tap of its last word, because the zone finder never reads it back. It stays
+readable until the first
 coarse shot of the next line with the same parity takes it back, and a bank
 taken back while still readable raises ``o_bank_lost`` for the readout to
 report.
@@ -426,6 +430,155 @@ The read is registered, so a three-entry queue behind it keeps the stream at
 one beat per cycle, and its head drives ``o_tdata`` and ``o_tlast`` straight
 from flops. Beats per parity are counted as they are written, which gives the
 line-written pulse, and accepted beats give the credit and line-sent pulses.
+
+Histogram readout
+-----------------
+
+clm_dma copies the coarse histograms of one line to memory. An arm takes
+the base and mask and waits for the next last coarse shot, whose parity
+names the bank to copy. From then on each masked channel waits for a rising
+edge of its ``readable`` flag for that bank. We look for the edge rather than
+the level, because with one coarse shot a line the bank can still be
+readable from two lines back when the line is chosen.
+
+Two read streams do the copying, so a pair of channels is read at once, one
+64-bit word a cycle from each channel's own bank port. A stream that
+finishes its channel takes the lowest masked channel not yet taken, in the
+same cycle as its last grant, so it runs on without a gap. The region base
+``DMA_BASE + 768 * c`` and the beat where the region meets a 4 KB boundary
+are worked out for the next channel over four cycles after every take, and a
+stream only takes a channel once they have settled. The read data returns
+two cycles after the grant and is registered after the ``NUM_CH``:1 select.
+
+Each stream pairs its even and odd words into a 128-bit beat and cuts the
+beats into bursts as they pass. A burst ends after 16 beats, at the end of
+the region or at the 4 KB boundary, whichever comes first. Beats go into the
+stream's own half of a 64 by 128-bit buffer (two register-file macros side
+by side), which holds two full bursts per stream. A stream gets one word of
+credit for each free word of its half and requests only with credit left,
+so it can never overwrite a beat that has not yet been sent. Both streams
+share the buffer's single write port. A stream makes at most one beat every
+other cycle, so a beat that loses the port is written in the next cycle.
+
+When a burst's last beat is written, the burst joins its stream's queue of
+complete bursts, and only from there can it reach AW. The AW register takes
+the queue heads in turn, while fewer than 8 bursts are issued and not yet
+answered. An accepted burst enters an 8-entry list that W reads in order,
+so W beats always follow AW order and never start before their AW. B retires
+the list's entries in order, which also gives the address of a failing
+burst. The W data leaves from a three-entry queue behind the buffer's
+registered read port, as in clm_out, which keeps W at one beat a cycle.
+
+=========== ===================================================================
+Block       Work
+=========== ===================================================================
+Capture     Arm, choice of the line and its parity, readable edges, lost banks
+Allocator   Lowest untaken channel, its region base and 4 KB split point
+Streams     Two channels at a time, one word a cycle each, credit per stream
+Cutter      Beats from word pairs, burst ends at 16 beats, region end and 4 KB
+Buffer      64 x 128 bits, one half per stream, one write and one read a cycle
+AW          Complete bursts in turn, at most 8 outstanding
+W           Accepted bursts in AW order, three-entry output queue
+B           Response per accepted burst, first error and its address
+=========== ===================================================================
+
+With free banks and a ready memory, the two streams fill the buffer at 128
+bits a cycle and W drains it as fast. The memory side adds only the drain
+of the last bursts after the last read. With an odd channel count the last
+channel is read by one stream alone, at half the rate.
+
+A fault stops the capture, and the first one decides ``ERR`` and
+``DMA_ADDR``. An error response, or a lost flag on a masked channel that
+has had its edge but not all its reads, stops the streams and any new AW in
+the same cycle. An AW already offered stays until it is accepted, every
+accepted burst still sends its W beats, and the capture ends once the last
+response is taken. Complete bursts not yet offered are dropped. The
+overrun address is added up in the cycle after the fault, so an overrun
+with nothing outstanding ends two cycles after the lost flag. Reads of the
+bank can still be granted in the cycle of the lost flag, but their data
+never reaches AW.
+
+The AW, W and B valid and ready flops take the port reset, like the stream
+flops of clm_out. Everything else, including the status, takes the internal
+reset. A memory that never answers holds the capture with ``BUSY`` set, and
+ranging never waits for the readout, because the accumulator always wins
+the bank port.
+
+Statistics
+----------
+
+clm_stat serves all channels. It works in line counts, one set per channel
+and line parity, and the period counts only ever take whole lines. The gate
+beats of each channel add their singles and accept to the line count of the
+beat's parity, and the lane results set a valid-echo flag and count the
+saturated echoes of their channel and parity. Both inputs are registered
+once on the way in, because they come from all over the block.
+
+A line ends with clm_out's line-written pulse. Lines end in order and
+alternate parity, so the unit keeps the parity of the next line to end in a
+flop that starts at 0 after reset. In the cycle of the pulse it decides
+against ``STAT_PERIOD`` and its count of lines in the period whether the
+line is counted, whether it completes the period, or whether it is dropped.
+A line is dropped when ``STAT_PERIOD`` is 0, and when it is written in the
+cycle of a ``STAT_PERIOD`` write without completing the old period.
+
+The counted line is folded into the period counts in the next cycle, and
+its line counts are cleared in the same cycle. A 42-bit add of the singles
+would take most of the clock period at the slow corner, so singles and
+accepts are each kept as a low part as wide as the line count and a 16-bit
+high part. The fold adds the line count to the low part and registers the carry,
+and the carry goes into the high part in the following cycle. NORET and SAT
+are narrow enough to take their line in one add. In the cycle after the
+fold, a line that completed the period copies every channel's counts, high
+part plus pending carry, to the snapshots, ``PERIODS`` counts up and the
+period counts start again from zero.
+
+=================== ============ ===========================================
+Step                Cycle        Work
+=================== ============ ===========================================
+Decide              t            Line written, counted or dropped, period end
+Fold                t + 1        Line counts into the low parts and NORET,
+                                 SAT, line counts cleared, alarm tests
+Snapshot            t + 2        Carries into the high parts, snapshot copy,
+                                 alarm bits set
+Visible             t + 3        Snapshots, ``PERIODS``, alarms and the
+                                 interrupt event
+=================== ============ ===========================================
+
+A ``STAT_PERIOD`` write could simply clear the period counts at once, but a
+line written in the cycle of the write that completes the old period is
+still being folded then. The restart pulse is therefore delayed by two
+cycles and clears the counts in the snapshot step, as a period end does.
+In that cycle a line written in the cycle after the write is in its fold
+step and adds to zero, while a line written with the write has already
+folded and gives its snapshot. The count of lines in the period is cleared
+at once, because the decision of the next line uses it.
+
+An alarm is tested in the fold step. Its bit is set when the channel's
+count was below a nonzero threshold before the line and is at or above it
+after, and a set wins over a clear from an ``ALARM_NORET`` or ``ALARM_SAT``
+write in the same cycle. Every such crossing gives an interrupt event, also
+when the bit is still set from an earlier one, so software that only
+cleared ``IRQ_STATUS`` hears of it. ``ST_AMBIENT`` is a plain register
+loaded with ``a8`` at each zone load.
+
+The counts wrap, but none can reach its width within a legal line or
+period. A line of 510 shots holds at most 50,135,040 singles and 391,680
+accepts, which fit the 26-bit and 19-bit line counts, and the period
+widths are those of the interface specification. Each channel holds about
+360 flops: 96 in the line counts, 113 in the period counts, 111 in the
+snapshot, 24 for the ambient and the rest in input and alarm registers.
+Synthesis of the unit alone gives 11,547 registers at 32 channels and
+meets 384 MHz with 9 ps of estimated slack there and 102 ps at 16 channels
+(``make synth-run-clm_stat-ch32`` and ``make synth-run-clm_stat-default``).
+The tightest path runs from the fold flags, which fan out to every channel,
+through the line count select into the low add.
+
+The unit relies on two properties of its inputs, and assertions check
+both. No gate beat or lane result of a line's parity arrives in the cycle
+its line count is folded, which holds because the next line of that
+parity starts its gates long after. The parity of a written line is that
+of the latest lane result.
 
 Register block
 --------------

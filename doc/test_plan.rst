@@ -69,6 +69,106 @@ top_clamp_apply         Out-of-range settings are clamped at the apply
 top_random              A whole random configuration, scene and sink per seed, with updates in mid-run
 ======================= ===============================================================
 
+Histogram readout
+-----------------
+
+The readout tests run at the top level through the ports. The testbench
+memory (``clm_tb_axi_mem``) is an AXI4 write slave with a sparse byte store
+that shares the block's reset. Its AWREADY and WREADY are drawn at random
+with a set probability, its write response comes after a random latency (the
+last one of a capture can be held to a chosen cycle), it can stall
+completely, and it answers SLVERR or DECERR to the burst that
+covers a chosen address. It checks every transfer rule of the specification
+as the beats arrive, and it cuts each masked channel's region by the
+specification's rule and expects exactly those bursts. Any other burst, and
+any write outside the masked regions, fails the test.
+
+The arm helper writes ``DMA_BASE``, ``DMA_MASK`` and ``DMA_CTRL.ARM`` and keeps
+the cycle of the ARM access phase. The testbench records the fire cycle of
+every line's last coarse shot, and the captured line is the first whose last
+coarse shot fires after that cycle. Its expected image is the model's coarse
+histogram of that line, bin ``j`` of channel ``c`` at byte ``768 c + j`` from
+the base. The end of a capture is found by polling ``DMA_STATUS``. When a
+capture ends on a write response, the testbench knows its last response and
+checks that ``BUSY`` falls in the next cycle and that the ``DMA`` interrupt
+bit reads 1 one cycle later, cycle by cycle on ``o_irq``. After an overrun
+the end is only bounded, so the interrupt model leaves the ``DMA`` bit out
+until a read shows ``DONE``.
+
+=================== ================================================================================
+Test                What it shows
+=================== ================================================================================
+top_dma_capture     Several captures over one run with random bases, masks and memory speeds,
+                    each image against the model. An ARM placed in the fire cycle of a last coarse
+                    shot or one cycle either side, an ARM ignored while busy with new base and mask
+                    written, an ARM in the cycle of the last write response (ignored), an ARM with
+                    no channel, and the register fields.
+top_dma_bandwidth   Every channel at KC = KF = 1 and P = 960 into a memory that is always ready.
+                    The capture ends without overrun before the first bank is reclaimed.
+top_dma_overrun     A memory stalled until the captured banks are reclaimed, then a memory ready
+                    in 0.05 % of cycles a channel, each sped up once the captured
+                    banks are reclaimed. ERR, DMA_ADDR, no burst after the reclaim, the end time
+                    and the interrupt, with every record and shot of the run against the model.
+top_dma_error       SLVERR and DECERR on one burst each. No burst after the error, every issued
+                    burst completed, ERR, DMA_ADDR and the interrupt, then a capture without error.
+top_dma_4k          Bases just below a 4 KB boundary and just below 2^32, so that bursts are cut
+                    and addresses wrap.
+top_dma_reset       A reset in mid-burst, an ARM started in the first cycle after reset (no channel
+                    after reset, so DONE in the second cycle after its access phase), then a capture.
+top_dense           Also reads the coarse histograms of the dense line out through the readout.
+=================== ================================================================================
+
+Two readings of the specification are built into these checks. The pair
+rule is checked as "a channel starts only when every lower masked channel
+has started, except possibly its partner, and at most two channels have
+bursts left to issue". A capture stopped by an overrun with no burst
+outstanding must end within 8 cycles of the reclaim. The lowest channel
+rule of a multi-channel overrun is not checked, because the testbench cannot
+see which channels were completely read. In builds with one or two channels
+the stalled pass of ``top_dma_overrun`` also accepts a capture without
+overrun, because the block may hold a whole channel.
+
+Statistics
+----------
+
+The statistics are checked at the top level against a second model
+(``dv/model/clm_stat_model.py``). It takes the line model's results of each
+line that has left the block (singles, accepts, and the VALID and SAT bits of
+every record) and the writes to ``STAT_PERIOD``, ``CH_ALARM`` and the alarm
+registers, in the order they happened, and gives the period counts, the
+snapshots, ``PERIODS``, the alarm bits and the ``STAT`` events after each.
+It also gives the ambient of every zone decision from the coarse histogram.
+
+The ports do not show the cycle in which a line is written into the output
+FIFO, so the testbench reads the statistics registers only between lines: from
+four cycles after a line's last beat until the next line's last gate ends, when
+no line can be written. Every statistics register is read after every line.
+The ``STAT`` bit of the interrupt model and ``o_irq`` are compared at those
+times only, and ``ST_AMBIENT`` is left out of a read that comes within four
+cycles of the channel's zone decision. A write that meets a line in the same
+cycle cannot be placed from the ports, and is left to the unit's own
+testbench.
+
+The scenes mix three kinds of channel. A return channel has a fixed coarse
+peak and a weak return that only some fine shots detect, so its echo is valid
+and seldom saturated, and its coarse shots have a hit in the first and in the
+last gate cycle. A dark channel has no hits, or has its SPADs masked off. A
+saturating channel sees one or two returns in every shot.
+
+================ ==========================================================================
+Test             What it shows
+================ ==========================================================================
+top_stat_periods Periods of two lines over a run of seven, a period that spans two runs, a
+                 restart in mid-run, periods of one line and ``STAT_PERIOD`` 0, with every
+                 snapshot register, ``PERIODS``, ``ST_AMBIENT`` and ``STAT`` after every line
+top_stat_alarms  NORET and SAT thresholds crossed and not crossed, alarms held across period
+                 ends, W1C clears with byte strobes and in mid-period, ``STAT`` through
+                 ``IRQ_STATUS`` and ``o_irq`` while masked and enabled
+top_stat_reset   A reset in mid-period and one while idle, each with a statistics register
+                 read in the first cycle after it, and the statistics stopped after reset
+                 until ``STAT_PERIOD`` is written
+================ ==========================================================================
+
 Targets
 -------
 
@@ -80,6 +180,8 @@ Last record within 640 cycles of the gate end     top_record_latency      all
 No record lost at 50 % ready, laser held instead  top_backpressure        all
 Both histograms exact with every channel          top_dense               all
 accepting in every cycle
+Capture of 32 channels at KC = KF = 1 and         top_dma_bandwidth       ch32
+P = 960 ends before any bank is reclaimed
 99 % of ranges within 1/16 fine bin of the double rng_lane_ranging        all
 model, every result bit-exact
 ================================================= ======================= ==========
@@ -87,35 +189,151 @@ model, every result bit-exact
 Proofs
 ------
 
-================================ =========================================================== ==============
-Proof                            Property                                                    Kind
-================================ =========================================================== ==============
-clm_coinc                        Events equal a one-position-per-step model, 4 SPADs,        k-induction
-                                 window up to 8, any N and holdoff, across cycle boundaries
-clm_out_stream                   Stream held stable while not ready, closed after a port     unbounded
-                                 reset, 2 channels
-clm_out_order                    Beats in channel and echo order, TLAST on the last beat,    bounded, 12
-                                 payload of one tracked slot
-================================ =========================================================== ==============
+Each proof is a SymbiYosys job in ``dv/formal``, and ``make formal`` fails
+any job that does not end in PASS within 600 s. The proof tool takes only
+immediate assertions and clocked assertions of one expression, so the units
+are read with their own assertions ignored and the harness holds the
+properties. The accumulator, fine-histogram and zone-finder properties are
+written again as concurrent assertions in bind modules under ``dv/sva``.
+Their file lists are part of those units' testbenches and of the top-level
+testbench, so every simulation of them checks every bin and every decision,
+in the simulator and in Verilator.
+
+================ ================================================================== =================
+Proof            Property                                                           Kind, depth
+================ ================================================================== =================
+clm_coinc        Events equal a one-position-per-step model, 4 SPADs, window up to  k-induction, 6
+                 8, any N and holdoff, across cycle boundaries
+clm_out_stream   Stream held stable while not ready, closed after a port reset, 2   unbounded (PDR)
+                 channels
+clm_out_order    Beats in channel and echo order, TLAST on the last beat, payload   bounded, 12
+                 of one tracked slot
+clm_chist_incr   Every bank write, tap word and readout of a readable bank carries  k-induction, 16
+                 in each bin the accepts since the bank's lazy clear, across bank
+                 swaps, and each tap word comes three cycles after the last beat
+                 of its word
+clm_fhist_incr   Every bin read through either lane port holds the fine accepts     k-induction, 3
+                 that the loaded zone set places in it since the clear, across
+                 buffer swaps, with every input free
+clm_peak_bound   The zone set loads within 151 cycles of tap word 95 and at no      unbounded (PDR),
+                 other time, for any tap data and settings, ZONES 1, 2 and 3        one job per ZONES
+================ ================================================================== =================
+
+The accumulator proof tracks one bank, one word and one bin, each free but
+constant, so it covers every bin. Its banks are a RAM model that keeps only
+the word at the tracked address and returns a free value for any other read
+(``dv/formal/common``). Gates follow the line order of the sequencer, with
+any number of coarse and fine shots and any gap between gates. A gate starts
+at word 0 and ends after word 95, but the words between may come in any order
+as long as no word follows itself. The real order is one of these, and the
+freedom keeps every state within a few cycles of reset, which the induction
+needs, because the gate length is fixed at 768 cycles in the package and
+cannot be shortened for a proof. A bin is checked from the first coarse shot
+that passes it after reset, and a readout is checked when its bank reads as
+readable.
+
+The fine-histogram proof abstracts nothing. It tracks one parity, zone and
+bin, and also asserts that the unit's zone register and tracked bin equal the
+harness's, which the induction needs.
+
+The zone-finder proof feeds tap passes of 96 words, one every eight cycles,
+with free data and settings, and resets at any time. No part of the data path
+reaches the property, so the proof engine drops it and proves the control path
+whole. A pass may start at any time after reset or after the previous
+decision. A real line keeps passes at least two shot periods apart, so a trace
+that broke the bound there would break it here as well. The proof also
+asserts one fact about the inside of the unit, that the bin serialiser has
+emitted one bin a cycle since the second cycle after word 0, and names the
+serialiser's step count (``step_r``) for it. Without this lemma the engine had
+not finished after 40 minutes. The bound of 151 cycles takes word 95 to come
+at most 9 cycles after the end of the gate, as the stream timing in the
+design description gives it, which makes 160 cycles from the gate end. Of that path, the
+detector's 3 cycles and the accumulator's 3 cycles from the last beat of a
+word to its tap are proved. The front end's 3 cycles are not.
+
+Cover points
+------------
+
+The corner cases of the specification and the hard cases of each unit are
+written as cover points in ``dv/cover``. Each unit gets a small module of
+covergroups and cover properties, bound into it from the top-level file list,
+so no RTL file names them. Every instance of a unit adds to the same points,
+so a point is hit when any channel or lane reaches it. ``make coverage``
+builds the top-level tests in Verilator with user coverage on and lists every
+point with its count next to the line and branch figures. A missed point does
+not fail the target, and each one is listed with the known issues in the
+README. A coverage file that the report cannot read fails the target.
+
+A covergroup point has one bin per value or range named in the table, and a
+cover property counts the cycles in which it holds. Counts start at time zero.
+Every flop starts random, so a clocked block can run one cycle from that state
+before the staged reset reaches it, and a line or branch taken only then
+counts as reached. We keep that cycle, because Verilator counts many
+combinational blocks only once, when they settle at time zero, and zeroing the
+counts at reset marks those blocks as never run.
+
+======================================== ======================================================== ===============
+Point                                    What it shows                                            Sampled in
+======================================== ======================================================== ===============
+cg_fe.cp_shift                           A gate started at each of the eight sub-bin shifts of    clm_fe
+                                         phase plus T0
+clm_cover_fe.c_t0_prev_cycle             A hit moved into the previous gate cycle by the sub-bin  clm_fe
+                                         shift of phase plus T0
+clm_cover_fe.c_blank_return              A hit of an enabled SPAD removed by blanking             clm_fe
+cg_coinc.cp_sub                          An accept at each of the eight sub-phases                clm_coinc
+cg_coinc.cp_n                            Accepts at N of 1, of 2 to SPADS - 1 and of SPADS        clm_coinc
+cg_coinc.cp_holdoff                      Accepts at holdoff 8, 9 to 31 and 32                     clm_coinc
+cg_coinc.cp_window                       Accepts at a window of 2, of 3 to WIN_MAX - 1 and of     clm_coinc
+                                         WIN_MAX
+clm_cover_coinc.c_window_straddle        An accept that counts a hit of the previous cycle        clm_coinc
+clm_cover_coinc.c_accept_back_to_back    Accepts in two consecutive cycles                        clm_coinc
+clm_cover_coinc.c_cnt_clr_accept         A counter clear in the cycle of an accept                clm_coinc
+cg_peak.cp_zones                         Zone decisions with 0 to ZONES valid zones               clm_peak
+clm_cover_peak.c_zone_clip_first         A valid zone that starts before the first coarse bin     clm_peak
+clm_cover_peak.c_zone_clip_last          A valid zone that ends past the last coarse bin          clm_peak
+clm_cover_peak.c_close_suppressed        A peak less than MIN_SEP after the leading peak, passed  clm_peak_sel
+                                         over
+clm_cover_peak.c_zones_min_sep           Two valid zones exactly MIN_SEP apart                    clm_peak
+cg_lane.cp_groups                        Ambient guard groups usable: none, the first, the        clm_rng_stage_b
+                                         second, both
+cg_lane.cp_offset                        Centroid numerator negative, zero and positive           clm_rng_stage_b
+clm_cover_lane.c_saturated_echo          A valid echo flagged saturated                           clm_rng_stage_b
+clm_cover_lane.c_invalid_echo_valid_zone An invalid echo of a valid zone, with no peak or no      clm_rng_stage_b
+                                         signal
+clm_cover_seq.c_credit_hold              A line start held because the output buffer lacks room,  clm_seq
+                                         so the laser is held
+clm_cover_seq.c_apply_running            An apply at a line boundary while EN is set              clm_seq
+clm_cover_out.c_stall                    The stream held with TVALID high and TREADY low          clm_out
+clm_cover_out.c_stall_last               The last beat of a line held                             clm_out
+clm_cover_out.c_stall_long               Four stalled cycles followed by a transfer               clm_out
+clm_cover_regs.c_pslverr                 An access answered with PSLVERR                          clm_regs
+clm_cover_regs.c_write_in_apply          A register write in the apply cycle                      clm_regs
+clm_cover_regs.c_w1c_clear_collide       An IRQ_STATUS clear in the cycle of the event it clears  clm_regs
+cg_regs.cp_w1c_collide                   An IRQ_STATUS write in the cycle of a LINE, DONE, DMA or clm_regs
+                                         STAT event
+clm_cover_regs.c_arm_busy                An ARM written while the readout is busy, and ignored    clm_regs
+cg_dma.cp_end                            A capture ending done, with SLVERR, with DECERR and with clm_dma
+                                         an overrun
+cg_dma.cp_len                            Bursts of 1, of 2 to 15 and of 16 beats                  clm_dma
+clm_cover_dma.c_split_4k                 A burst shortened to end at a 4 KB boundary              clm_dma
+clm_cover_dma.c_outstanding_full         Eight bursts outstanding                                 clm_dma
+clm_cover_dma.c_aw_stall                 AWVALID held while AWREADY is low                        clm_dma
+clm_cover_dma.c_zero_mask                A capture armed with an empty channel mask               clm_dma
+clm_cover_stat.c_period_end              A line that completes a statistics period                clm_stat
+clm_cover_stat.c_noret_alarm             A NORET alarm raised                                     clm_stat
+clm_cover_stat.c_sat_alarm               A SAT alarm raised                                       clm_stat
+clm_cover_stat.c_alarm_clear             An alarm cleared by its W1C write                        clm_stat
+clm_cover_stat.c_restart_mid_period      A restart with lines of the period already counted       clm_stat
+clm_cover_stat.c_period_zero             A line written with STAT_PERIOD at 0                     clm_stat
+======================================== ======================================================== ===============
 
 Planted faults
 --------------
 
 Thirty one-line faults, drawn once across the units, are run against their
-own tests by ``make mutants``. The table and the fate of every survivor are
-kept with the mutation scripts.
+own tests by ``make mutants``. A later draw only adds rows, for a unit that
+had none or was built later (``clm_coinc``, ``clm_out``, ``clm_dma`` and
+``clm_stat``), and a row leaves the table only when it does not build or its
+line is gone. The table and the fate of every survivor are kept with the
+mutation scripts.
 
-Planned
--------
-
-The histogram readout and the statistics unit are not built yet. Their tests
-are planned as follows.
-
-* Readout at 32 channels with one coarse and one fine shot a line into a
-  ready memory: the capture completes before the bank is reclaimed, with no
-  overrun (two channels' banks read every cycle).
-* An error response in mid-capture: the outstanding writes drain, no new
-  burst starts, and the status and address are reported with the interrupt.
-* A bank reclaimed during a slow capture: overrun status on the same path.
-* Statistics periods: counters copied and cleared at the period end, and the
-  alarm interrupts at their thresholds.

@@ -23,9 +23,7 @@ WAIVED = {
     "m25": "two more sort passes, still inside the zone decision bound",
 }
 EQUIVALENT = {
-    "m26": "feeds only the third pick, absent below three zones",
-    "m29": "feeds only the third pick, absent below three zones",
-    "m30": "the default value is overwritten whenever it is read",
+    "m31": "both arms give the floor when the boundary sits one step above it",
 }
 
 # Tests written for survivors, run with the row's own tests
@@ -63,12 +61,8 @@ def make_copy(dest):
             shutil.copy2(src, dest / name)
 
 
-def apply(row, dest):
-    """Puts the fault in the copy. Returns (line used, error or None)."""
-    path = dest / row["unit"]
-    if not path.exists():
-        return None, "unit gone"
-    lines = path.read_text().split("\n")
+def find_line(row, lines):
+    """Line that holds the old text, or None and the reason."""
     number = int(row["line"])
     # The line may have moved since the draw, if its text is still unique
     if not (number <= len(lines) and lines[number - 1].strip() == row["old"]):
@@ -77,6 +71,18 @@ def apply(row, dest):
             return None, ("line gone" if not matches else
                           f"old text on {len(matches)} lines")
         number = matches[0]
+    return number, None
+
+
+def apply(row, dest):
+    """Puts the fault in the copy. Returns (line used, error or None)."""
+    path = dest / row["unit"]
+    if not path.exists():
+        return None, "unit gone"
+    lines = path.read_text().split("\n")
+    number, error = find_line(row, lines)
+    if error:
+        return None, error
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     if row["new"] == row["old"]:
@@ -146,8 +152,19 @@ def run_row(row, timeout, baseline):
 def strip_assertions(text):
     """Drops the concurrent assertions, which the proof reader refuses."""
     lines = text.split("\n")
-    start = next((i for i, l in enumerate(lines)
-                  if re.match(r"\s*a_\w+\s*:\s*$", l)), None)
+    # Assertions under `ifndef SYNTHESIS are dropped by the reader already
+    start = None
+    depth = 0
+    for i, line in enumerate(lines):
+        word = line.strip()
+        if word.startswith("`ifndef SYNTHESIS") or (
+                depth and word.startswith(("`ifdef", "`ifndef"))):
+            depth += 1
+        elif depth and word.startswith("`endif"):
+            depth -= 1
+        elif not depth and re.match(r"\s*a_\w+\s*:\s*$", line):
+            start = i
+            break
     end = max(i for i, l in enumerate(lines) if l.startswith("endmodule"))
     if start is not None:
         lines = lines[:start] + lines[end:]
@@ -179,7 +196,8 @@ def prove(row, build, strategy, nomatch, timeout):
     sections = []
     for side in ("gold", "gate"):
         sections.append(
-            f"[{side}]\nread_slang --ignore-assertions -D SYNTHESIS {defines} "
+            f"[{side}]\nread_slang --ignore-assertions --unroll-limit=100000 "
+            f"-D SYNTHESIS {defines} "
             f"{' '.join(others)} {work / (side + '.sv')} --top {module}\n"
             f"prep -top {module}\nmemory_map\nopt_clean\n")
     if nomatch:
@@ -224,6 +242,8 @@ def main():
                         help="run each row's tests on the unchanged tree")
     parser.add_argument("--prove", action="store_true",
                         help="prove each mutant equivalent to the unit")
+    parser.add_argument("--check", action="store_true",
+                        help="only report whether each row finds its text")
     parser.add_argument("--strategy", default="sat", choices=["sat", "sby"])
     parser.add_argument("--nomatch", default="",
                         help="signals the proof must not cut at")
@@ -260,6 +280,24 @@ def main():
     if not rows:
         print("no mutant selected")
         return 1
+
+    if opts.check:
+        missing = 0
+        for row in rows:
+            path = ROOT / row["unit"]
+            if not path.exists():
+                number, error = None, "unit gone"
+            else:
+                number, error = find_line(row, path.read_text().split("\n"))
+            if error:
+                missing += 1
+                print(f"{row['id']:8} {row['unit']}:{row['line']} {error}")
+            elif number != int(row["line"]):
+                print(f"{row['id']:8} {row['unit']}:{row['line']} "
+                      f"moved to {number}")
+            else:
+                print(f"{row['id']:8} {row['unit']}:{row['line']} found")
+        return 1 if missing else 0
 
     start = time.time()
     WORK.mkdir(parents=True, exist_ok=True)

@@ -16,8 +16,21 @@ module tb_top;
   logic [BEAT_W-1:0] tdata;
   logic tlast;
   logic awvalid;
+  logic awready;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
   logic wvalid;
+  logic wready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_DATA_W/8-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
   logic bready;
+  logic [1:0] bresp;
   logic irq;
 
   always #5 clk = ~clk;
@@ -55,21 +68,21 @@ module tb_top;
       .o_tdata      (tdata),
       .o_tlast      (tlast),
       .o_awvalid    (awvalid),
-      .i_awready    (1'b1),
-      .o_awaddr     (),
-      .o_awlen      (),
-      .o_awsize     (),
-      .o_awburst    (),
-      .o_awcache    (),
-      .o_awprot     (),
+      .i_awready    (awready),
+      .o_awaddr     (awaddr),
+      .o_awlen      (awlen),
+      .o_awsize     (awsize),
+      .o_awburst    (awburst),
+      .o_awcache    (awcache),
+      .o_awprot     (awprot),
       .o_wvalid     (wvalid),
-      .i_wready     (1'b1),
-      .o_wdata      (),
-      .o_wstrb      (),
-      .o_wlast      (),
-      .i_bvalid     (1'b0),
+      .i_wready     (wready),
+      .o_wdata      (wdata),
+      .o_wstrb      (wstrb),
+      .o_wlast      (wlast),
+      .i_bvalid     (bvalid),
       .o_bready     (bready),
-      .i_bresp      (2'b00),
+      .i_bresp      (bresp),
       .o_irq        (irq)
   );
 
@@ -146,15 +159,24 @@ module tb_top;
   longint access_cycle = -1;
   always @(negedge clk) if (apb.psel === 1'b1 && apb.penable === 1'b1) access_cycle = cycle;
 
-  // Interrupt model, exact for LINE, DMA and STAT. DONE follows BUSY, which
-  // has no port, so the model stops comparing while DONE is enabled.
+  // Interrupt model, exact for LINE and DMA. DONE follows BUSY, which has no
+  // port, so the model stops comparing while DONE is enabled. The DMA bit is
+  // left out in the same way while the readout marks it unknown. STAT is set
+  // when a line is written into the output FIFO, which the ports do not show
+  // to the cycle. Its bit is known only at settled times, after every line
+  // that could set it has left and before the next line's last gate ends
+  // (stat_irq_next), and neither it nor o_irq is compared in between.
   bit irq_check = 0;
+  bit stat_unknown = 0;
+  bit stat_unknown_before = 0;
   bit irq_compared = 0;
   logic [3:0] irq_status_model = '0;
   logic [3:0] irq_enable_model = '0;
   logic irq_model = 1'b0;
   logic done_enabled_before = 1'b0;
   logic line_event_d = 1'b0;
+  bit dma_irq_unknown = 0;
+  bit dma_unknown_before = 0;
   always @(negedge clk) begin
     if (rst_n !== 1'b1) begin
       irq_status_model = '0;
@@ -162,12 +184,19 @@ module tb_top;
       irq_model = 1'b0;
       done_enabled_before = 1'b0;
       line_event_d = 1'b0;
+      stat_unknown = 0;
+      stat_unknown_before = 0;
     end else begin
       logic [3:0] status_next;
+      logic [3:0] known;
       logic apb_access;
+      bit dma_hidden;
       apb_access = apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1;
+      known = {!stat_unknown, !dma_irq_unknown, 1'b0, 1'b1};
+      dma_hidden = dma_unknown_before || (dma_irq_unknown && irq_enable_model[2]);
 
-      if (irq_check && !irq_enable_model[1] && !done_enabled_before) begin
+      if (irq_check && !irq_enable_model[1] && !done_enabled_before && !dma_hidden &&
+          !stat_unknown_before) begin
         irq_compared = 1;
         if (irq !== irq_model)
           sb.fail($sformatf(
@@ -181,18 +210,20 @@ module tb_top;
       end
       irq_model = |(irq_status_model & irq_enable_model);
       done_enabled_before = irq_enable_model[1];
+      dma_unknown_before = dma_irq_unknown && irq_enable_model[2];
+      stat_unknown_before = stat_unknown && irq_enable_model[3];
 
-      // Register reads against the model, DONE aside
+      // Register reads against the model, DONE and an unknown DMA aside
       if (irq_check && apb_access && apb.pwrite === 1'b0) begin
         if (apb.paddr == APB_ADDR_W'(clm_tb_reg(
                 "IRQ_STATUS", 0
-            )) && ({apb.prdata[31:2], apb.prdata[0]} !==
-                   {28'h0, irq_status_model[3:2], irq_status_model[0]}))
+            )) && ((apb.prdata & {28'hFFF_FFFF, known}) !== {28'h0, irq_status_model & known}))
           sb.fail($sformatf(
-                  "cycle %0d: IRQ_STATUS reads %08h, model %04b with DONE unknown",
+                  "cycle %0d: IRQ_STATUS reads %08h, model %04b, known bits %04b",
                   cycle,
                   apb.prdata,
-                  irq_status_model
+                  irq_status_model,
+                  known
                   ));
         if (apb.paddr == APB_ADDR_W'(clm_tb_reg(
                 "IRQ_ENABLE", 0
@@ -212,12 +243,15 @@ module tb_top;
       // LINE reads 1 from the second cycle after the last beat is accepted
       if (line_event_d) status_next[0] = 1'b1;
       line_event_d = tvalid === 1'b1 && tready === 1'b1 && tlast === 1'b1;
-      status_next[3:2] = 2'b00;
+      if (dma_irq_sets(cycle + 1)) status_next[2] = 1'b1;
+      status_next[3]   = stat_irq_next(status_next[3], stat_unknown);
       irq_status_model = status_next;
     end
   end
 
   // Verification access points of every channel
+  // A netlist keeps none of these signals, so its runs check the ports alone.
+`ifndef CLM_TB_PORTS_ONLY
   for (genvar c = 0; c < NUM_CH; c++) begin : g_obs
     bit   ready_seen = 0;
     bit   done_seen = 0;
@@ -260,6 +294,7 @@ module tb_top;
       end
     end
   end
+`endif
 
   // Watchdog
   longint watchdog = 200000;
@@ -270,6 +305,10 @@ module tb_top;
   clm_tb_cfg cfg;
   clm_tb_spad_model spad;
   string test_name;
+
+  // Memory, tests and checks of the histogram readout and the statistics
+  `include "tb_top_dma.svh"
+  `include "tb_top_stat.svh"
 
   // Reset and register helpers
   task automatic hold_reset(int cycles, bit apb_at_release = 0);
@@ -679,7 +718,10 @@ module tb_top;
     cfg.holdoff = 8;
     scene_clear();
     for (int c = 0; c < NUM_CH; c++) spad.scene[c].solid = 1;
+    u_mem.set_ready($urandom_range(50, 100), $urandom_range(50, 100), 1, $urandom_range(1, 16));
+    dma_arm(dma_random_base(), '1);
     run_lines(1);
+    dma_finish("capture of the dense line");
   endtask
 
   task automatic test_counters();
@@ -1280,6 +1322,9 @@ module tb_top;
     apb.pstrb = '0;
     apb.pprot = '0;
 
+`ifdef CLM_TB_PORTS_ONLY
+    sb.observe = 0;
+`endif
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_line";
     if ($value$plusargs("dir=%s", dir)) sb.dir = dir;
@@ -1318,7 +1363,12 @@ module tb_top;
       "top_update_busy":      test_update_busy();
       "top_clamp_apply":      test_clamp_apply();
       "top_random":           test_random();
-      default:                sb.fail({"unknown test ", test_name});
+      default: begin
+        bit found;
+        dma_test(test_name, found);
+        if (!found) stat_test(test_name, found);
+        if (!found) sb.fail({"unknown test ", test_name});
+      end
     endcase
 
     sb.final_check();

@@ -91,10 +91,14 @@ make -j$(nproc) ci
 | `make formal`      | every proof `dv/formal/*/*.sby`                                                       |
 | `make mutants`     | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the tree           |
 | `make ci`          | lint, elab, formal, mutants and coverage, then test                                   |
-| `make coverage`    | line and branch coverage of the top-level tests in the default build, at least 90 %  |
+| `make coverage`    | line and branch coverage of the top-level tests in the default build, at least 90 %, and the test plan's cover points, hit and missed |
 | `make synth`       | synthesis and timing of `clm_top` at `SYNTH_BUILD` (default `ch4`)                    |
 | `make synth-full`  | synthesis and timing of `clm_top` in the default build                                |
 | `make synth-units` | synthesis and timing of each unit alone                                               |
+| `make pnr`         | synthesis and layout of `clm_top` at `PNR_BUILD` (default `ch4`), then the pass criteria |
+| `make netlist-test` | `top_line` on the synthesized netlist at `PNR_BUILD`                                 |
+| `make netlist-reset` | the synthesized netlist from an unknown state through reset                         |
+| `make eqcheck`     | the routed netlist of the last `make pnr` against its RTL                             |
 
 A subset runs with `TESTS`, `BUILDS` and `SIMS`, for example
 `make test TESTS=top_line BUILDS=ch1 SIMS=verilator`. The simulators are
@@ -109,6 +113,30 @@ Known failures are listed in `dv/known_failures.txt`. They still run and are
 reported as XFAIL, and a listed test that passes fails the run, so the list
 stays current. The list is empty today.
 
+## Layout
+
+`make pnr` synthesizes `clm_top` at four channels and hands the netlist to
+the stock OpenROAD flow on ASAP7, run by the router, with the settings of
+`syn/config.mk` and the constraints of `syn/clm_top.sdc`. The coarse
+histogram banks are `fakeram7_128x64` macros, and the burst buffer of the
+readout, the one FIFO over 4,096 bits, is two `fakeregfile_128x64` macros
+side by side. Setup and hold are timed at the slow (WC) and the fast (BC)
+corner.
+The script `syn/check_layout.py` then reads the flow's reports and passes
+the layout only if every net is routed, the router reports no DRC
+violation, no setup or hold slack is negative at either corner at 384 MHz,
+and every port has a minimum and a maximum delay. A missing or unreadable
+report, a crash or a time-out fails it.
+
+We lay out the block whole at four channels, the size the requirements ask
+for. At 247k cells it is far past the 40,000 at which a block may be taken
+unit by unit or at a reduced size, but the router takes it whole in about
+20 minutes on four or five cores, so there was no need to split it. The
+16-channel default build is synthesized and timed only (`make synth-full`).
+`make pnr` runs outside the per-landing CI, because of its run time and
+its 3.5 GB of memory. The port delays of the SDC are our assumption of the
+integration, and the file gives the reasons.
+
 ## Measured results
 
 Every figure was printed by a test or a tool run on the current RTL. The
@@ -118,7 +146,7 @@ seed per test.
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
 | Zone decision after the last coarse gate's end | 160 cycles | 28 to 30 cycles in every build | `make test` (`top_zone_latency` and others) |
-| Last record after the last fine gate's end, sink ready | 640 cycles | default 294, ch1 68, ch4 102, ch32 544, spads4 275, spads12 271, win8 284, zones1 163, zones3 422 | `make test` (`top_line`, `top_dense`, `top_record_latency`, both simulators) |
+| Last record after the last fine gate's end, sink ready | 640 cycles | default 293, ch1 68, ch4 101, ch32 547, spads4 249, spads12 292, win8 290, zones1 153, zones3 389 | `make test` (`top_record_latency` and others) |
 | Sink ready at random 50 % | no record lost, laser held | no record lost, no shot fired without room, every build | `make test` (`top_backpressure`) |
 | Every channel accepting in every cycle of every gate | both histograms exact | exact in every build | `make test` (`top_dense`) |
 | Ranges within 1/16 fine bin of the double-precision model, 2,000 pixels | 99 % | 99.6 % to 99.9 % per build | `make test` (`rng_lane_ranging`) |
@@ -126,11 +154,21 @@ seed per test.
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
 | Stream held stable under backpressure, closed after a port reset (record packer, 2 channels) | proof | proved (property-directed reachability) | `make formal` |
 | Beat order, TLAST and payload of the record packer | proof | bounded check to depth 12 only, about one line | `make formal` |
+| One increment per accept in the coarse accumulator, across bank swaps | proof | proved by k-induction, depth 16, one tracked bin, one-word RAM model | `make formal` |
+| One increment per accept in every fine bin of each zone that holds it, across buffer swaps | proof | proved by k-induction, depth 3, one tracked bin | `make formal` |
+| Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser | `make formal` |
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
-| Planted faults | 30, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.5 % of lines (1671 of 1679), 98.8 % of branches (859 of 869), no exclusion | `make coverage` |
-| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +12 ps estimated with wires, +61 ps ideal clock, 769k cells | `make synth-full` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +89 ps estimated, +155 ps ideal clock, 230k cells | `make synth` |
+| Planted faults | 30, at most two waived | 40 rows (30 drawn, 2 left with their lines, 12 added by a later draw), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 96.6 % of lines (2134 of 2210), 95.8 % of branches (1082 of 1130), no exclusion, `clm_dma` 272 of 323 lines and 143 of 173 branches | `make coverage` |
+| Cover points of the test plan, top-level tests, default build | every point listed | 51 of 76 bins hit, the missed ones under known issues | `make coverage` |
+| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +50 ps estimated with wires, +48 ps ideal clock, 810k cells | `make synth-full` |
+| Hold at the fast corner after synthesis, default build | reported | -14.0 ps, TNS -617 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +25 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
+| Hold at the fast corner after synthesis, ch4 | reported | -3.5 ps, TNS -456 ps (ideal clock, no wires, before the layout's hold repair) | `make synth` |
+| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | FAILED: 68 router DRC violations, and no timing after routing (see the known issues) | `make pnr` |
+| Routed netlist against the RTL, ch4 | proof | not run on the current RTL, because its layout failed | `make eqcheck` |
+| Synthesized netlist, ch4 | `top_line` passes | passed, 16 records bit-exact to the model, from an unknown state | `make netlist-test` |
+| Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
 A full `make ci` took 26 to 38 minutes on eight cores, most of it in
 Verilator builds (704 test runs and the coverage run).
@@ -145,6 +183,36 @@ Verilator builds (704 test runs and the coverage run).
   whether or not the bank is readable, and with no release input its lost
   flag pulses about every other line, so the readout unit must follow
   `o_bank_readable` itself.
+- `make pnr` fails on the current RTL. The router ends with 68 DRC
+  violations on M4 and V4 (spacing, end-of-line and shorts), all along one
+  vertical line at x = 133 um near the top edge of the die, where it reports
+  pins or wires hemmed in by obstructions or supply wires. The shorts then
+  stop the final report in extraction (RCX-0577), so there is no timing
+  after routing. The layout of the RTL before the zone finder and the
+  ranging lane were split into stages passed every criterion: all 278,881
+  nets routed, no DRC violation, setup +288 ps (WC) and +926 ps (BC), hold
+  +40 ps (WC) and +6.4 ps (BC), every one of the 878 ports with a minimum
+  and a maximum delay, and the routed netlist proved equal to its RTL. A
+  wider `MACRO_PLACE_HALO` or a lower `PLACE_DENSITY` are the first things
+  to try, and neither has been run.
+- The layout is made at four channels only. The 16-channel default build
+  is synthesized and timed but not laid out, and its hold after synthesis
+  is short by 14.0 ps (TNS -617 ps) with ideal clocks, which the layout's
+  hold repair would have to pad.
+- The port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
+  50 ps minimum at the inputs, -20 ps at the outputs) are our own
+  assumption of the integration. In the last layout that passed, the worst
+  setup path was the APB read from `i_paddr` to `o_prdata`, which has no
+  register, so its +288 ps rest on that assumption.
+- The netlist test checks the ports alone (records, register reads and
+  the laser), because the netlist keeps none of the internal access points
+  of the verification access table. Only `top_line` runs on the netlist.
+- The equivalence proof treats an x of the RTL as a free value. The reads
+  past the end of three circular buffers that first needed this are gone,
+  but the reference written from the current RTL (ch4) still names one x
+  constant in `clm_top`, whose source has not been traced.
+- The test plan's cover points are not written as covergroups, so coverage
+  is measured on lines and branches only.
 - Place and route (`make pnr`), the equivalence check of a routed netlist,
   and the gate-level test of the synthesized netlist have not been run.
   Synthesis times setup at the slow corner only, and hold and the fast
@@ -152,8 +220,23 @@ Verilator builds (704 test runs and the coverage run).
   the period on each side) are our own assumption. At 230k cells even the
   4-channel build is far past the size that the router takes whole, so a
   layout will have to go unit by unit or at one channel.
-- The test plan's cover points are not written as covergroups, so coverage
-  is measured on lines and branches only.
+- `make coverage` misses 25 of the 76 cover point bins of the test plan,
+  all in behaviour that no top-level test drives yet. The histogram readout
+  is never armed, so every `cg_dma` bin and `clm_cover_dma` point and
+  `c_arm_busy` are missed. No statistics period ends and no alarm is raised
+  (`c_period_end`, `c_noret_alarm`, `c_sat_alarm`, `c_alarm_clear`,
+  `c_restart_mid_period`). No top-level test makes an unmapped access,
+  writes a register in the apply cycle or clears IRQ_STATUS or the counters
+  in the cycle of their event (`c_pslverr`, `c_write_in_apply`,
+  `c_w1c_clear_collide`, every `cg_regs.cp_w1c_collide` bin,
+  `c_cnt_clr_accept`). The register testbench drives the register cases at
+  unit level, but its runs are not part of the coverage run.
+- Verilator's line coverage counts many combinational blocks only once, when
+  they settle at time zero, so such a line counts as run whether or not a
+  test ever changes its inputs. Counts also start before the staged reset
+  reaches the units, while every flop still holds its random start value.
+  Both make the line and branch figures higher than what the tests drive.
+  In the readout, most lines count as run although no capture is armed.
 - The proofs of a single increment per accept across bank swaps and of the
   zone-decision bound are not written, and the record packer's beat order
   is only checked to depth 12, which covers about one line and no buffer
@@ -162,10 +245,27 @@ Verilator builds (704 test runs and the coverage run).
   the beat order against the model. The packer's own
   concurrent assertions are not part of its proof, because the proof tool
   reads it with assertions ignored.
-- Mutants: no line of `clm_coinc`, `clm_out` or `clm_rng` was drawn, so the
-  draw says nothing about their tests. Row m11 is waived on an argument about
-  the tap protocol that the equivalence checker could not prove, and m25
-  (the zone set loads two cycles later, inside the bound) is waived as well.
+- The record packer's beat order is only checked to depth 12, which covers
+  about one line and no buffer wrap. The testbenches check the beat order
+  against the model. The packer's own concurrent assertions are not part of
+  its proof, because the proof tool reads it with assertions ignored, and the
+  concurrent versions of the detector and packer properties in their proof
+  harnesses are not run by any simulation.
+- The accumulator proof lets the words of a gate come in any order, because
+  the gate length is fixed at 768 cycles in the package and a proof cannot
+  shorten it. A build parameter for the gate length would let it run on the
+  real word order at a small size. The zone-finder bound is proved with one
+  lemma that names the bin serialiser's step count (`step_r`), so the lemma
+  must follow any change of that register. The front end's 3-cycle latency,
+  part of the 9 cycles from the gate end to the last tap word that the bound
+  takes, is not proved. The test plan gives what each proof abstracts.
+- Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
+  have two rows each from a later draw. Row m11 is waived on an argument
+  about the tap protocol that the equivalence checker could not prove, and
+  m25 (the zone set loads two cycles later, inside the bound) is waived as
+  well. Rows m14 and m30 of `clm_regs` left the table because the register
+  block was extended and their lines are gone. The mutants run with the
+  simulator only, each in its own build.
 - The top-level testbench compares counters only when the block is idle,
   knows the moment of an apply to within a few cycles, and does not check a
   counter clear or an interrupt clear that collides with its event, nor an
