@@ -66,10 +66,12 @@ shared source list `rtl/clm_rtl.f`.
 | zones1  | 16     | 16    | 32      | 1     |
 | zones3  | 16     | 16    | 32      | 3     |
 
-Other builds may be made inside the parameter ranges that the interface
-specification gives (Build parameters), and `clm_top` refuses any build
-outside them at elaboration. `make lint` checks that one such build is
-refused.
+Other builds are possible within the ranges of the interface specification
+(Build parameters): 1 to 32 channels, 1 to 16 SPADs, a window of 2 to 32
+fine bins, 1 to 3 zones, and at most 72 channels times zones, which keeps
+the last record of a line inside its 640-cycle bound. `clm_top` stops at
+elaboration with a plain error for any build outside them, and `make lint`
+checks that 32 channels with three zones are refused.
 
 A new RTL file must be added to `rtl/clm_rtl.f` in dependency order, because
 `make lint` fails on any `rtl/*.sv` or `rtl/macros/*.sv` file that the list
@@ -89,7 +91,7 @@ make -j$(nproc) ci
 
 | Target             | What it does                                                                          |
 |--------------------|---------------------------------------------------------------------------------------|
-| `make lint`        | file list check, Verible format check, Verilator `-Wall` and slang on every build    |
+| `make lint`        | file list check, Verible format check, refusal of an unsupported build, Verilator `-Wall` and slang on every build |
 | `make elab`        | synthesis lint of every build, refusing latches, loops and undriven or multiply driven nets |
 | `make test`        | every test of `dv/tests.txt`, in the simulator and in Verilator                      |
 | `make formal`      | every proof `dv/formal/*/*.sby`                                                       |
@@ -165,6 +167,7 @@ seed per test.
 | One increment per accept in every fine bin of each zone that holds it, across buffer swaps | proof | proved by k-induction, depth 3, one tracked bin | `make formal` |
 | Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser | `make formal` |
 | Readout writes: every beat inside a masked region with its words, the tracked word at most once, WLAST at AWLEN, no beat before its AW (1 channel, abstract banks and slave) | proof | bounded check to depth 24 only, which no capture end reaches | `make formal` |
+| Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
 | Planted faults | 30, at most two waived | 40 rows (30 drawn, 2 left with their lines, 12 added by a later draw), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.7 % of lines (2202 of 2208), 99.1 % of branches (1120 of 1130), no exclusion | `make coverage` |
 | Cover points of the test plan, top-level tests, default build | every point listed | 68 of 76 bins hit, the missed ones under known issues | `make coverage` |
