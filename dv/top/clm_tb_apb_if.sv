@@ -19,6 +19,7 @@ interface clm_tb_apb_if
   int                      wait_states = 0;
 
   task automatic idle();
+    /* verilator no_inline_task */
     psel    <= 1'b0;
     penable <= 1'b0;
     pwrite  <= 1'b0;
@@ -33,6 +34,7 @@ interface clm_tb_apb_if
   task automatic transfer(input bit write, input int addr, input logic [31:0] data,
                           input logic [3:0] strobe, output logic [31:0] rdata, output logic err,
                           input bit aligned = 0);
+    /* verilator no_inline_task */
     if (!aligned) @(posedge clk);
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -62,6 +64,7 @@ interface clm_tb_apb_if
 
   task automatic write(input int addr, input logic [31:0] data, input logic [3:0] strobe = 4'hF,
                        input bit expect_error = 0);
+    /* verilator no_inline_task */
     logic [31:0] rdata;
     logic err;
     transfer(1, addr, data, strobe, rdata, err);
@@ -72,6 +75,7 @@ interface clm_tb_apb_if
   endtask
 
   task automatic read(input int addr, output logic [31:0] data, input bit expect_error = 0);
+    /* verilator no_inline_task */
     logic err;
     transfer(0, addr, '0, '0, data, err);
     if (err !== expect_error) begin
@@ -81,6 +85,7 @@ interface clm_tb_apb_if
   endtask
 
   task automatic check(input int addr, input logic [31:0] expected, input bit expect_error = 0);
+    /* verilator no_inline_task */
     logic [31:0] data;
     read(addr, data, expect_error);
     if (data !== expected) begin

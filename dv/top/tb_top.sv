@@ -1306,6 +1306,57 @@ module tb_top;
              lines * LINE_BEATS, skipped);
   endtask
 
+  // Each test runs in a process of its own, started by the main process
+  // below. Verilator compiles a process as one C++ function, and a single
+  // process that called every test made a function too large to compile in
+  // a reasonable time.
+  bit test_go = 1'b0;
+  bit test_claimed = 1'b0;
+  bit test_over = 1'b0;
+
+  `define CLM_TB_TEST(NAME, TASK) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_claimed = 1'b1; \
+      TASK(); \
+      test_over = 1'b1; \
+    end \
+  end
+
+  `CLM_TB_TEST("top_line", test_line)
+  `CLM_TB_TEST("top_window_straddle", test_window_straddle)
+  `CLM_TB_TEST("top_t0_prev", test_t0_prev)
+  `CLM_TB_TEST("top_edge_bins", test_edge_bins)
+  `CLM_TB_TEST("top_close_returns", test_close_returns)
+  `CLM_TB_TEST("top_sunlight", test_sunlight)
+  `CLM_TB_TEST("top_mid_gate", test_mid_gate)
+  `CLM_TB_TEST("top_reset_stream", test_reset_stream)
+  `CLM_TB_TEST("top_reset_shot", test_reset_shot)
+  `CLM_TB_TEST("top_wide_return", test_wide_return)
+  `CLM_TB_TEST("top_dark", test_dark)
+  `CLM_TB_TEST("top_period_bytes", test_period_bytes)
+  `CLM_TB_TEST("top_zone_latency", test_zone_latency)
+  `CLM_TB_TEST("top_record_latency", test_record_latency)
+  `CLM_TB_TEST("top_backpressure", test_backpressure)
+  `CLM_TB_TEST("top_dense", test_dense)
+  `CLM_TB_TEST("top_counters", test_counters)
+  `CLM_TB_TEST("top_irq_status", test_irq_status)
+  `CLM_TB_TEST("top_line_count", test_line_count)
+  `CLM_TB_TEST("top_disable_mid_line", test_disable_mid_line)
+  `CLM_TB_TEST("top_update_busy", test_update_busy)
+  `CLM_TB_TEST("top_clamp_apply", test_clamp_apply)
+  `CLM_TB_TEST("top_random", test_random)
+  `CLM_TB_TEST("top_dma_capture", test_dma_capture)
+  `CLM_TB_TEST("top_dma_bandwidth", test_dma_bandwidth)
+  `CLM_TB_TEST("top_dma_overrun", test_dma_overrun)
+  `CLM_TB_TEST("top_dma_error", test_dma_error)
+  `CLM_TB_TEST("top_dma_4k", test_dma_4k)
+  `CLM_TB_TEST("top_dma_reset", test_dma_reset)
+  `CLM_TB_TEST("top_stat_periods", test_stat_periods)
+  `CLM_TB_TEST("top_stat_alarms", test_stat_alarms)
+  `CLM_TB_TEST("top_stat_reset", test_stat_reset)
+
   initial begin
     int seed;
     int errors;
@@ -1339,37 +1390,10 @@ module tb_top;
     hold_reset(8);
     repeat (4) @(posedge clk);
 
-    case (test_name)
-      "top_line":             test_line();
-      "top_window_straddle":  test_window_straddle();
-      "top_t0_prev":          test_t0_prev();
-      "top_edge_bins":        test_edge_bins();
-      "top_close_returns":    test_close_returns();
-      "top_sunlight":         test_sunlight();
-      "top_mid_gate":         test_mid_gate();
-      "top_reset_stream":     test_reset_stream();
-      "top_reset_shot":       test_reset_shot();
-      "top_wide_return":      test_wide_return();
-      "top_dark":             test_dark();
-      "top_period_bytes":     test_period_bytes();
-      "top_zone_latency":     test_zone_latency();
-      "top_record_latency":   test_record_latency();
-      "top_backpressure":     test_backpressure();
-      "top_dense":            test_dense();
-      "top_counters":         test_counters();
-      "top_irq_status":       test_irq_status();
-      "top_line_count":       test_line_count();
-      "top_disable_mid_line": test_disable_mid_line();
-      "top_update_busy":      test_update_busy();
-      "top_clamp_apply":      test_clamp_apply();
-      "top_random":           test_random();
-      default: begin
-        bit found;
-        dma_test(test_name, found);
-        if (!found) stat_test(test_name, found);
-        if (!found) sb.fail({"unknown test ", test_name});
-      end
-    endcase
+    test_go = 1'b1;
+    @(posedge clk);
+    if (!test_claimed) sb.fail({"unknown test ", test_name});
+    else wait (test_over);
 
     sb.final_check();
 

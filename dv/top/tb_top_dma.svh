@@ -692,16 +692,3 @@ task automatic test_dma_reset();
   dma_finish("capture after reset");
   wait_idle();
 endtask
-
-task automatic dma_test(string name, output bit found);
-  found = 1;
-  case (name)
-    "top_dma_capture":   test_dma_capture();
-    "top_dma_bandwidth": test_dma_bandwidth();
-    "top_dma_overrun":   test_dma_overrun();
-    "top_dma_error":     test_dma_error();
-    "top_dma_4k":        test_dma_4k();
-    "top_dma_reset":     test_dma_reset();
-    default:             found = 0;
-  endcase
-endtask

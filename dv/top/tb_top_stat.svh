@@ -789,13 +789,3 @@ task automatic test_stat_reset();
   stat_check("after the reset while idle");
   stat_end();
 endtask
-
-task automatic stat_test(string name, output bit found);
-  found = 1;
-  case (name)
-    "top_stat_periods": test_stat_periods();
-    "top_stat_alarms":  test_stat_alarms();
-    "top_stat_reset":   test_stat_reset();
-    default:            found = 0;
-  endcase
-endtask
