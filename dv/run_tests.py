@@ -6,9 +6,11 @@ import concurrent.futures
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import zlib
 from pathlib import Path
@@ -133,6 +135,17 @@ def group_fields(tb_dir, build, obj):
     }
 
 
+def clear_build(obj):
+    """Drops a testbench build once its runs are over, keeping its log."""
+    for entry in obj.iterdir():
+        if entry.name == "compile.log":
+            continue
+        if entry.is_dir():
+            shutil.rmtree(entry, ignore_errors=True)
+        else:
+            entry.unlink(missing_ok=True)
+
+
 def run_test(item, templates, out_dir, timeout, base_seed):
     name, tb_dir, build, sim, plusargs = item
     work = out_dir / sim / build / Path(tb_dir).name / name
@@ -182,6 +195,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--seed", type=int, default=0)
     parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--keep",
+                        action="store_true",
+                        help="keep each testbench build after its runs")
     opts = parser.parse_args()
 
     sims = (opts.sims or os.environ.get("CLM_SIMS", "")).split()
@@ -235,6 +251,24 @@ def main():
                         runs[item] = pool.submit(run_test, item, templates,
                                                  out_dir, opts.timeout,
                                                  opts.seed)
+            if not opts.keep:
+                # A build takes up to 250 MB, and all of them at once do
+                # not fit on a small disk
+                left = [len(runs)]
+                lock = threading.Lock()
+
+                def done(_future):
+                    with lock:
+                        left[0] -= 1
+                        last = left[0] == 0
+                    if last:
+                        clear_build(log.parent)
+
+                if runs:
+                    for future in runs.values():
+                        future.add_done_callback(done)
+                else:
+                    clear_build(log.parent)
             return error, log, runs
 
         built = {g: builders.submit(build_and_submit, g) for g in groups}

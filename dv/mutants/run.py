@@ -132,6 +132,17 @@ def verdict(text, dest):
     return "survived", f"{summary.group(1)} passed"
 
 
+def drop_outputs(build):
+    """Keeps only the logs of a copy's runs once its verdict is read."""
+    if not build.exists():
+        return
+    for path in sorted(build.rglob("*"), reverse=True):
+        if path.is_file() and path.name not in ("run.log", "compile.log"):
+            path.unlink(missing_ok=True)
+        elif path.is_dir() and not any(path.iterdir()):
+            path.rmdir()
+
+
 def run_row(row, timeout, baseline):
     dest = WORK / row.get("dir", row["id"])
     start = time.time()
@@ -144,6 +155,7 @@ def run_row(row, timeout, baseline):
         return row, "not applied", error, time.time() - start
     status, detail = verdict(run_make(dest, row["test"], row["build"],
                                       timeout), dest)
+    drop_outputs(dest / "build")
     if not baseline and number != int(row["line"]):
         detail += f" (line moved to {number})"
     return row, status, detail, time.time() - start
