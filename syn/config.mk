@@ -18,8 +18,20 @@ export SYNTH_HDL_FRONTEND = slang
 export SDC_FILE = $(CLM_ROOT)/syn/clm_top.sdc
 
 # Macros
+# The register file's abstract leaves M4 open in a 0.1 um lane along each
+# long edge, right beside its supply rails, and the router drops its pin
+# vias there, where they short to the rails. We read a copy whose M4
+# obstruction covers the whole macro, as the RAM's abstract does. It is
+# written to the flow's work folder when the config is read.
+CLM_PLATFORM_LEF = $(FLOW_HOME)/platforms/$(PLATFORM)/lef
+CLM_REGFILE_LEF := $(shell python3 $(CLM_ROOT)/syn/cover_lef.py --layer M4 \
+  $(CLM_PLATFORM_LEF)/fakeregfile_128x64.lef \
+  $(abspath $(or $(WORK_HOME),.))/lef/fakeregfile_128x64.lef)
+ifeq ($(CLM_REGFILE_LEF),)
+  $(error the register file's covered LEF could not be written)
+endif
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_128x64.lef \
-                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+                         $(CLM_REGFILE_LEF)
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
