@@ -128,20 +128,33 @@ histogram banks are `fakeram7_128x64` macros, and the burst buffer of the
 readout, the one FIFO over 4,096 bits, is two `fakeregfile_128x64` macros
 side by side. Setup and hold are timed at the slow (WC) and the fast (BC)
 corner.
+
 The script `syn/check_layout.py` then reads the flow's reports and passes
 the layout only if every net is routed, the router reports no DRC
 violation, no setup or hold slack is negative at either corner at 384 MHz,
 and every port has a minimum and a maximum delay. A missing or unreadable
 report, a crash or a time-out fails it.
 
+The flow reads the register file through a copy of its abstract. The
+platform's `fakeregfile_128x64` obstructs M4 only from 0.1 um inside each
+long edge, while its supply rails on M4 start 0.048 um inside the pin edge,
+level with some of the signal pins. The router placed its pin vias in that
+open lane, where they shorted to the rails and broke the M4 and V4 spacing
+rules along the pin edge of both register files. `syn/config.mk` therefore
+has `syn/cover_lef.py` write a copy into the flow's work folder whose M4
+obstruction covers the whole macro, as the RAM's abstract does. The copy
+only takes routing room away. The routed layout of `make pnr` was also read
+back once with the platform's own abstract, outside the make targets, and
+the router's check found no violation there either.
+
 We lay out the block whole at four channels, the size the requirements ask
 for. At 247k cells it is far past the 40,000 at which a block may be taken
-unit by unit or at a reduced size, but the router takes it whole in about
-20 minutes on four or five cores, so there was no need to split it. The
-16-channel default build is synthesized and timed only (`make synth-full`).
-`make pnr` runs outside the per-landing CI, because of its run time and
-its 3.5 GB of memory. The port delays of the SDC are our assumption of the
-integration, and the file gives the reasons.
+unit by unit or at a reduced size, but `make pnr` takes it whole in about
+25 minutes on three cores of a busy machine, so there was no need to split
+it. The 16-channel default build is synthesized and timed only
+(`make synth-full`). `make pnr` runs outside the per-landing CI, because of
+its run time and its 3.5 GB of memory. The port delays of the SDC are our
+assumption of the integration, and the file gives the reasons.
 
 ## Measured results
 
@@ -175,9 +188,9 @@ seed per test.
 | Hold at the fast corner after synthesis, default build | reported | -14.0 ps, TNS -617 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
 | Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +25 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
 | Hold at the fast corner after synthesis, ch4 | reported | -3.5 ps, TNS -456 ps (ideal clock, no wires, before the layout's hold repair) | `make synth` |
-| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | missed after two attempts: best 68 router DRC violations, with no timing after routing (see the known issues) | `make pnr` |
-| Routed netlist against the RTL, ch4 | proof | not run on the current RTL, because its layout failed | `make eqcheck` |
-| Synthesized netlist, ch4 | `top_line` passes | passed, 16 records bit-exact to the model, from an unknown state | `make netlist-test` |
+| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 276,807 nets routed, no router DRC violation, setup +351.8 ps (WC) and +954.1 ps (BC), hold +34.7 ps (WC) and +5.4 ps (BC), each of the 878 ports with a minimum and a maximum delay | `make pnr` |
+| Routed netlist against the RTL, ch4 | proof | proved equivalent, with the 10 macros compared at their pins and an x of the RTL taken as any value | `make eqcheck` |
+| Synthesized netlist, ch4 | `top_line` passes | fails to compile, because the statistics checks of the top-level testbench reach into the design (see the known issues) | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
 `make ci` makes 902 test runs (51 tests, all but one in every build, in
@@ -189,24 +202,23 @@ building the top-level testbench for each build.
 
 ## Known issues
 
-- `make pnr` fails on the current RTL, after two attempts. With the
-  settings of `syn/config.mk` the router ends with 68 DRC violations on M4
-  and V4 (spacing, end-of-line and shorts), all along one vertical line near
-  the top edge of the die, where signal wires meet the supply straps. The
-  shorts stop the final report in extraction, so there is no timing after
-  routing. The second attempt, with `MACRO_PLACE_HALO = 4 4` and
-  `PLACE_DENSITY = 0.55`, routed every net and met setup and hold at both
-  corners (setup +292 ps at WC and +922 ps at BC, hold +34 ps at WC and
-  +7.5 ps at BC), but ended with 378 DRC violations of the same kind along
-  one column, so the config keeps the first settings. The best figure is
-  therefore 68 DRC violations. The RTL before the zone finder and the
-  ranging lane were split into stages (same logic, other module
-  boundaries) passed every criterion with the same settings: 278,881 nets
-  routed, no DRC violation, setup +288 ps (WC) and +926 ps (BC), hold
-  +40 ps (WC) and +6.4 ps (BC), every one of the 878 ports with a minimum
-  and a maximum delay, and that routed netlist was proved equal to its RTL.
-  `make eqcheck` has not been run on the current RTL, because it takes the
-  routed netlist.
+- The layout passes only with the covered copy of the register file's
+  abstract (see Layout). With the platform's own abstract the router ends
+  with 68 DRC violations on M4, V4 and M5 (spacing, end-of-line and
+  shorts), all at the pin edges of the two register files, and the shorts
+  stop the final report in extraction. Neither a macro halo of 4 um with a
+  placement density of 0.55 (378 violations) nor ports kept six tracks
+  apart on the die's edge (68 violations) cleared them, each counted by the
+  router in the flow of `make pnr` with only those settings changed. A real
+  register file that replaces the fake one must be checked for the same pin
+  access.
+- Hold at the fast corner is met by 5.4 ps only, so a change of the clock
+  tree or of the extraction can turn it negative.
+- `make netlist-test` stops at compile, because the statistics checks in
+  `dv/top/tb_top_stat.svh` count zone loads through `u_dut.zone_load`,
+  which the netlist does not have, and `CLM_TB_PORTS_ONLY` does not leave
+  them out. The testbench must count them from the ports, or skip the
+  count, under that macro.
 - The layout is made at four channels only. The 16-channel default build
   is synthesized and timed but not laid out, and its hold after synthesis
   is short by 14.0 ps (TNS -617 ps) with ideal clocks, which the layout's
@@ -214,9 +226,9 @@ building the top-level testbench for each build.
   meets the clock in synthesis by only 9 ps.
 - The port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
   50 ps minimum at the inputs, -20 ps at the outputs) are our own
-  assumption of the integration. In the last layout that passed, the worst
-  setup path was the APB read from `i_paddr` to `o_prdata`, which has no
-  register, so its margin rests on that assumption.
+  assumption of the integration. In the layout the worst setup path is
+  the APB read from `i_paddr` to `o_prdata`, which has no register, so its
+  margin rests on that assumption.
 - The netlist test checks the ports alone (records, register reads and
   the laser), because the netlist keeps none of the internal access points
   of the verification access table. Only `top_line` runs on the netlist.
