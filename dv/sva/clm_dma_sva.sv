@@ -20,13 +20,13 @@ module clm_dma_sva
     input logic                                        i_wvalid,
     input logic                                        i_wready,
     input logic        [AXI_DATA_W-1:0]                i_wdata,
-    input logic                                        i_wlast
+    input logic                                        i_wlast,
+    input logic                                        i_bvalid,
+    input logic                                        i_bready
 );
 
   localparam int unsigned REGION_BYTES = DMA_CH_BYTES;
   localparam int unsigned REGION_BEATS = DMA_CH_BYTES / (AXI_DATA_W / 8);
-  localparam int unsigned QUEUE_DEPTH = 16;
-  localparam int unsigned QUEUE_PTR_W = 4;
 
   // Capture settings
   logic     arm_taken;
@@ -53,46 +53,36 @@ module clm_dma_sva
   end
 
   // Bursts in AW order, and the address of each W beat
-  logic [QUEUE_DEPTH-1:0][AXI_ADDR_W-1:0] aw_addr_r;
-  logic [QUEUE_DEPTH-1:0][           7:0] aw_len_r;
-  logic [QUEUE_PTR_W-1:0]                 aw_tail_r;
-  logic [QUEUE_PTR_W-1:0]                 w_head_r;
-  logic [            7:0]                 w_beat_r;
-  logic [           31:0]                 aw_count_r;
-  logic [           31:0]                 wlast_count_r;
-  logic                                   aw_hs;
-  logic                                   w_hs;
-  logic [ AXI_ADDR_W-1:0]                 w_addr;
+  logic                  w_hs;
+  logic [AXI_ADDR_W-1:0] w_addr;
+  logic [           7:0] burst_beat;
+  logic [           7:0] head_awlen;
+  logic [          31:0] aw_count;
+  logic [          31:0] wlast_count;
+  logic [          31:0] b_count;
 
-  assign aw_hs  = i_awvalid && i_awready;
-  assign w_hs   = i_wvalid && i_wready;
-  assign w_addr = aw_addr_r[w_head_r] + (AXI_ADDR_W'(w_beat_r) << DMA_ALIGN_W);
-
-  always_ff @(posedge i_clk) begin
-    if (aw_hs) begin
-      aw_addr_r[aw_tail_r] <= i_awaddr;
-      aw_len_r[aw_tail_r]  <= i_awlen;
-    end
-    if (!i_port_rst_n) begin
-      aw_tail_r     <= '0;
-      w_head_r      <= '0;
-      w_beat_r      <= '0;
-      aw_count_r    <= '0;
-      wlast_count_r <= '0;
-    end else begin
-      if (aw_hs) begin
-        aw_tail_r  <= aw_tail_r + 1'b1;
-        aw_count_r <= aw_count_r + 1'b1;
-      end
-      if (w_hs) begin
-        w_beat_r <= i_wlast ? '0 : w_beat_r + 1'b1;
-        if (i_wlast) begin
-          w_head_r      <= w_head_r + 1'b1;
-          wlast_count_r <= wlast_count_r + 1'b1;
-        end
-      end
-    end
-  end
+  clm_dma_track u_track (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_port_rst_n),
+      .i_awvalid    (i_awvalid),
+      .i_awready    (i_awready),
+      .i_awaddr     (i_awaddr),
+      .i_awlen      (i_awlen),
+      .i_wvalid     (i_wvalid),
+      .i_wready     (i_wready),
+      .i_wlast      (i_wlast),
+      .i_bvalid     (i_bvalid),
+      .i_bready     (i_bready),
+      .o_aw_hs      (),
+      .o_w_hs       (w_hs),
+      .o_b_hs       (),
+      .o_w_addr     (w_addr),
+      .o_w_beat     (burst_beat),
+      .o_w_len      (head_awlen),
+      .o_aw_count   (aw_count),
+      .o_wlast_count(wlast_count),
+      .o_b_count    (b_count)
+  );
 
   // Region and beat of each W beat
   logic [AXI_ADDR_W-1:0] w_offset;
@@ -154,17 +144,20 @@ module clm_dma_sva
   else $error("clm_dma_sva: W beat at 0x%08h does not hold its bank words", w_addr);
 
   a_w_after_aw :
-  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) w_hs |-> aw_count_r != wlast_count_r)
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) w_hs |-> aw_count != wlast_count)
   else $error("clm_dma_sva: W beat without an accepted burst");
 
   a_wlast :
-  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) w_hs |-> i_wlast == (w_beat_r == aw_len_r[w_head_r]))
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) w_hs |-> i_wlast == (burst_beat == head_awlen))
   else $error("clm_dma_sva: WLAST not on the last beat of its burst");
 
   a_end_drained :
-  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) i_irq_event |-> wlast_count_r == aw_count_r)
-  else
-    $error("clm_dma_sva: capture ended with %0d bursts short of data", aw_count_r - wlast_count_r);
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) i_irq_event |-> wlast_count == aw_count)
+  else $error("clm_dma_sva: capture ended with %0d bursts short of data", aw_count - wlast_count);
+
+  a_end_responded :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) i_irq_event |-> b_count == aw_count)
+  else $error("clm_dma_sva: capture ended with %0d bursts unanswered", aw_count - b_count);
 
   a_end_complete :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
@@ -191,5 +184,7 @@ bind clm_dma clm_dma_sva u_dma_sva (
     .i_wvalid    (o_wvalid),
     .i_wready    (i_wready),
     .i_wdata     (o_wdata),
-    .i_wlast     (o_wlast)
+    .i_wlast     (o_wlast),
+    .i_bvalid    (i_bvalid),
+    .i_bready    (o_bready)
 );

@@ -22,8 +22,6 @@ module clm_dma_proof
 );
 
   localparam int unsigned REGION_BYTES = 768;
-  localparam int unsigned SLAVE_DEPTH = 16;
-  localparam int unsigned SLAVE_PTR_W = 4;
 
   // Bank word of a channel, distinct for every channel and word
   function automatic logic [WORD_W-1:0] word_of(logic [CH_W-1:0] ch, logic [CH_ADDR_W-1:0] word);
@@ -152,55 +150,42 @@ module clm_dma_proof
   end
 
   // Slave, bursts in AW order
-  logic [SLAVE_DEPTH-1:0][AXI_ADDR_W-1:0] aw_addr_r;
-  logic [SLAVE_DEPTH-1:0][           7:0] aw_len_r;
-  logic [SLAVE_PTR_W-1:0]                 aw_tail_r;
-  logic [SLAVE_PTR_W-1:0]                 w_head_r;
-  logic [            7:0]                 w_beat_r;
-  logic [           15:0]                 aw_count_r;
-  logic [           15:0]                 wlast_count_r;
-  logic [           15:0]                 b_count_r;
-  logic                                   aw_hs;
-  logic                                   w_hs;
-  logic                                   b_hs;
-  logic [ AXI_ADDR_W-1:0]                 w_addr;
+  logic                  w_hs;
+  logic [AXI_ADDR_W-1:0] w_addr;
+  logic [           7:0] burst_beat;
+  logic [           7:0] head_awlen;
+  logic [          15:0] aw_count;
+  logic [          15:0] wlast_count;
+  logic [          15:0] b_count;
 
-  assign aw_hs  = i_rst_n && awvalid && i_awready;
-  assign w_hs   = i_rst_n && wvalid && i_wready;
-  assign b_hs   = i_rst_n && i_bvalid && bready;
-  assign w_addr = aw_addr_r[w_head_r] + (AXI_ADDR_W'(w_beat_r) << DMA_ALIGN_W);
-
-  always_ff @(posedge i_clk) begin
-    if (aw_hs) begin
-      aw_addr_r[aw_tail_r] <= awaddr;
-      aw_len_r[aw_tail_r]  <= awlen;
-    end
-    if (!i_rst_n) begin
-      aw_tail_r     <= '0;
-      w_head_r      <= '0;
-      w_beat_r      <= '0;
-      aw_count_r    <= '0;
-      wlast_count_r <= '0;
-      b_count_r     <= '0;
-    end else begin
-      if (aw_hs) begin
-        aw_tail_r  <= aw_tail_r + 1'b1;
-        aw_count_r <= aw_count_r + 1'b1;
-      end
-      if (w_hs) begin
-        w_beat_r <= wlast ? '0 : w_beat_r + 1'b1;
-        if (wlast) begin
-          w_head_r      <= w_head_r + 1'b1;
-          wlast_count_r <= wlast_count_r + 1'b1;
-        end
-      end
-      if (b_hs) b_count_r <= b_count_r + 1'b1;
-    end
-  end
+  clm_dma_track #(
+      .COUNT_W(16)
+  ) u_track (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_awvalid    (awvalid),
+      .i_awready    (i_awready),
+      .i_awaddr     (awaddr),
+      .i_awlen      (awlen),
+      .i_wvalid     (wvalid),
+      .i_wready     (i_wready),
+      .i_wlast      (wlast),
+      .i_bvalid     (i_bvalid),
+      .i_bready     (bready),
+      .o_aw_hs      (),
+      .o_w_hs       (w_hs),
+      .o_b_hs       (),
+      .o_w_addr     (w_addr),
+      .o_w_beat     (burst_beat),
+      .o_w_len      (head_awlen),
+      .o_aw_count   (aw_count),
+      .o_wlast_count(wlast_count),
+      .o_b_count    (b_count)
+  );
 
   // A response only for a burst whose last beat has gone
   always_comb begin
-    if (i_bvalid) assume (wlast_count_r != b_count_r);
+    if (i_bvalid) assume (wlast_count != b_count);
   end
 
   // Tracked word
@@ -276,12 +261,12 @@ module clm_dma_proof
       if (track_hit) assert (track_data == word_of(track_chan_r, track_word_r));
 
       // WLAST closes each burst at its length, never before its AW
-      if (w_hs) assert (aw_count_r != wlast_count_r);
-      if (w_hs) assert (wlast == (w_beat_r == aw_len_r[w_head_r]));
+      if (w_hs) assert (aw_count != wlast_count);
+      if (w_hs) assert (wlast == (burst_beat == head_awlen));
 
       // at the end every issued burst has sent all its beats, and an OK
       // capture has written the tracked word of a masked channel
-      if (capture_end) assert (wlast_count_r == aw_count_r);
+      if (capture_end) assert (wlast_count == aw_count);
       if (capture_end && status.err == DMA_OK && cfg_r.mask[track_chan_r])
         assert (track_writes_r == 2'd1);
     end
@@ -291,7 +276,7 @@ module clm_dma_proof
   always_comb begin
     if (!init_r) begin
       cover (track_hit);
-      cover (w_hs && wlast && w_beat_r != '0);
+      cover (w_hs && wlast && burst_beat != '0);
     end
   end
 

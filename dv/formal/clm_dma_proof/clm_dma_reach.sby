@@ -9,7 +9,7 @@ smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions -D CLM_NUM_CH=1 -D SYNTHESIS clm_pkg.sv fakeregfile_128x64.sv clm_ram_1r1w.sv clm_dma.sv --top clm_dma
-read_slang -D CLM_NUM_CH=1 -D SYNTHESIS -D FORMAL clm_pkg.sv clm_dma_proof.sv --top clm_dma_proof
+read_slang -D CLM_NUM_CH=1 -D SYNTHESIS -D FORMAL clm_pkg.sv clm_dma_track.sv clm_dma_proof.sv --top clm_dma_proof
 prep -flatten -top clm_dma_proof
 
 [files]
@@ -17,4 +17,5 @@ prep -flatten -top clm_dma_proof
 ../../../rtl/macros/fakeregfile_128x64.sv
 ../../../rtl/clm_ram_1r1w.sv
 ../../../rtl/clm_dma.sv
+../../sva/clm_dma_track.sv
 clm_dma_proof.sv
