@@ -198,9 +198,9 @@ written again as concurrent assertions in bind modules under ``dv/sva``.
 Their file lists are part of those units' testbenches and of the top-level
 testbench, so every simulation of them checks every bin and every decision,
 in the simulator and in Verilator. The readout properties are bound into the
-readout's unit testbench only, where every capture ends, and there they also
-check at each capture end that every issued burst has all its beats and that
-every masked word was written once when ERR is OK.
+readout's unit testbench only. There they check every channel of every build
+and both read streams, with the same tracker of accepted bursts as the proof
+(``dv/sva/clm_dma_track.sv``).
 
 ================ ================================================================== =================
 Proof            Property                                                           Kind, depth
@@ -220,17 +220,21 @@ clm_fhist_incr   Every bin read through either lane port holds the fine accepts 
                  buffer swaps, with every input free
 clm_peak_bound   The zone set loads within 151 cycles of tap word 95 and at no      unbounded (PDR),
                  other time, for any tap data and settings, ZONES 1, 2 and 3        one job per ZONES
-clm_dma_proof    Readout, 1 channel, abstract bank ports (any grant, data a fixed    bounded, 24
-                 function of channel and word, lost when readable falls) and an
-                 abstract AXI slave (any ready, any response after the last beat).
-                 Every W beat lies in a masked region and holds its two words,
-                 the tracked word is written at most once a capture, WLAST ends
-                 each burst at AWLEN and no beat precedes its AW. The capture-end
-                 checks (tracked word written once, WLAST count equal to AW
-                 count) are in the harness but no capture ends within 24 cycles,
-                 so they are not proved. Reset only in the first cycle.
-clm_dma_reach    The bounded readout proof reaches a write of the tracked word and  cover, 24
-                 a W burst of more than one beat
+clm_dma_proof    Readout, 1 channel, abstract bank ports (any grant, data a fixed    k-induction, 4
+                 function of channel and word, lost when readable falls), an
+                 abstract AXI slave (any ready, any response after the last
+                 beat) and a beat buffer that keeps one tracked slot. Every W
+                 beat lies in a masked region, the tracked beat holds its two
+                 words, the tracked word is written at most once a capture,
+                 WLAST ends each burst at AWLEN and no beat precedes its AW. At
+                 every capture end every accepted burst has sent all its beats
+                 and has its response, and a capture that ends OK has written
+                 the tracked word. Reset only in the first cycle, the port
+                 reset with it.
+clm_dma_reach    The readout proof reaches a write of the tracked word and a W      cover, 24
+                 burst of more than one beat
+clm_dma_end      One capture with nothing stalled reaches its OK end with the        cover, 122
+                 tracked word written
 ================ ================================================================== =================
 
 The accumulator proof tracks one bank, one word and one bin, each free but
@@ -245,6 +249,34 @@ needs, because the gate length is fixed at 768 cycles in the package and
 cannot be shortened for a proof. A bin is checked from the first coarse shot
 that passes it after reset, and a readout is checked when its bank reads as
 readable.
+
+The readout proof tracks one word of one channel, free but constant, so it
+covers every word. Its beat buffer is a model that keeps only the slot of the
+tracked beat and returns a free value for any other read. Only W data depends
+on those reads, so the model allows every trace of the real buffer, and only
+the tracked beat's data is compared, which covers every beat. From each arm
+the harness counts the words granted by the bank, the beats assembled,
+buffered, read back and sent, and the bursts cut, loaded into AW, accepted,
+taken by the W reader, closed by WLAST and answered. The induction rests on
+invariants that tie the readout's registers to these counts, stage by stage.
+Every queue entry (burst descriptors, accepted bursts, the W queue and the
+slave's own list of bursts) holds the burst or beat that the counts give, the
+buffer credit equals the room left, the tracked slot holds the tracked beat
+while it is buffered, and the readout is empty between captures. A probe
+module brings out the registers that the invariants name. With these
+invariants the step holds at depth 4 (2 is the least that passes), so the
+checks at the end of a capture hold for captures of any length. Only the one-
+channel build is proved, in which one of the two read streams works, and the
+invariants state that the other stays idle. The interleaving of two streams
+and the order of several channels are checked in simulation only.
+
+The end of a capture lies more than 100 cycles from reset, beyond what a
+cover search reaches with a free environment. To show that the checks at the
+end are not vacuous, ``clm_dma_end`` drives one capture at fixed cycles, with
+a base that puts a 4 KB boundary 8 beats into the region and with grants,
+readies and responses that never wait or fail. The capture ends OK at step
+121 with the tracked word written. This search leaves the invariants out and
+starts one step before the end, because each step costs about a minute.
 
 The fine-histogram proof abstracts nothing. It tracks one parity, zone and
 bin, and also asserts that the unit's zone register and tracked bin equal the

@@ -1,21 +1,23 @@
 [options]
 mode cover
-# The tracked word and a burst of more than one beat are written within the
-# bound of the readout proof
 depth 24
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions -D CLM_NUM_CH=1 -D SYNTHESIS clm_pkg.sv fakeregfile_128x64.sv clm_ram_1r1w.sv clm_dma.sv --top clm_dma
-read_slang -D CLM_NUM_CH=1 -D SYNTHESIS -D FORMAL clm_pkg.sv clm_dma_track.sv clm_dma_proof.sv --top clm_dma_proof
+# The unit is read without its own properties, which use implications that
+# read_slang does not take, and its beat buffer is the one-slot RAM model.
+# The probe brings out the registers that the invariants name.
+read_slang --ignore-assertions -D CLM_NUM_CH=1 -D SYNTHESIS clm_pkg.sv clm_ram_1r1w_track.sv clm_dma.sv clm_dma_peek_pkg.sv clm_dma_probe.sv --top clm_dma_probe
+read_slang -D CLM_NUM_CH=1 -D SYNTHESIS -D FORMAL clm_pkg.sv clm_dma_peek_pkg.sv clm_dma_track.sv clm_dma_proof.sv --top clm_dma_proof
 prep -flatten -top clm_dma_proof
 
 [files]
 ../../../rtl/clm_pkg.sv
-../../../rtl/macros/fakeregfile_128x64.sv
-../../../rtl/clm_ram_1r1w.sv
 ../../../rtl/clm_dma.sv
 ../../sva/clm_dma_track.sv
+clm_ram_1r1w_track.sv
+clm_dma_peek_pkg.sv
+clm_dma_probe.sv
 clm_dma_proof.sv

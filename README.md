@@ -166,7 +166,7 @@ seed per test.
 | One increment per accept in the coarse accumulator, across bank swaps | proof | proved by k-induction, depth 16, one tracked bin, one-word RAM model | `make formal` |
 | One increment per accept in every fine bin of each zone that holds it, across buffer swaps | proof | proved by k-induction, depth 3, one tracked bin | `make formal` |
 | Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser | `make formal` |
-| Readout writes: every beat inside a masked region with its words, the tracked word at most once, WLAST at AWLEN, no beat before its AW (1 channel, abstract banks and slave) | proof | bounded check to depth 24 only, which no capture end reaches | `make formal` |
+| Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
 | Planted faults | 30, at most two waived | 40 rows (30 drawn, 2 left with their lines, 12 added by a later draw), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.7 % of lines (2202 of 2208), 99.1 % of branches (1120 of 1130), no exclusion | `make coverage` |
@@ -181,11 +181,15 @@ seed per test.
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
 `make ci` makes 902 test runs (51 tests, all but one in every build, in
-both simulators), the coverage run, ten proofs and 40 planted faults. On
+both simulators), the coverage run, eleven proofs and 40 planted faults. On
 eight cores that were also busy with other jobs, lint, elab, formal,
 mutants and coverage took about 30 minutes, the simulator's 451 test runs
 about 15 minutes, and the Verilator runs longer than that, most of it in
-building the top-level testbench for each build.
+building the top-level testbench for each build. Those times were taken
+before the readout proof reached the end of a capture. Its three jobs, run
+alone under `make formal` on the same eight cores at a load average of about
+60, took 316 s (the induction), 55 s and 185 s (the two covers) of wall time,
+and 93 s, 19 s and 85 s of processor time.
 
 ## Known issues
 
@@ -247,12 +251,16 @@ building the top-level testbench for each build.
   bin serialiser's step count (`step_r`), so the lemma must follow any
   change of that register. The front end's 3-cycle latency, part of the 9
   cycles from the gate end to the last tap word that the bound takes, is
-  not proved. The test plan gives what each proof abstracts. The readout
-  proof is bounded at depth 24 on one channel, so its checks at the end of a
-  capture (every masked word written exactly once, every issued burst
-  complete) are never reached there. They run as concurrent assertions in
-  the readout's unit testbench, where captures end, and not in the
-  top-level tests. The two-stream case of the readout is not proved.
+  not proved. The test plan gives what each proof abstracts.
+- The readout proof covers the one-channel build only, in which one of the
+  two read streams works. The interleaving of two streams and the order of
+  several channels are checked by the concurrent assertions of the
+  readout's unit testbench, in simulation only and not in the top-level
+  tests. The proof compares the data of one tracked beat through a model of
+  the beat buffer that keeps one slot, and its invariants name 85 signals
+  of the readout through a probe module, so they must follow any change of
+  those signals. The cover of a capture's end fixes every grant,
+  ready and response, so it shows one reachable end and not every kind.
 - Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
   have two rows each from a later draw. Row m11 is waived on an argument
   about the tap protocol that the equivalence checker could not prove, and
