@@ -13,7 +13,6 @@ module clm_chan
     output logic       [          31:0]            o_accepts,
     output stat_cnt_t                              o_stat_cnt,
     output logic                                   o_zone_load,
-    output zone_set_t                              o_zones,
     output logic       [     AMB_W-1:0]            o_ambient,
     output logic                                   o_ready,
     output fine_info_t                             o_info,
@@ -45,12 +44,13 @@ module clm_chan
     ch_cfg_r <= i_ch_cfg;
   end
 
-  gate_t                  gate;
-  event_t                 event_s;
-  logic   [SINGLES_W-1:0] singles_inc;
-  logic                   tap_valid;
-  logic   [CH_ADDR_W-1:0] tap_addr;
-  logic   [   WORD_W-1:0] tap_data;
+  gate_t                     gate;
+  event_t                    event_s;
+  zone_set_t                 zones;
+  logic      [SINGLES_W-1:0] singles_inc;
+  logic                      tap_valid;
+  logic      [CH_ADDR_W-1:0] tap_addr;
+  logic      [   WORD_W-1:0] tap_data;
 
   clm_fe u_fe (
       .i_clk   (i_clk),
@@ -120,7 +120,7 @@ module clm_chan
       .i_tap_addr (tap_addr),
       .i_tap_data (tap_data),
       .o_zone_load(o_zone_load),
-      .o_zones    (o_zones),
+      .o_zones    (zones),
       .o_ambient  (o_ambient)
   );
 
@@ -130,7 +130,7 @@ module clm_chan
       .i_cfg      (cfg_r),
       .i_event    (event_s),
       .i_zone_load(o_zone_load),
-      .i_zones    (o_zones),
+      .i_zones    (zones),
       .o_ready    (o_ready),
       .o_info     (o_info),
       .i_done     (i_done),
@@ -140,6 +140,5 @@ module clm_chan
       .o_rd_bins_a(o_rd_bins_a),
       .o_rd_bins_b(o_rd_bins_b)
   );
-
 
 endmodule

@@ -16,11 +16,8 @@ module clm_rng
     input  logic       [NUM_CH-1:0][ LANE_BINS-1:0][BIN_W-1:0] i_rd_bins_a,
     input  logic       [NUM_CH-1:0][ LANE_BINS-1:0][BIN_W-1:0] i_rd_bins_b,
     output logic       [ LANES-1:0]                            o_res_valid,
-    output lane_res_t  [ LANES-1:0]                            o_res,
-    output logic                                               o_busy
+    output lane_res_t  [ LANES-1:0]                            o_res
 );
-
-  logic [LANES-1:0] lane_busy;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     localparam int unsigned NCH = (NUM_CH + LANES - 1 - l) / LANES;
@@ -28,7 +25,6 @@ module clm_rng
     if (NCH == 0) begin : g_empty
       assign o_res_valid[l] = 1'b0;
       assign o_res[l]       = '0;
-      assign lane_busy[l]   = 1'b0;
     end else begin : g_used
       logic       [       NCH-1:0][    CAL_W-1:0]            cal;
       logic       [       NCH-1:0]                           ready;
@@ -70,12 +66,9 @@ module clm_rng
           .i_rd_bins_a(bins_a),
           .i_rd_bins_b(bins_b),
           .o_res_valid(o_res_valid[l]),
-          .o_res      (o_res[l]),
-          .o_busy     (lane_busy[l])
+          .o_res      (o_res[l])
       );
     end
   end
-
-  assign o_busy = |lane_busy;
 
 endmodule

@@ -25,8 +25,7 @@ module clm_rng_lane
     input  logic       [       NCH-1:0][LANE_BINS-1:0][BIN_W-1:0] i_rd_bins_a,
     input  logic       [       NCH-1:0][LANE_BINS-1:0][BIN_W-1:0] i_rd_bins_b,
     output logic                                                  o_res_valid,
-    output lane_res_t                                             o_res,
-    output logic                                                  o_busy
+    output lane_res_t                                             o_res
 );
 
   // Stage A to stage B
@@ -65,8 +64,7 @@ module clm_rng_lane
       .i_held      (held),
       .i_taken     (taken),
       .i_taken_half(taken_half),
-      .i_result    (o_res_valid),
-      .o_busy      (o_busy)
+      .i_result    (o_res_valid)
   );
 
   clm_rng_stage_b #(

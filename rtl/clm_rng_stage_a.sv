@@ -32,8 +32,7 @@ module clm_rng_stage_a
     input  logic       [           1:0]                           i_held,
     input  logic                                                  i_taken,
     input  logic                                                  i_taken_half,
-    input  logic                                                  i_result,
-    output logic                                                  o_busy
+    input  logic                                                  i_result
 );
 
   localparam int unsigned STAGES = 7;
@@ -492,8 +491,6 @@ module clm_rng_stage_a
     o_summary.found   = best_found_nxt;
     o_summary.peak    = best_idx_nxt;
   end
-
-  assign o_busy = run_r || (inflight_r != '0);
 
   // Assertions
   a_credit_bound :

@@ -114,7 +114,6 @@ module clm_top
   logic        [       NUM_CH-1:0][          31:0]            accepts;
   stat_cnt_t   [       NUM_CH-1:0]                            stat_cnt;
   logic        [       NUM_CH-1:0]                            zone_load;
-  zone_set_t   [       NUM_CH-1:0]                            zones;
   logic        [       NUM_CH-1:0][     AMB_W-1:0]            ambient;
   logic        [       NUM_CH-1:0]                            fine_ready;
   fine_info_t  [       NUM_CH-1:0]                            fine_info;
@@ -153,7 +152,6 @@ module clm_top
   // Record side
   logic        [        LANES-1:0]                            res_valid;
   lane_res_t   [        LANES-1:0]                            res;
-  logic                                                       rng_busy;
   logic                                                       credit;
   logic                                                       line_written;
   logic                                                       line_sent;
@@ -230,7 +228,6 @@ module clm_top
         .o_accepts      (accepts[ch]),
         .o_stat_cnt     (stat_cnt[ch]),
         .o_zone_load    (zone_load[ch]),
-        .o_zones        (zones[ch]),
         .o_ambient      (ambient[ch]),
         .o_ready        (fine_ready[ch]),
         .o_info         (fine_info[ch]),
@@ -266,8 +263,7 @@ module clm_top
       .i_rd_bins_a(rd_bins_a),
       .i_rd_bins_b(rd_bins_b),
       .o_res_valid(res_valid),
-      .o_res      (res),
-      .o_busy     (rng_busy)
+      .o_res      (res)
   );
 
   clm_out u_out (
@@ -351,9 +347,8 @@ module clm_top
     irq_event[IRQ_STAT] = stat_irq;
   end
 
-  // The protection type is ignored, and the zone sets are watched by the
-  // testbench only
+  // The protection type is ignored
   logic unused_ok;
-  assign unused_ok = ^{i_pprot, zones, rng_busy};
+  assign unused_ok = ^i_pprot;
 
 endmodule

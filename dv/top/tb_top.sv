@@ -271,7 +271,7 @@ module tb_top;
 
         if (u_dut.g_chan[c].u_chan.tap_valid === 1'b1)
           sb.tap(c, int'(u_dut.g_chan[c].u_chan.tap_addr), u_dut.g_chan[c].u_chan.tap_data);
-        if (u_dut.zone_load[c] === 1'b1) sb.zone_load(c, cycle, u_dut.zones[c]);
+        if (u_dut.zone_load[c] === 1'b1) sb.zone_load(c, cycle, u_dut.g_chan[c].u_chan.zones);
 
         if (u_dut.fine_ready[c] === 1'b1) begin
           if (!ready_seen || (done_seen && u_dut.fine_info[c].parity !== last_parity)) begin

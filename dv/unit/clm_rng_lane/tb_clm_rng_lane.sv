@@ -41,9 +41,22 @@ module tb_clm_rng_lane;
       .i_rd_bins_a(rd_bins_a),
       .i_rd_bins_b(rd_bins_b),
       .o_res_valid(res_valid),
-      .o_res      (res),
-      .o_busy     (busy)
+      .o_res      (res)
   );
+
+  // Lane activity, from the issue state and the zones in flight of each stage A
+  logic [LANES-1:0] lane_busy;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_busy
+    if (l < NUM_CH) begin : g_used
+      assign lane_busy[l] = u_dut.g_lane[l].g_used.u_lane.u_stage_a.run_r ||
+          (u_dut.g_lane[l].g_used.u_lane.u_stage_a.inflight_r != '0);
+    end else begin : g_empty
+      assign lane_busy[l] = 1'b0;
+    end
+  end
+
+  assign busy = |lane_busy;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
