@@ -145,6 +145,12 @@ Settings       cfg_t, walk_t,   clm_regs, all           Constant except in the c
                ch_cfg_t
 ============== ================ ======================= =====================================================
 
+The zone set goes from clm_peak to clm_fhist inside the channel and
+reaches the lanes only as part of ``fine_info``. Its load pulse and the
+ambient leave the slice for the statistics unit, and the testbench reads the
+zone set itself at ``g_chan[c].u_chan.zones``, as the verification access of
+the interface specification lists it.
+
 For one channel and one gate, let *n0* be the input cycle that holds gate
 fine bin 0 (``G >> 3`` in the interface specification, which is
 ``F + ((sub + T0) >> 3)``) and *E* the last cycle of the gate, which is
@@ -364,6 +370,11 @@ channels at once, and the lane picks the returned bins of the channel it is
 serving. Each lane serves its channels strictly in order. It waits for the
 next channel in turn to be ready rather than taking whichever is ready first,
 which keeps its results in channel order for clm_out.
+
+The lanes have no busy output. ``STATUS.BUSY`` already stays high until
+the last record of every started line has left the stream, so a second flag
+would tell software nothing. The lane testbench tells when a lane has gone
+idle from the issue state and the count of zones in flight in stage A.
 
 A lane works in two stages, connected by a six-entry summary queue and a
 double zone buffer of 64 rates. Stage A is clm_rng_stage_a. Stage B is

@@ -652,7 +652,7 @@ They are part of this specification and keep their names and timing.
 Signal in clm_top                       Meaning
 ======================================= ===============================================
 ``zone_load[c]``                        One-cycle pulse when channel c's zone decision is loaded
-``zones[c]``                            The zone set, valid with ``zone_load[c]`` (valid bits, bases)
+``g_chan[c].u_chan.zones``              The zone set, valid with ``zone_load[c]`` (valid bits, bases)
 ``g_chan[c].u_chan.tap_valid``          Final coarse word written in the last coarse shot
 ``g_chan[c].u_chan.tap_addr``           Its word index 0 to 95
 ``g_chan[c].u_chan.tap_data``           Its eight bins, bin ``8w + k`` in bits ``8k+7:8k``
