@@ -173,8 +173,10 @@ seed per test.
 | Cover points of the test plan, top-level tests, default build | every point listed | 68 of 76 bins hit, the missed ones under known issues | `make coverage` |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +50 ps estimated with wires, +48 ps ideal clock, 810k cells | `make synth-full` |
 | Hold at the fast corner after synthesis, default build | reported | -14.0 ps, TNS -617 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +25 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +16 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
 | Hold at the fast corner after synthesis, ch4 | reported | -3.5 ps, TNS -456 ps (ideal clock, no wires, before the layout's hold repair) | `make synth` |
+| Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +9 ps estimated, +198 ps ideal clock, 52k cells | `make synth-run-clm_stat-ch32` |
+| Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.3 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
 | Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | missed after two attempts: best 68 router DRC violations, with no timing after routing (see the known issues) | `make pnr` |
 | Routed netlist against the RTL, ch4 | proof | not run on the current RTL, because its layout failed | `make eqcheck` |
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 records bit-exact to the model, from an unknown state | `make netlist-test` |
@@ -212,6 +214,11 @@ building the top-level testbench for each build.
   is short by 14.0 ps (TNS -617 ps) with ideal clocks, which the layout's
   hold repair would have to pad. The statistics unit alone at 32 channels
   meets the clock in synthesis by only 9 ps.
+- The estimated setup margins after synthesis are small in part because
+  synthesis spends spare time on area, and they move between runs of nearly
+  the same RTL. Removing two unused ports moved the ch4 estimate from +25 ps
+  to +16 ps, and its worst path from the APB read to a dead-time sum of a
+  ranging lane, which synthesis had built as a slow ripple adder.
 - The port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
   50 ps minimum at the inputs, -20 ps at the outputs) are our own
   assumption of the integration. In the last layout that passed, the worst
