@@ -109,7 +109,10 @@ make -j$(nproc) ci
 A subset runs with `TESTS`, `BUILDS` and `SIMS`, for example
 `make test TESTS=top_line BUILDS=ch1 SIMS=verilator`. The simulators are
 named `sim` (the team's simulator) and `verilator`. `SEED=N` shifts the seed
-of every test, and logs are written under `build/test/`.
+of every test, and logs are written under `build/test/`. Each testbench
+build is deleted once its runs are over, with its compile log kept, because
+the builds of a whole run would need more than 10 GB; the runner keeps them
+when called with `--keep`.
 
 Every test starts from a random initial state and runs with assertions on.
 A test passes only if the simulator exits with 0 and its log holds
