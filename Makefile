@@ -51,7 +51,8 @@ export CLM_SIM_coverage_RUN := {obj}/sim +verilator+rand+reset+2 \
 RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --seed $(SEED) \
   --timeout $(TIMEOUT) \
   --list $(TEST_LIST) --known $(KNOWN_LIST) \
-  $(if $(TESTS),--tests '$(TESTS)') $(if $(BUILDS),--builds '$(BUILDS)')
+  $(if $(TESTS),--tests '$(TESTS)') $(if $(BUILDS),--builds '$(BUILDS)') \
+  $(if $(KEEP),--keep)
 
 .PHONY: all ci lint elab test formal mutants coverage clean
 .PHONY: lint-files lint-format lint-refused $(FORMAL_TARGETS)

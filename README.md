@@ -111,8 +111,8 @@ A subset runs with `TESTS`, `BUILDS` and `SIMS`, for example
 named `sim` (the team's simulator) and `verilator`. `SEED=N` shifts the seed
 of every test, and logs are written under `build/test/`. Each testbench
 build is deleted once its runs are over, with its compile log kept, because
-the builds of a whole run would need more than 10 GB; the runner keeps them
-when called with `--keep`.
+the builds of a whole run would need more than 10 GB. `KEEP=1` keeps
+them.
 
 Every test starts from a random initial state and runs with assertions on.
 A test passes only if the simulator exits with 0 and its log holds
