@@ -109,7 +109,10 @@ make -j$(nproc) ci
 A subset runs with `TESTS`, `BUILDS` and `SIMS`, for example
 `make test TESTS=top_line BUILDS=ch1 SIMS=verilator`. The simulators are
 named `sim` (the team's simulator) and `verilator`. `SEED=N` shifts the seed
-of every test, and logs are written under `build/test/`.
+of every test, and logs are written under `build/test/`. Each testbench
+build is deleted once its runs are over, with its compile log kept, because
+the builds of a whole run would need more than 10 GB. `KEEP=1` keeps
+them.
 
 Every test starts from a random initial state and runs with assertions on.
 A test passes only if the simulator exits with 0 and its log holds
@@ -173,8 +176,10 @@ seed per test.
 | Cover points of the test plan, top-level tests, default build | every point listed | 68 of 76 bins hit, the missed ones under known issues | `make coverage` |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +50 ps estimated with wires, +48 ps ideal clock, 810k cells | `make synth-full` |
 | Hold at the fast corner after synthesis, default build | reported | -14.0 ps, TNS -617 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +25 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +16 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
 | Hold at the fast corner after synthesis, ch4 | reported | -3.5 ps, TNS -456 ps (ideal clock, no wires, before the layout's hold repair) | `make synth` |
+| Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +9 ps estimated, +198 ps ideal clock, 52k cells | `make synth-run-clm_stat-ch32` |
+| Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.3 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
 | Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | missed after two attempts: best 68 router DRC violations, with no timing after routing (see the known issues) | `make pnr` |
 | Routed netlist against the RTL, ch4 | proof | not run on the current RTL, because its layout failed | `make eqcheck` |
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 records bit-exact to the model, from an unknown state | `make netlist-test` |
@@ -216,6 +221,11 @@ and 93 s, 19 s and 85 s of processor time.
   is short by 14.0 ps (TNS -617 ps) with ideal clocks, which the layout's
   hold repair would have to pad. The statistics unit alone at 32 channels
   meets the clock in synthesis by only 9 ps.
+- The estimated setup margins after synthesis are small in part because
+  synthesis spends spare time on area, and they move between runs of nearly
+  the same RTL. Removing two unused ports moved the ch4 estimate from +25 ps
+  to +16 ps, and its worst path from the APB read to a dead-time sum of a
+  ranging lane, which synthesis had built as a slow ripple adder.
 - The port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
   50 ps minimum at the inputs, -20 ps at the outputs) are our own
   assumption of the integration. In the last layout that passed, the worst
