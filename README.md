@@ -192,9 +192,10 @@ mutants and coverage took about 30 minutes, the simulator's 451 test runs
 about 15 minutes, and the Verilator runs longer than that, most of it in
 building the top-level testbench for each build. Those times were taken
 before the readout proof reached the end of a capture. Its three jobs, run
-alone under `make formal` on the same eight cores at a load average of about
-60, took 316 s (the induction), 55 s and 185 s (the two covers) of wall time,
-and 93 s, 19 s and 85 s of processor time.
+alone under `make formal` on the same eight cores at load averages of about
+30 and 60, took 104 s and 316 s (the induction), 24 s and 55 s, and 99 s and
+185 s (the two covers) of wall time, and 73 s to 93 s, 17 s to 19 s and 76 s
+to 85 s of processor time.
 
 ## Known issues
 
