@@ -309,6 +309,7 @@ module tb_top;
   // Memory, tests and checks of the histogram readout and the statistics
   `include "tb_top_dma.svh"
   `include "tb_top_stat.svh"
+  `include "tb_top_cover.svh"
 
   // Reset and register helpers
   task automatic hold_reset(int cycles, bit apb_at_release = 0);
@@ -1356,6 +1357,10 @@ module tb_top;
   `CLM_TB_TEST("top_stat_periods", test_stat_periods)
   `CLM_TB_TEST("top_stat_alarms", test_stat_alarms)
   `CLM_TB_TEST("top_stat_reset", test_stat_reset)
+  `CLM_TB_TEST("top_w1c_collide", test_w1c_collide)
+  `CLM_TB_TEST("top_write_in_apply", test_write_in_apply)
+  `CLM_TB_TEST("top_cnt_clr_accept", test_cnt_clr_accept)
+  `CLM_TB_TEST("top_dma_outstanding", test_dma_outstanding)
 
   initial begin
     int seed;
