@@ -67,6 +67,12 @@ top_disable_mid_line    EN cleared in mid-line finishes the line
 top_update_busy         An update written during a run is applied at the drained line boundary
 top_clamp_apply         Out-of-range settings are clamped at the apply
 top_random              A whole random configuration, scene and sink per seed, with updates in mid-run
+top_w1c_collide         IRQ_STATUS cleared in the cycle in which LINE, DONE, DMA and STAT
+                        each recur: the bit stays set and o_irq stays high
+top_write_in_apply      A staged write in the cycle of an apply at a line boundary: the
+                        active copy keeps the clamped old value, staging takes the written
+                        byte and the clamped value in the others
+top_cnt_clr_accept      CNT_CLR inside a gate with accepts in every cycle of every channel
 ======================= ===============================================================
 
 Histogram readout
@@ -116,6 +122,10 @@ top_dma_4k          Bases just below a 4 KB boundary and just below 2^32, so tha
 top_dma_reset       A reset in mid-burst, an ARM started in the first cycle after reset (no channel
                     after reset, so DONE in the second cycle after its access phase), then a capture.
 top_dense           Also reads the coarse histograms of the dense line out through the readout.
+top_dma_outstanding Write responses held back 180 to 280 cycles, so that eight bursts wait for
+                    theirs and no ninth is issued, with the image against the model. A capture of
+                    one channel has only three or four bursts, and in ``ch1`` all of them must be
+                    outstanding together.
 =================== ================================================================================
 
 Two readings of the specification are built into these checks. The pair
@@ -285,6 +295,31 @@ before the staged reset reaches it, and a line or branch taken only then
 counts as reached. We keep that cycle, because Verilator counts many
 combinational blocks only once, when they settle at time zero, and zeroing the
 counts at reset marks those blocks as never run.
+
+The points of requests that meet in one cycle are driven by
+``top_w1c_collide``, ``top_write_in_apply`` and ``top_cnt_clr_accept``, and
+the readout's limit of 8 outstanding bursts by ``top_dma_outstanding``. An APB
+access is placed in a chosen cycle by starting its setup phase in the cycle
+before. LINE follows the last beat of a line, which the sink holds and then
+takes in a chosen cycle, and DMA follows the last write response, which the
+memory holds to a chosen cycle, so these two clears are placed by the
+specification's timing alone. DONE, STAT and an apply at a line boundary have
+no port that shows them in advance. For DONE and STAT the test measures the
+event's delay in a first run or line, from the rise of ``o_irq``, and aims the
+clear at the same delay in a second one that takes the same cycles. For the
+apply, STATUS polled every third cycle places it to within three cycles, and
+the staged write then moves one cycle later in each following line until its
+read-back shows that it came in or after the apply. The line before read back
+as before the apply, so that write met the apply cycle.
+
+A misplaced access fails the outcome checks. Each IRQ_STATUS bit is set
+before its clear, so ``o_irq`` dips for a cycle if the clear comes a cycle
+early, and falls if it comes late or if the clear wins. The CNT_CLR test
+cannot tell a lost count from a count one cycle later, because no port shows
+the cycle in which a hit is counted. It checks that each counter holds
+exactly the counts of the gate cycles after one cycle, the same cycle for
+every channel, and that this cycle lies inside every channel's gate. With
+these four tests ``make coverage`` hits all 76 bins of the points below.
 
 ======================================== ======================================================== ===============
 Point                                    What it shows                                            Sampled in

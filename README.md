@@ -170,7 +170,7 @@ seed per test.
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
 | Planted faults | 30, at most two waived | 40 rows (30 drawn, 2 left with their lines, 12 added by a later draw), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.7 % of lines (2202 of 2208), 99.1 % of branches (1120 of 1130), no exclusion | `make coverage` |
-| Cover points of the test plan, top-level tests, default build | every point listed | 68 of 76 bins hit, the missed ones under known issues | `make coverage` |
+| Cover points of the test plan, top-level tests, default build | every point listed | 76 of 76 bins hit | `make coverage` |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +50 ps estimated with wires, +48 ps ideal clock, 810k cells | `make synth-full` |
 | Hold at the fast corner after synthesis, default build | reported | -14.0 ps, TNS -617 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
 | Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +25 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
@@ -180,12 +180,13 @@ seed per test.
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 records bit-exact to the model, from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
-`make ci` makes 902 test runs (51 tests, all but one in every build, in
+`make ci` makes 974 test runs (55 tests, all but one in every build, in
 both simulators), the coverage run, ten proofs and 40 planted faults. On
-eight cores that were also busy with other jobs, lint, elab, formal,
-mutants and coverage took about 30 minutes, the simulator's 451 test runs
-about 15 minutes, and the Verilator runs longer than that, most of it in
-building the top-level testbench for each build.
+eight cores that were also busy with other jobs, and with the 51 tests
+before the four of the collision cases and the outstanding limit, lint,
+elab, formal, mutants and coverage took about 30 minutes, the simulator's
+451 test runs about 15 minutes, and the Verilator runs longer than that,
+most of it in building the top-level testbench for each build.
 
 ## Known issues
 
@@ -222,14 +223,22 @@ building the top-level testbench for each build.
   of the verification access table. Only `top_line` runs on the netlist.
   The equivalence check treats an x of the RTL as a free value
   (`golden_x: dont_care`).
-- `make coverage` misses 8 of the 76 cover-point bins of the test plan, in
-  cases that no top-level test drives: an IRQ_STATUS clear in the cycle its
-  event recurs (`c_w1c_clear_collide` and the four `cg_regs.cp_w1c_collide`
-  bins), a register write in the apply cycle (`c_write_in_apply`), a
-  CNT_CLR in the cycle of an accept (`c_cnt_clr_accept`) and the readout's
-  limit of 8 outstanding bursts (`c_outstanding_full`). The register and
-  readout unit testbenches drive these cases, but their runs are not part of
-  the coverage run.
+- The cover points of requests that meet are hit by APB accesses aimed at
+  one cycle. DONE, STAT and an apply at a line boundary show at no port in
+  advance, so `top_w1c_collide` measures the delay of DONE and STAT in an
+  earlier run or line, and `top_write_in_apply` finds the apply cycle by
+  moving its write one cycle later in each line. Both rely on lines with the
+  same settings and hits being ranged in the same cycles. In one run the
+  apply's delay after the last gate differed by at least a cycle between two
+  lines whose last shots had different dither sub-phases, so that test gives
+  the last shot of every line sub-phase 0. The STAT clear is checked by `o_irq` and IRQ_STATUS
+  reads in the test, with the testbench's interrupt model off.
+- `top_cnt_clr_accept` cannot tell a count lost in the cycle of CNT_CLR
+  from one counted a cycle later, because no port shows when a hit is
+  counted, so the rule that the clear wins is not checked at the top level.
+  In `ch1` a capture has only three or four bursts, so `top_dma_outstanding`
+  checks that all of them are outstanding together and cannot reach the
+  limit of 8 there.
 - Verilator's line coverage counts many combinational blocks only once, when
   they settle at time zero, so such a line counts as run whether or not a
   test ever changes its inputs. Counts also start before the staged reset
@@ -277,11 +286,10 @@ building the top-level testbench for each build.
 - The zone sets of the channels and the lanes' busy flag have no user inside
   the block. The top-level testbench watches the zone sets (verification
   access) and the lane testbench the busy flag.
-- The top-level testbench compares counters only when the block is idle,
-  knows the moment of an apply to within a few cycles, and does not check a
-  counter clear or an interrupt clear that collides with its event, nor an
-  update written in the apply cycle. These are covered at unit level by the
-  register testbench.
+- The top-level testbench compares counters only when the block is idle.
+  Outside `top_write_in_apply` it knows the moment of an apply to within a
+  few cycles, and no top-level test writes UPDATE in the apply cycle, which
+  the register testbench drives at unit level.
 - While a channel waits for its lane, its fine-histogram read port shows the
   reads of the channel being ranged. The reads are harmless, but they let a
   read-coverage check pass on reads meant for another channel.
