@@ -251,23 +251,49 @@ def run_events(event_path, out_path):
     return stats
 
 
-def run_ambient(line_path, num_ch, zones, out_path):
-    """Ambient of every channel's zone decision of one line."""
-    line = read_line_results(line_path, num_ch, zones)
+def run_ambient(line_paths, num_ch, zones, out_path):
+    """Ambient of every channel's zone decision of each line, in line order."""
+    lines = [read_line_results(path, num_ch, zones) for path in line_paths]
     with open(out_path, "w") as f:
-        f.write("".join("ambient %d %d\n" % (c, a) for c, a in enumerate(line.ambient)))
-    return line
+        for line in lines:
+            f.write("".join("ambient %d %d\n" % (c, a) for c, a in enumerate(line.ambient)))
+    return lines
+
+
+def shot_counts(event_path):
+    """Passed hits and accepts of every shot and channel of one line, as the
+    SINGLES and ACCEPTS registers count them."""
+    cfg, channels, _, shots = clm_model.read_events(event_path)
+    counts = []
+    for k in range(cfg["kc"] + cfg["kf"]):
+        table = clm_model.shot_table(shots.get(k, []))
+        for chan in range(cfg["num_ch"]):
+            mask, t0, _ = channels[chan]
+            grid = clm_model.passed_hits(table, chan, mask, t0, cfg["blank"], cfg["spads"])
+            accepts = clm_model.coinc(grid, cfg["n"], cfg["window"], cfg["holdoff"])
+            counts.append((k, chan, int(grid.sum()), len(accepts)))
+    return counts
+
+
+def run_shots(event_path, out_path):
+    counts = shot_counts(event_path)
+    with open(out_path, "w") as f:
+        f.write("".join("shot %d %d %d %d\n" % count for count in counts))
+    return counts
 
 
 def main(argv):
     try:
-        if len(argv) == 6 and argv[1] == "--ambient":
-            run_ambient(argv[2], int(argv[3]), int(argv[4]), argv[5])
+        if len(argv) >= 6 and argv[1] == "--ambient":
+            run_ambient(argv[5:], int(argv[2]), int(argv[3]), argv[4])
+        elif len(argv) == 4 and argv[1] == "--shots":
+            run_shots(argv[2], argv[3])
         elif len(argv) == 3:
             run_events(argv[1], argv[2])
         else:
             sys.stderr.write("usage: clm_stat_model.py EVENT_FILE OUT_FILE\n"
-                             "       clm_stat_model.py --ambient LINE_RESULTS NUM_CH ZONES OUT_FILE\n")
+                             "       clm_stat_model.py --ambient NUM_CH ZONES OUT_FILE LINE_RESULTS...\n"
+                             "       clm_stat_model.py --shots LINE_EVENTS OUT_FILE\n")
             return 2
     except (OSError, ValueError) as exc:
         sys.stderr.write("clm_stat_model: %s\n" % exc)

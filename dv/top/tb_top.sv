@@ -1356,6 +1356,7 @@ module tb_top;
   `CLM_TB_TEST("top_stat_periods", test_stat_periods)
   `CLM_TB_TEST("top_stat_alarms", test_stat_alarms)
   `CLM_TB_TEST("top_stat_reset", test_stat_reset)
+  `CLM_TB_TEST("top_stat_random", test_stat_random)
 
   initial begin
     int seed;

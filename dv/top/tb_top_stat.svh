@@ -23,7 +23,6 @@ int stat_ambient[$];
 int stat_streamed = 0;
 longint stat_settled[$];
 bit stat_line_irq[$];
-bit stat_line_recross[$];
 int stat_irq_applied = 0;
 bit stat_lost = 0;
 
@@ -33,10 +32,12 @@ bit stat_dirty = 1;
 int stat_period_model;
 int stat_periods_model;
 logic [31:0] stat_alarm_model[2];
+logic [31:0] stat_alarm_before[2];
 longint stat_snap_model[NUM_CH][4];
 logic [31:0] stat_thr_model[NUM_CH];
 bit stat_irq_model;
 bit stat_recross_model;
+bit stat_end_model;
 
 // Zone decisions since reset
 int stat_zone_loads[NUM_CH];
@@ -48,6 +49,9 @@ int stat_ambient_compared = 0;
 int stat_ambient_skipped = 0;
 bit stat_seen_alarm[2];
 bit stat_seen_below[2];
+int stat_period_ends = 0;
+int stat_raised[2] = '{0, 0};
+int stat_recrosses = 0;
 
 function automatic int stat_reg(logic [4:0] field, int chan);
   return int'(REG_ST) + REG_CH_STRIDE * chan + int'(field);
@@ -94,6 +98,18 @@ function automatic void stat_model_run();
     int recross_bit;
     longint count[4];
     if ($sscanf(text, "%s %d", kind, index) != 2) $fatal(1, "%s: bad line %s", out, text);
+    if (index == last - 1 && kind == "state") begin
+      if ($sscanf(
+              text,
+              "state %d period %d periods %d alarm_noret %h alarm_sat %h",
+              index,
+              noret,
+              sat,
+              stat_alarm_before[0],
+              stat_alarm_before[1]
+          ) != 5)
+        $fatal(1, "%s: bad line %s", out, text);
+    end
     if (index != last) continue;
     if (kind == "state") begin
       if ($sscanf(
@@ -111,6 +127,7 @@ function automatic void stat_model_run();
         $fatal(1, "%s: bad line %s", out, text);
       stat_irq_model = irq_bit != 0;
       stat_recross_model = recross_bit != 0;
+      stat_end_model = end_bit != 0;
       found = 1;
     end else if (kind == "snap") begin
       if ($sscanf(
@@ -131,29 +148,23 @@ function automatic void stat_model_run();
   stat_dirty = 0;
 endfunction
 
-// Make a line, and take the ambient of its zone decisions from the model
-function automatic void stat_make_line();
-  clm_tb_line line;
-  string results;
+// The ambient of the zone decisions of the lines from first on, from the model
+function automatic void stat_ambient_run(int first);
+  string files;
   string out;
   string text;
   int fd;
   int seen;
-  sb.make_line(cfg, spad);
-  line = sb.drive_q[$];
-  stat_fired.push_back(line);
-  results = $sformatf("%s/line%0d.exp", sb.dir, line.index);
-  out = $sformatf("%s/line%0d.amb", sb.dir, line.index);
+  files = "";
+  for (int k = first; k < stat_fired.size(); k++)
+  files = {files, $sformatf(" %s/line%0d.exp", sb.dir, stat_fired[k].index)};
+  out = $sformatf("%s/line%0d.amb", sb.dir, stat_fired[first].index);
   if ($system(
           $sformatf(
-              "python3 dv/model/clm_stat_model.py --ambient %s %0d %0d %s",
-              results,
-              NUM_CH,
-              ZONES,
-              out
+              "python3 dv/model/clm_stat_model.py --ambient %0d %0d %s%s", NUM_CH, ZONES, out, files
           )
       ) != 0)
-    $fatal(1, "statistics model failed on %s", results);
+    $fatal(1, "statistics model failed on%s", files);
   fd = $fopen(out, "r");
   if (fd == 0) $fatal(1, "cannot open %s", out);
   seen = 0;
@@ -162,13 +173,20 @@ function automatic void stat_make_line();
   ) > 0) begin
     int c;
     int value;
-    if ($sscanf(text, "ambient %d %d", c, value) != 2 || c != seen)
+    if ($sscanf(text, "ambient %d %d", c, value) != 2 || c != seen % NUM_CH)
       $fatal(1, "%s: bad line %s", out, text);
     stat_ambient.push_back(value);
     seen++;
   end
   $fclose(fd);
-  if (seen != NUM_CH) $fatal(1, "%s: %0d channels", out, seen);
+  if (seen != NUM_CH * (stat_fired.size() - first)) $fatal(1, "%s: %0d values", out, seen);
+endfunction
+
+// Make a line, and take the ambient of its zone decisions from the model
+function automatic void stat_make_line();
+  sb.make_line(cfg, spad);
+  stat_fired.push_back(sb.drive_q[$]);
+  stat_ambient_run(stat_fired.size() - 1);
 endfunction
 
 // A line is unsettled from the end of its last gate, before which it cannot
@@ -188,7 +206,6 @@ always @(negedge clk) begin
     stat_ambient.delete();
     stat_settled.delete();
     stat_line_irq.delete();
-    stat_line_recross.delete();
     stat_events.delete();
     stat_streamed = 0;
     stat_irq_applied = 0;
@@ -215,18 +232,21 @@ always @(negedge clk) begin
       line = stat_fired[stat_streamed];
       stat_events.push_back($sformatf("line %s/line%0d.exp", sb.dir, line.index));
       stat_model_run();
+      if (stat_end_model) stat_period_ends++;
+      if (stat_recross_model) stat_recrosses++;
+      for (int k = 0; k < 2; k++)
+      if ((stat_alarm_model[k] & ~stat_alarm_before[k]) != 0) stat_raised[k]++;
       stat_settled.push_back(cycle + STAT_SETTLE);
       stat_line_irq.push_back(stat_irq_model);
-      stat_line_recross.push_back(stat_recross_model);
       stat_streamed++;
     end
   end
 end
 
 // Next IRQ_STATUS.STAT of the interrupt model, and whether it is known.
-// It is unknown while a line is unsettled, and after a clear written then or
-// a crossing of an alarm that was already set, until STAT is cleared at a
-// settled time.
+// It is unknown while a line is unsettled, and after a clear written then,
+// until STAT is cleared at a settled time. A crossing of an alarm that is
+// still set sets STAT like any other crossing.
 function automatic logic stat_irq_next(logic value, output bit unknown);
   bit clear;
   bit unsettled;
@@ -239,7 +259,6 @@ function automatic logic stat_irq_next(logic value, output bit unknown);
   if (clear) stat_lost = unsettled;
   while (stat_irq_applied < stat_settled.size() && stat_settled[stat_irq_applied] <= cycle) begin
     if (stat_line_irq[stat_irq_applied]) value = 1'b1;
-    if (stat_line_recross[stat_irq_applied]) stat_lost = 1;
     stat_irq_applied++;
   end
   unknown = unsettled || stat_lost;
@@ -302,6 +321,77 @@ task automatic stat_expect(int addr, logic [31:0] expected, string where, string
     sb.fail($sformatf("%s: %s reads %08h, model %08h", where, name, data, expected));
 endtask
 
+// The registers of one channel against the model
+task automatic stat_check_channel(int c, string where);
+  logic [STAT_SINGLES_W-1:0] singles;
+  logic [STAT_ACCEPTS_W-1:0] accepts;
+  logic [31:0] data;
+  longint when;
+  singles = STAT_SINGLES_W'(stat_snap_model[c][0]);
+  accepts = STAT_ACCEPTS_W'(stat_snap_model[c][1]);
+  stat_expect(stat_thr_reg(c), stat_thr_model[c], where, $sformatf("CH_ALARM[%0d]", c));
+  stat_expect(stat_reg(REG_ST_SINGLES_LO, c), singles[31:0], where, $sformatf(
+              "ST_SINGLES_LO[%0d]", c));
+  stat_expect(stat_reg(REG_ST_SINGLES_HI, c), 32'(singles[STAT_SINGLES_W-1:32]), where, $sformatf(
+              "ST_SINGLES_HI[%0d]", c));
+  stat_expect(stat_reg(REG_ST_ACCEPTS_LO, c), accepts[31:0], where, $sformatf(
+              "ST_ACCEPTS_LO[%0d]", c));
+  stat_expect(stat_reg(REG_ST_ACCEPTS_HI, c), 32'(accepts[STAT_ACCEPTS_W-1:32]), where, $sformatf(
+              "ST_ACCEPTS_HI[%0d]", c));
+  stat_expect(stat_reg(REG_ST_NORET, c), 32'(STAT_NORET_W'(stat_snap_model[c][2])), where,
+              $sformatf("ST_NORET[%0d]", c));
+  stat_expect(stat_reg(REG_ST_SAT, c), 32'(STAT_SAT_W'(stat_snap_model[c][3])), where, $sformatf(
+              "ST_SAT[%0d]", c));
+
+  // The latest zone decision of the channel, unless one was just made
+  read_timed(stat_reg(REG_ST_AMBIENT, c), data, when);
+  if (stat_zone_cycle[c] >= 0 && stat_zone_cycle[c] >= when - STAT_AMBIENT_GAP) begin
+    stat_ambient_skipped++;
+  end else begin
+    int loads;
+    logic [31:0] expected;
+    loads = stat_zone_loads[c];
+    expected = 0;
+    if (loads > stat_fired.size())
+      sb.fail($sformatf("channel %0d: %0d zone decisions for %0d lines", c, loads, stat_fired.size()
+              ));
+    else if (loads > 0) expected = 32'(AMB_W'(stat_ambient[(loads-1)*NUM_CH+c]));
+    stat_ambient_compared++;
+    if (data !== expected)
+      sb.fail($sformatf(
+              "%s: ST_AMBIENT[%0d] reads %08h, model %08h after %0d decisions",
+              where,
+              c,
+              data,
+              expected,
+              loads
+              ));
+  end
+
+  // What the alarm checks have covered, at each period end
+  if (stat_snap_model[c][2] != 0 && stat_snap_model[c][2] < longint'(stat_thr_model[c][15:0]))
+    stat_seen_below[0] = 1;
+  if (stat_snap_model[c][3] != 0 && stat_snap_model[c][3] < longint'(stat_thr_model[c][31:16]))
+    stat_seen_below[1] = 1;
+endtask
+
+task automatic stat_check_globals(string where);
+  stat_expect(int'(REG_STAT_STATUS), 32'(stat_periods_model), where, "STAT_STATUS");
+  stat_expect(int'(REG_STAT_PERIOD), 32'(stat_period_model), where, "STAT_PERIOD");
+  stat_expect(int'(REG_ALARM_NORET), stat_alarm_model[0], where, "ALARM_NORET");
+  stat_expect(int'(REG_ALARM_SAT), stat_alarm_model[1], where, "ALARM_SAT");
+  if (stat_alarm_model[0] != 0) stat_seen_alarm[0] = 1;
+  if (stat_alarm_model[1] != 0) stat_seen_alarm[1] = 1;
+endtask
+
+// IRQ_STATUS is compared by the interrupt model, which must know STAT here
+task automatic stat_check_irq(string where);
+  logic [31:0] data;
+  if (!irq_check) return;
+  apb.read(int'(REG_IRQ_STATUS), data);
+  if (stat_unknown) sb.fail($sformatf("testbench: %s: STAT unknown to the interrupt model", where));
+endtask
+
 // Every statistics register against the model
 task automatic stat_check(string where);
   int streamed;
@@ -309,73 +399,10 @@ task automatic stat_check(string where);
   if (stat_dirty) stat_model_run();
   streamed = stat_streamed;
 
-  stat_expect(int'(REG_STAT_STATUS), 32'(stat_periods_model), where, "STAT_STATUS");
-  stat_expect(int'(REG_STAT_PERIOD), 32'(stat_period_model), where, "STAT_PERIOD");
-  stat_expect(int'(REG_ALARM_NORET), stat_alarm_model[0], where, "ALARM_NORET");
-  stat_expect(int'(REG_ALARM_SAT), stat_alarm_model[1], where, "ALARM_SAT");
-  for (int c = 0; c < NUM_CH; c++) begin
-    logic [STAT_SINGLES_W-1:0] singles;
-    logic [STAT_ACCEPTS_W-1:0] accepts;
-    logic [31:0] data;
-    longint when;
-    singles = STAT_SINGLES_W'(stat_snap_model[c][0]);
-    accepts = STAT_ACCEPTS_W'(stat_snap_model[c][1]);
-    stat_expect(stat_thr_reg(c), stat_thr_model[c], where, $sformatf("CH_ALARM[%0d]", c));
-    stat_expect(stat_reg(REG_ST_SINGLES_LO, c), singles[31:0], where, $sformatf(
-                "ST_SINGLES_LO[%0d]", c));
-    stat_expect(stat_reg(REG_ST_SINGLES_HI, c), 32'(singles[STAT_SINGLES_W-1:32]), where, $sformatf(
-                "ST_SINGLES_HI[%0d]", c));
-    stat_expect(stat_reg(REG_ST_ACCEPTS_LO, c), accepts[31:0], where, $sformatf(
-                "ST_ACCEPTS_LO[%0d]", c));
-    stat_expect(stat_reg(REG_ST_ACCEPTS_HI, c), 32'(accepts[STAT_ACCEPTS_W-1:32]), where, $sformatf(
-                "ST_ACCEPTS_HI[%0d]", c));
-    stat_expect(stat_reg(REG_ST_NORET, c), 32'(STAT_NORET_W'(stat_snap_model[c][2])), where,
-                $sformatf("ST_NORET[%0d]", c));
-    stat_expect(stat_reg(REG_ST_SAT, c), 32'(STAT_SAT_W'(stat_snap_model[c][3])), where, $sformatf(
-                "ST_SAT[%0d]", c));
-
-    // The latest zone decision of the channel, unless one was just made
-    read_timed(stat_reg(REG_ST_AMBIENT, c), data, when);
-    if (stat_zone_cycle[c] >= 0 && stat_zone_cycle[c] >= when - STAT_AMBIENT_GAP) begin
-      stat_ambient_skipped++;
-    end else begin
-      int loads;
-      logic [31:0] expected;
-      loads = stat_zone_loads[c];
-      expected = 0;
-      if (loads > stat_fired.size())
-        sb.fail($sformatf(
-                "channel %0d: %0d zone decisions for %0d lines", c, loads, stat_fired.size()));
-      else if (loads > 0) expected = 32'(AMB_W'(stat_ambient[(loads-1)*NUM_CH+c]));
-      stat_ambient_compared++;
-      if (data !== expected)
-        sb.fail($sformatf(
-                "%s: ST_AMBIENT[%0d] reads %08h, model %08h after %0d decisions",
-                where,
-                c,
-                data,
-                expected,
-                loads
-                ));
-    end
-
-    // What the alarm checks have covered, at each period end
-    if (stat_snap_model[c][2] != 0 && stat_snap_model[c][2] < longint'(stat_thr_model[c][15:0]))
-      stat_seen_below[0] = 1;
-    if (stat_snap_model[c][3] != 0 && stat_snap_model[c][3] < longint'(stat_thr_model[c][31:16]))
-      stat_seen_below[1] = 1;
-  end
+  stat_check_globals(where);
+  for (int c = 0; c < NUM_CH; c++) stat_check_channel(c, where);
   stat_expect(int'(REG_STAT_STATUS), 32'(stat_periods_model), where, "STAT_STATUS again");
-  if (stat_alarm_model[0] != 0) stat_seen_alarm[0] = 1;
-  if (stat_alarm_model[1] != 0) stat_seen_alarm[1] = 1;
-
-  // IRQ_STATUS is compared by the interrupt model, which must know STAT here
-  if (irq_check) begin
-    logic [31:0] data;
-    apb.read(int'(REG_IRQ_STATUS), data);
-    if (stat_unknown)
-      sb.fail($sformatf("testbench: %s: STAT unknown to the interrupt model", where));
-  end
+  stat_check_irq(where);
   if (stat_streamed != streamed)
     sb.fail($sformatf("testbench: %s: a line left during the register checks", where));
   stat_checks++;
@@ -404,38 +431,38 @@ endfunction
 // so its echo is seldom saturated. Its coarse shots also have a hit in the
 // first and in the last gate cycle. A saturating channel sees its returns in
 // every shot.
+function automatic void stat_scene_channel(int c, int kind);
+  clm_tb_scene sc;
+  int gate;
+  int first;
+  int last;
+  sc   = spad.scene[c];
+  gate = $urandom_range(300, 2500);
+  case (kind)
+    STAT_RETURN: begin
+      sc.ambient   = 2.0e-4;
+      sc.dead_bins = 4;
+      stat_fixed(sc, c, gate, 0);
+      stat_fixed(sc, c, gate + 8, 0);
+      sc.add_return(real'(cfg.t0[c] + gate) + 4.5, 1.0, 0.8);
+      first = cfg.t0[c] + $urandom_range(0, 7);
+      last  = cfg.t0[c] + GATE_BINS - 1 - $urandom_range(0, 7);
+      sc.fixed_coarse.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | first);
+      sc.fixed_coarse.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | last);
+    end
+    STAT_SATURATED: begin
+      for (int z = 0; z < (ZONES > 1 ? 2 : 1); z++) begin
+        stat_fixed(sc, c, gate, 1);
+        gate = gate + 8 * (cfg.min_sep + cfg.boxcar) + $urandom_range(100, 1000);
+      end
+    end
+    default: ;
+  endcase
+endfunction
+
 function automatic void stat_scene(int step);
   scene_clear();
-  for (int c = 0; c < NUM_CH; c++) begin
-    clm_tb_scene sc;
-    int gate;
-    int kind;
-    int first;
-    int last;
-    sc   = spad.scene[c];
-    gate = $urandom_range(300, 2500);
-    kind = stat_kind(c, step);
-    case (kind)
-      STAT_RETURN: begin
-        sc.ambient   = 2.0e-4;
-        sc.dead_bins = 4;
-        stat_fixed(sc, c, gate, 0);
-        stat_fixed(sc, c, gate + 8, 0);
-        sc.add_return(real'(cfg.t0[c] + gate) + 4.5, 1.0, 0.8);
-        first = cfg.t0[c] + $urandom_range(0, 7);
-        last  = cfg.t0[c] + GATE_BINS - 1 - $urandom_range(0, 7);
-        sc.fixed_coarse.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | first);
-        sc.fixed_coarse.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | last);
-      end
-      STAT_SATURATED: begin
-        for (int z = 0; z < (ZONES > 1 ? 2 : 1); z++) begin
-          stat_fixed(sc, c, gate, 1);
-          gate = gate + 8 * (cfg.min_sep + cfg.boxcar) + $urandom_range(100, 1000);
-        end
-      end
-      default: ;
-    endcase
-  end
+  for (int c = 0; c < NUM_CH; c++) stat_scene_channel(c, stat_kind(c, step));
 endfunction
 
 // Settings shared by the tests: short lines, every hit a coincidence
@@ -787,5 +814,515 @@ task automatic test_stat_reset();
   $display("reset while idle, %s read in the first cycle after it", name);
   stat_reset_read(addr, name);
   stat_check("after the reset while idle");
+  stat_end();
+endtask
+
+// Constrained random statistics run
+
+// Cycles kept free of hits before a CNT_CLR, so that the front end and the
+// coincidence detector have counted the last one. Their latency is not part
+// of the specification, so the gap is generous.
+localparam longint STAT_CLEAR_GAP = 40;
+// Longest span that the window guard may be asked for. A line whose last
+// shot has not fired cannot end its gates sooner than a gate length later.
+localparam longint STAT_SPAN_MAX = 700;
+
+longint stat_last_hit = -1;
+int stat_mid_done = 0;
+int stat_mid_line = 0;
+int stat_mid_skipped = 0;
+int stat_cnt_clears = 0;
+int stat_cnt_clears_mid = 0;
+int stat_partial_checks = 0;
+
+always @(posedge clk) if (rst_n === 1'b1 && spad_hit != '0) stat_last_hit = cycle;
+
+// No line can be written from now until span cycles ahead
+function automatic bit stat_clear_for(longint span);
+  if (span > STAT_SPAN_MAX) $fatal(1, "testbench: window of %0d cycles asked for", span);
+  if (stat_streamed < sb.lines_since_reset) return 0;
+  foreach (stat_fired[k]) begin
+    if (stat_fired[k].fine_end < 0 || stat_fired[k].fine_end > cycle + span) continue;
+    if (k >= stat_streamed || stat_settled[k] > cycle) return 0;
+  end
+  return 1;
+endfunction
+
+task automatic stat_wait_clear(longint span, longint cycles, output bit ok);
+  longint limit;
+  limit = cycle + cycles;
+  ok = 0;
+  while (cycle < limit && cycle < watchdog - 10) begin
+    if (stat_clear_for(span)) begin
+      ok = 1;
+      return;
+    end
+    @(posedge clk);
+  end
+endtask
+
+// A line is running from its first shot until its records have left
+function automatic bit stat_line_running();
+  return u_laser.shot_in_line != 0 || !sb.idle();
+endfunction
+
+// Statistics registers at a settled time, with as many channels as fit
+// before the next line can be written
+task automatic stat_check_some(string where);
+  int order[$];
+  int checked;
+  bit ok;
+  stat_wait_clear(40, 4 * cfg.period, ok);
+  if (!ok) begin
+    $display("cycle %0d: %s: no settled time for a check", cycle, where);
+    stat_mid_skipped++;
+    return;
+  end
+  if (stat_dirty) stat_model_run();
+  stat_check_globals(where);
+  for (int c = 0; c < NUM_CH; c++) order.push_back(c);
+  order.shuffle();
+  checked = 0;
+  foreach (order[i]) begin
+    if (!stat_clear_for(40)) break;
+    stat_check_channel(order[i], where);
+    checked++;
+  end
+  if (stat_clear_for(8)) stat_check_irq(where);
+  stat_checks++;
+  if (checked < NUM_CH) stat_partial_checks++;
+  $display("cycle %0d: %s: %0d of %0d channels, PERIODS %0d, ALARM_NORET %08h, ALARM_SAT %08h",
+           cycle, where, checked, NUM_CH, stat_periods_model, stat_alarm_model[0],
+           stat_alarm_model[1]);
+endtask
+
+// Draws
+function automatic int stat_draw_period();
+  case ($urandom_range(
+      0, 9
+  ))
+    0: return 0;
+    1, 2: return 1;
+    3, 4, 5: return $urandom_range(2, 4);
+    6, 7: return $urandom_range(5, 12);
+    8: return 16'hFFFF;
+    default: return $urandom_range(13, 65534);
+  endcase
+endfunction
+
+// A threshold around reach, the largest count that a period of the test can hold
+function automatic int stat_draw_thr(int reach);
+  case ($urandom_range(
+      0, 5
+  ))
+    0: return 0;
+    1: return 1;
+    2, 3: return reach >= 2 ? $urandom_range(2, reach) : 1;
+    4: return clamp(reach + 1 + $urandom_range(0, 50), 1, 16'hFFFF);
+    default: return 16'hFFFF;
+  endcase
+endfunction
+
+function automatic int stat_reach();
+  if (stat_dirty) stat_model_run();
+  return (stat_period_model == 0 || stat_period_model > 8) ? 8 : stat_period_model;
+endfunction
+
+function automatic int stat_draw_kind();
+  case ($urandom_range(
+      0, 9
+  ))
+    0, 1, 2, 3: return STAT_RETURN;
+    4, 5, 6: return STAT_DARK;
+    default: return STAT_SATURATED;
+  endcase
+endfunction
+
+function automatic logic [3:0] stat_draw_strobe();
+  return $urandom_range(0, 3) == 0 ? 4'($urandom_range(1, 15)) : 4'hF;
+endfunction
+
+// Settings
+task automatic stat_random_period(string where);
+  int value;
+  logic [31:0] data;
+  logic [3:0] strobe;
+  value  = stat_draw_period();
+  strobe = stat_draw_strobe();
+  data   = 32'(value) | ($urandom_range(0, 1) ? 32'($urandom) & 32'hFFFF_0000 : 0);
+  $display("cycle %0d: %s: STAT_PERIOD written %08h, strobes %04b", cycle, where, data, strobe);
+  stat_write_period(data, strobe);
+endtask
+
+task automatic stat_random_thr(int chan, string where);
+  int reach;
+  int noret;
+  int sat;
+  logic [3:0] strobe;
+  reach = stat_reach();
+  noret = stat_draw_thr(reach);
+  sat = stat_draw_thr(reach * ZONES);
+  strobe = stat_draw_strobe();
+  $display("cycle %0d: %s: CH_ALARM[%0d] written NORET %0d SAT %0d, strobes %04b", cycle, where,
+           chan, noret, sat, strobe);
+  stat_write_thr(chan, 32'(noret) | (32'(sat) << 16), strobe);
+endtask
+
+task automatic stat_random_clear(string where);
+  logic [31:0] data;
+  logic [3:0] strobe;
+  bit sat;
+  sat = $urandom_range(0, 1);
+  data = $urandom_range(0, 1) ? 32'hFFFF_FFFF : $urandom;
+  strobe = stat_draw_strobe();
+  $display("cycle %0d: %s: ALARM_%s cleared with %08h, strobes %04b", cycle, where,
+           sat ? "SAT" : "NORET", data, strobe);
+  stat_clear_alarm(sat, data, strobe);
+endtask
+
+function automatic logic [3:0] stat_draw_enable();
+  logic [3:0] enable;
+  enable = 4'($urandom) & 4'hD;
+  if ($urandom_range(0, 4) == 0) enable[IRQ_DONE] = 1'b1;
+  return enable;
+endfunction
+
+// Per-shot counts of a line from the model, added for the shots from first on
+task automatic stat_add_shots(clm_tb_line line, int first);
+  string events;
+  string out;
+  string text;
+  int fd;
+  longint singles[NUM_CH];
+  longint accepts[NUM_CH];
+  events = $sformatf("%s/line%0d.evt", sb.dir, line.index);
+  out = $sformatf("%s/line%0d.shots", sb.dir, line.index);
+  if ($system($sformatf("python3 dv/model/clm_stat_model.py --shots %s %s", events, out)) != 0)
+    $fatal(1, "statistics model failed on %s", events);
+  foreach (singles[c]) begin
+    singles[c] = 0;
+    accepts[c] = 0;
+  end
+  fd = $fopen(out, "r");
+  if (fd == 0) $fatal(1, "cannot open %s", out);
+  while ($fgets(
+      text, fd
+  ) > 0) begin
+    int k;
+    int c;
+    longint passed;
+    longint accepted;
+    if ($sscanf(text, "shot %d %d %d %d", k, c, passed, accepted) != 4 || c < 0 || c >= NUM_CH)
+      $fatal(1, "%s: bad line %s", out, text);
+    singles[c] += passed;
+    accepts[c] += accepted;
+    if (k >= first) begin
+      sb.singles_total[c] += passed;
+      sb.accepts_total[c] += accepted;
+    end
+  end
+  $fclose(fd);
+  foreach (singles[c])
+    if (singles[c] != line.singles[c] || accepts[c] != line.accepts[c])
+      $fatal(
+          1,
+          "%s: channel %0d shots sum to %0d singles and %0d accepts, line %0d and %0d",
+          out,
+          c,
+          singles[c],
+          accepts[c],
+          line.singles[c],
+          line.accepts[c]
+      );
+endtask
+
+// Every hit of the shots fired so far is some way behind cycle at, and the
+// next shot cannot fire until after it
+function automatic bit stat_counts_quiet(longint at);
+  if (pending.num() != 0 || spad_hit != '0) return 0;
+  if (stat_last_hit >= 0 && stat_last_hit > at - STAT_CLEAR_GAP) return 0;
+  if (u_laser.next_slot <= at + 2) return 0;
+  return 1;
+endfunction
+
+// CNT_CLR between two shots, with EN written back as it stands, so that a
+// counted run goes on. The counters then hold the shots still to come.
+task automatic stat_cnt_clear(string where, int run_end_fires);
+  clm_tb_line line;
+  longint limit;
+  bit quiet;
+  int fires;
+  int first;
+  int enable;
+  limit = cycle + 4 * cfg.period;
+  quiet = 0;
+  while (cycle < limit && cycle < watchdog - 10) begin
+    if (stat_counts_quiet(cycle + 4)) begin
+      quiet = 1;
+      break;
+    end
+    @(posedge clk);
+  end
+  if (!quiet) begin
+    $display("cycle %0d: %s: no quiet time for CNT_CLR", cycle, where);
+    stat_mid_skipped++;
+    return;
+  end
+  fires  = u_laser.fires;
+  enable = fires < run_end_fires ? clm_tb_reg("CTRL_EN", 0) : 0;
+  line   = null;
+  first  = 0;
+  if (sb.drive_q.size() != 0 && sb.drive_q[0].next_shot > 0) begin
+    line  = sb.drive_q[0];
+    first = line.next_shot;
+  end
+  apb.write(clm_tb_reg("CTRL", 0), enable | clm_tb_reg("CTRL_CNT_CLR", 0));
+  if (u_laser.fires != fires || pending.num() != 0 ||
+      stat_last_hit > access_cycle - STAT_CLEAR_GAP + 8)
+    sb.fail($sformatf(
+            "testbench: %s: CNT_CLR in cycle %0d was not clear of the hits (last hit %0d, %0d due, %0d shots)",
+            where,
+            access_cycle,
+            stat_last_hit,
+            pending.num(),
+            u_laser.fires - fires
+            ));
+  sb.counters_clear();
+  if (line != null) stat_add_shots(line, first);
+  stat_cnt_clears++;
+  if (line != null) stat_cnt_clears_mid++;
+  $display("cycle %0d: %s: CNT_CLR%s", access_cycle, where, line != null ? $sformatf
+           (" before shot %0d of line %0d", first, line.index) : "");
+endtask
+
+// One action at a random point of a run
+task automatic stat_random_action(int kind, string where, int run_end_fires);
+  bit ok;
+  bit running;
+  running = stat_line_running();
+  ok = 1;
+  if (kind <= 2 || kind == 4) stat_wait_clear(8, 4 * cfg.period, ok);
+  if (!ok) begin
+    $display("cycle %0d: %s: no settled time for a write", cycle, where);
+    stat_mid_skipped++;
+    return;
+  end
+  case (kind)
+    0: stat_random_period(where);
+    1: stat_random_thr($urandom_range(0, NUM_CH - 1), where);
+    2: stat_random_clear(where);
+    3: stat_cnt_clear(where, run_end_fires);
+    4: begin
+      $display("cycle %0d: %s: STAT cleared", cycle, where);
+      apb.write(int'(REG_IRQ_STATUS), 32'(1) << IRQ_STAT);
+    end
+    5: begin
+      logic [3:0] enable;
+      enable = stat_draw_enable();
+      $display("cycle %0d: %s: IRQ_ENABLE written %04b", cycle, where, enable);
+      apb.write(int'(REG_IRQ_ENABLE), 32'(enable));
+    end
+    6: begin
+      logic [31:0] data;
+      logic [ 3:0] bits;
+      bits = 4'($urandom) & 4'h3;
+      if (bits != 0) begin
+        $display("cycle %0d: %s: IRQ_STATUS written %04b", cycle, where, bits);
+        apb.write(int'(REG_IRQ_STATUS), 32'(bits));
+      end
+      apb.read(int'(REG_IRQ_STATUS), data);
+    end
+    default: stat_check_some(where);
+  endcase
+  stat_mid_done++;
+  if (running) stat_mid_line++;
+endtask
+
+// Configure with the apply kept clear of a slot, because the laser monitor
+// takes the new period only when told
+task automatic stat_configure();
+  stage(cfg);
+  while (u_laser.next_slot - cycle < 16) @(posedge clk);
+  apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
+  u_laser.apply(cfg.period, cfg.seed, cfg.dither_en, cfg.kc, cfg.kf);
+endtask
+
+task automatic stat_random_run(int run, int forced);
+  int lines;
+  int length;
+  int first_line;
+  int kinds[NUM_CH];
+  int actions;
+  int act_fire[$];
+  int act_delay[$];
+  int act_kind[$];
+  int act_index;
+  int first_fire;
+  int run_end_fires;
+  int streamed;
+  int next_check;
+  longint stall;
+  string text;
+
+  // Run shape
+  lines = run == 0 ? $urandom_range(2, 3) : $urandom_range(1, 3);
+  cfg.kc = $urandom_range(1, 3);
+  cfg.kf = $urandom_range(1, 4);
+  cfg.seed = $urandom_range(1, 65535);
+  cfg.dither_en = $urandom_range(0, 1);
+  length = cfg.kc + cfg.kf;
+  foreach (cfg.mask[c]) cfg.mask[c] = $urandom_range(0, 9) == 0 ? 0 : (1 << SPADS) - 1;
+  $display("run %0d: %0d lines, KC %0d KF %0d P %0d SEED %04h DITHER_EN %0d", run, lines, cfg.kc,
+           cfg.kf, cfg.period, cfg.seed, cfg.dither_en);
+  text = "  masked off:";
+  foreach (cfg.mask[c]) if (cfg.mask[c] == 0) text = {text, $sformatf(" %0d", c)};
+  $display("%s", text);
+
+  // Settings written while idle. The first run ends a period and raises
+  // both alarms on one channel.
+  if (run == 0) begin
+    int period;
+    period = $urandom_range(1, lines);
+    $display("  STAT_PERIOD written %0d", period);
+    stat_write_period(period);
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (c == forced) begin
+        $display("  CH_ALARM[%0d] written NORET 1 SAT 1", c);
+        stat_write_thr(c, 32'h0001_0001);
+      end else begin
+        stat_random_thr(c, "idle");
+      end
+    end
+  end else begin
+    if ($urandom_range(0, 1) == 1) stat_random_period("idle");
+    for (int c = 0; c < NUM_CH; c++) if ($urandom_range(0, 2) == 0) stat_random_thr(c, "idle");
+    if ($urandom_range(0, 2) == 0) stat_random_clear("idle");
+    if ($urandom_range(0, 1) == 1) begin
+      logic [3:0] enable;
+      enable = stat_draw_enable();
+      $display("  IRQ_ENABLE %04b", enable);
+      apb.write(int'(REG_IRQ_ENABLE), 32'(enable));
+    end
+  end
+
+  // Sink
+  stall = 0;
+  case ($urandom_range(
+      0, 9
+  ))
+    0, 1, 2, 3, 4, 5: begin
+      $display("  sink always ready");
+      u_sink.set_always();
+    end
+    6, 7, 8: begin
+      int percent;
+      percent = $urandom_range(30, 100);
+      $display("  sink ready in %0d%% of cycles", percent);
+      u_sink.set_random(percent);
+    end
+    default: begin
+      stall = $urandom_range(500, 5000);
+      $display("  sink stalled for %0d cycles", stall);
+    end
+  endcase
+
+  // Lines, each channel keeping its kind or drawing a new one
+  foreach (kinds[c]) kinds[c] = stat_draw_kind();
+  first_line = stat_fired.size();
+  for (int i = 0; i < lines; i++) begin
+    scene_clear();
+    text = $sformatf("  line %0d, channels returning (R), dark (D) and saturated (S):",
+                     stat_fired.size());
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (i > 0 && $urandom_range(0, 3) == 0) kinds[c] = stat_draw_kind();
+      if (run == 0 && c == forced) kinds[c] = i % 2 == 0 ? STAT_DARK : STAT_SATURATED;
+      if (run == 1 && i == 0 && c == forced) kinds[c] = STAT_RETURN;
+      stat_scene_channel(c, kinds[c]);
+      text = {text, kinds[c] == STAT_RETURN ? " R" : kinds[c] == STAT_DARK ? " D" : " S"};
+    end
+    $display("%s", text);
+    sb.make_line(cfg, spad);
+    stat_fired.push_back(sb.drive_q[$]);
+  end
+  stat_ambient_run(first_line);
+
+  // Actions in mid-run, at a shot and a delay. The first run keeps its
+  // period and thresholds.
+  actions = $urandom_range(0, 5);
+  for (int i = 0; i < actions; i++) begin
+    act_fire.push_back($urandom_range(0, lines * length - 1));
+    act_delay.push_back($urandom_range(0, cfg.period));
+    // CNT_CLR is drawn twice as often as the others
+    act_kind.push_back(run == 0 ? $urandom_range(2, 8) : $urandom_range(0, 8));
+    if (act_kind[i] == 8) act_kind[i] = 3;
+  end
+  act_fire.sort();
+  text = "  actions (shot, delay, kind):";
+  foreach (act_fire[i])
+    text = {text, $sformatf(" (%0d, %0d, %0d)", act_fire[i], act_delay[i], act_kind[i])};
+  $display("%s", text);
+
+  // Run
+  cfg.line_count = lines;
+  watchdog = cycle + 4 * longint'(lines * length * cfg.period) + stall + 100000;
+  stat_configure();
+  if (stall > 0) u_sink.set_stall(stall);
+  first_fire = u_laser.fires;
+  run_end_fires = first_fire + lines * length;
+  streamed = stat_streamed;
+  next_check = 1;
+  act_index = 0;
+  apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
+  while ((act_index < actions || stat_streamed < streamed + lines) && cycle < watchdog - 10) begin
+    if (act_index < actions && u_laser.fires > first_fire + act_fire[act_index]) begin
+      repeat (act_delay[act_index]) @(posedge clk);
+      stat_random_action(act_kind[act_index], $sformatf("run %0d action %0d", run, act_index),
+                         run_end_fires);
+      act_index++;
+    end else if (stat_streamed >= streamed + next_check) begin
+      stat_check_some($sformatf("run %0d line %0d", run, next_check));
+      if ($urandom_range(0, 1) == 1) stat_random_action(4, "after the check", run_end_fires);
+      next_check = stat_streamed - streamed + 1;
+    end else begin
+      @(posedge clk);
+    end
+  end
+  wait_idle();
+  u_sink.set_always();
+
+  // Idle checks
+  stat_check($sformatf("run %0d idle", run));
+  check_counters($sformatf("run %0d idle", run));
+  if ($urandom_range(0, 3) == 0) stat_cnt_clear("idle", run_end_fires);
+  if ($urandom_range(0, 1) == 1) stat_random_action(4, "idle", run_end_fires);
+endtask
+
+task automatic test_stat_random();
+  int runs;
+  int forced;
+  stat_begin(stat_draw_enable() & ~(4'(1) << IRQ_DONE));
+  cfg.coinc_n = 1;
+  cfg.period = $urandom_range(0, 1) ? $urandom_range(960, 1100) : $urandom_range(1100, 1300);
+  runs = $urandom_range(4, 6);
+  forced = $urandom_range(0, NUM_CH - 1);
+  $display("random statistics: %0d runs, P %0d, channel %0d forced in the first run", runs,
+           cfg.period, forced);
+  foreach (cfg.t0[c]) $display("  ch %0d: T0 %0d CAL %0d", c, cfg.t0[c], cfg.cal[c]);
+  stat_check("after reset");
+  for (int run = 0; run < runs; run++) stat_random_run(run, forced);
+  check_counters("after the last run");
+
+  $display(
+      "statistics run: %0d period ends, alarms raised NORET %0d SAT %0d, %0d crossings of a set alarm",
+      stat_period_ends, stat_raised[0], stat_raised[1], stat_recrosses);
+  $display(
+      "actions: %0d done, %0d while a line ran, %0d skipped; CNT_CLR %0d, %0d in mid-line; %0d partial checks",
+      stat_mid_done, stat_mid_line, stat_mid_skipped, stat_cnt_clears, stat_cnt_clears_mid,
+      stat_partial_checks);
+  if (stat_period_ends == 0) sb.fail("testbench: no statistics period ended");
+  if (stat_raised[0] == 0 || stat_raised[1] == 0)
+    sb.fail($sformatf("testbench: alarms raised NORET %0d SAT %0d", stat_raised[0], stat_raised[1]
+            ));
+  stat_scene_report();
   stat_end();
 endtask
