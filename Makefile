@@ -53,7 +53,7 @@ RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --seed $(SEED) \
   --list $(TEST_LIST) --known $(KNOWN_LIST) \
   $(if $(TESTS),--tests '$(TESTS)') $(if $(BUILDS),--builds '$(BUILDS)')
 
-.PHONY: all ci lint elab test formal mutants coverage clean
+.PHONY: all ci lint elab test model-test formal mutants coverage clean
 .PHONY: lint-files lint-format lint-refused $(FORMAL_TARGETS)
 
 all: lint elab
@@ -64,6 +64,7 @@ ci:
 	$(MAKE) -k lint elab formal || status=1; \
 	$(MAKE) mutants || status=1; \
 	$(MAKE) coverage || status=1; \
+	$(MAKE) model-test || status=1; \
 	$(MAKE) test || status=1; \
 	exit $$status
 
@@ -129,6 +130,10 @@ elab-%: rtl/build_%.f
 # Simulation in both simulators, from dv/tests.txt
 test:
 	@$(RUN_TESTS) --sims '$(SIMS)' --out $(OUT)/test
+
+# Self-checks of the reference models against cases worked out by hand
+model-test:
+	@python3 dv/model/test_model.py
 
 # Proofs, each in its own work folder; one that does not end in PASS fails
 formal: $(FORMAL_TARGETS)

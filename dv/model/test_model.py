@@ -703,6 +703,152 @@ def stat_bad_files_fail():
         assert s.main(["clm_stat_model.py", events, out]) == 1
 
 
+@check
+def stat_counter_widths_hold_a_full_period():
+    # 65535 lines of 510 shots, every SPAD in every gate bin, one accept a
+    # cycle at holdoff 8, every echo saturated in three zones
+    assert 65535 * 510 * 16 * m.GATE_BINS < 1 << s.SINGLES_BITS
+    assert 65535 * 510 * m.COARSE_BINS < 1 << s.ACCEPTS_BITS
+    assert 65535 < 1 << s.NORET_BITS
+    assert 65535 * 3 < 1 << s.SAT_BITS
+    grid = np.ones((16, m.GATE_BINS), dtype=bool)
+    assert len(m.coinc(grid, 1, 8, 8)) == m.COARSE_BINS
+
+
+@check
+def stat_threshold_edges():
+    # SAT jumps by two per line: threshold 2 is met exactly, 3 is passed
+    # over in the second line, 0 and 0xffff never fire
+    with tempfile.TemporaryDirectory() as tmp:
+        path = os.path.join(tmp, "line.exp")
+        channels = [(1, 1, [LIVE_SAT, LIVE_SAT])] * 4
+        write_line_results(path, channels, 2)
+        line = "line " + path
+        events = ["period 4 0xf", "thr 0 0x20000 0xf", "thr 1 0x30000 0xf", "thr 2 0 0xf",
+                  "thr 3 0xffffffff 0xf", line, line]
+        states = run_stat(tmp, 4, 2, events)
+    assert states[6]["alarm_sat"] == 1 and states[6]["irq"] == 1
+    assert states[7]["alarm_sat"] == 3 and states[7]["recross"] == 0
+    assert states[5]["thr"][3] == (0xFFFF, 0xFFFF)
+    assert states[7]["alarm_noret"] == 0
+
+
+@check
+def stat_crossing_in_the_period_end():
+    # the line that ends the period also crosses: the alarm and the
+    # snapshot come together, and the next period starts from zero
+    with tempfile.TemporaryDirectory() as tmp:
+        path = os.path.join(tmp, "line.exp")
+        write_line_results(path, [(3, 2, [NONE])], 1)
+        line = "line " + path
+        states = run_stat(tmp, 1, 1, ["period 2 0xf", "thr 0 2 0xf", line, line, line])
+    assert states[3]["alarm_noret"] == 0 and states[3]["irq"] == 0
+    assert states[4]["alarm_noret"] == 1 and states[4]["end"] == 1
+    assert states[4]["irq"] == 1 and states[4]["snap"][0] == (6, 4, 2, 0)
+    assert states[5]["end"] == 0 and states[5]["irq"] == 0
+
+
+@check
+def stat_period_write_bytes_and_order():
+    with tempfile.TemporaryDirectory() as tmp:
+        path = os.path.join(tmp, "line.exp")
+        write_line_results(path, [(1, 1, [NONE]), (2, 0, [LIVE])], 1)
+        line = "line " + path
+        # a write to the undefined upper bytes keeps the value and restarts
+        events = ["period 0x302 0xf", line, "period 0xabcd0000 0xc", line]
+        # byte 1 alone gives a period of 2, and the write after the line
+        # that ends it restarts a period that is already empty
+        events += ["period 0xff00ff 0x2", line, line, "period 0x1 0xf", line]
+        states = run_stat(tmp, 2, 1, events)
+    assert states[1]["period"] == 0x302
+    assert states[3]["period"] == 0x302 and states[4]["end"] == 0
+    assert states[5]["period"] == 2 and states[6]["end"] == 0
+    assert states[7]["end"] == 1 and states[7]["periods"] == 1
+    assert states[7]["snap"] == {0: (2, 2, 2, 0), 1: (4, 0, 0, 0)}
+    assert states[8]["period"] == 1 and states[8]["periods"] == 1
+    assert states[9]["end"] == 1 and states[9]["snap"][0] == (1, 1, 1, 0)
+
+
+@check
+def stat_clear_ignores_missing_channels():
+    with tempfile.TemporaryDirectory() as tmp:
+        path = os.path.join(tmp, "line.exp")
+        write_line_results(path, [(0, 0, [NONE])] * 3, 1)
+        line = "line " + path
+        events = ["period 1 0xf", "thr 0 1 0xf", "thr 2 1 0xf", line,
+                  "clear noret 0xfffffff8 0xf", "clear noret 0x4 0xe", "clear noret 0x5 0x1"]
+        states = run_stat(tmp, 3, 1, events)
+    assert states[4]["alarm_noret"] == 5
+    assert states[5]["alarm_noret"] == 5 and states[6]["alarm_noret"] == 5
+    assert states[7]["alarm_noret"] == 0
+
+
+@check
+def stat_reset_clears_everything():
+    with tempfile.TemporaryDirectory() as tmp:
+        path = os.path.join(tmp, "line.exp")
+        write_line_results(path, [(4, 4, [DEAD_SAT])], 1)
+        states = run_stat(tmp, 1, 1, ["period 1 0xf", "thr 0 0x10001 0xf", "line " + path, "reset"])
+    assert states[3]["alarm_noret"] == 1 and states[3]["alarm_sat"] == 1
+    assert states[4] == {"snap": {0: (0, 0, 0, 0)}, "thr": {0: (0, 0)}, "period": 0, "periods": 0,
+                         "alarm_noret": 0, "alarm_sat": 0, "end": 0, "irq": 0, "recross": 0}
+
+
+@check
+def stat_shot_counts_of_small_line():
+    # per shot: 2, 2, 2, 2, 1 (SPAD 3 masked) and 2 passed hits; one
+    # accept in every shot but the fourth fine one
+    text = LINE_EVENTS.format(walk="\n".join("walk %d 0" % i for i in range(32)))
+    with tempfile.TemporaryDirectory() as tmp:
+        events = os.path.join(tmp, "line.txt")
+        out = os.path.join(tmp, "shots.txt")
+        with open(events, "w") as f:
+            f.write(text)
+        assert s.main(["clm_stat_model.py", "--shots", events, out]) == 0
+        lines = open(out).read().split("\n")
+    assert lines[:6] == ["shot 0 0 2 1", "shot 1 0 2 1", "shot 2 0 2 1", "shot 3 0 2 1",
+                         "shot 4 0 1 0", "shot 5 0 2 1"]
+
+
+@check
+def stat_ambient_of_several_lines():
+    # a flat histogram of ones: ZONES 2 drops four words of 8, rem = 736,
+    # a8 = 736 * 22795 >> 16 = 255; an empty one gives 0
+    with tempfile.TemporaryDirectory() as tmp:
+        flat = os.path.join(tmp, "flat.exp")
+        empty = os.path.join(tmp, "empty.exp")
+        out = os.path.join(tmp, "amb.txt")
+        write_line_results(flat, [(0, 0, [NONE, NONE])] * 2, 2, [[1] * m.COARSE_BINS, [0] * m.COARSE_BINS])
+        write_line_results(empty, [(0, 0, [NONE, NONE])] * 2, 2)
+        assert s.main(["clm_stat_model.py", "--ambient", "2", "2", out, flat, empty]) == 0
+        assert open(out).read().split("\n")[:4] == ["ambient 0 255", "ambient 1 0", "ambient 0 0",
+                                                     "ambient 1 0"]
+
+
+# Tables of the specification
+
+
+@check
+def ln_table_and_ambient_reciprocals():
+    assert m.LN[0] == 0 and m.LN[1] == 0
+    assert m.LN2 == round(4096 * math.log(2)) == 2839
+    assert all(m.LN[n] == round(4096 * math.log(n)) for n in range(1, 256))
+    assert m.LN[255] == 22697
+    for zones, value in ((1, 22310), (2, 22795), (3, 23302)):
+        assert m.AMB_RECIP[zones] == round(2**24 / (768 - 16 * zones)) == value
+
+
+@check
+def saturated_bin_is_ln_2d():
+    # D = 20 live shots all detected: r = LN[20] + LN2, which is ln(40)
+    h = histogram({50: 20})
+    _, r, sat = m.pileup(h, 20, 8)
+    assert sat[18] and r[18] == m.LN[20] + m.LN2
+    assert abs(r[18] - 4096 * math.log(40)) < 1
+    echo = m.range_zone(h, 20, 8, 0, 0, True, ZERO_WALK, 0)
+    assert echo.valid and echo.sat and echo.peak == 18
+
+
 def main():
     passed = 0
     failed = 0
