@@ -138,16 +138,34 @@ every record) and the writes to ``STAT_PERIOD``, ``CH_ALARM`` and the alarm
 registers, in the order they happened, and gives the period counts, the
 snapshots, ``PERIODS``, the alarm bits and the ``STAT`` events after each.
 It also gives the ambient of every zone decision from the coarse histogram.
+Both models are checked against cases worked out by hand in
+``make model-test``, which ``make ci`` runs before the tests.
 
 The ports do not show the cycle in which a line is written into the output
 FIFO, so the testbench reads the statistics registers only between lines: from
 four cycles after a line's last beat until the next line's last gate ends, when
-no line can be written. Every statistics register is read after every line.
-The ``STAT`` bit of the interrupt model and ``o_irq`` are compared at those
-times only, and ``ST_AMBIENT`` is left out of a read that comes within four
-cycles of the channel's zone decision. A write that meets a line in the same
-cycle cannot be placed from the ports, and is left to the unit's own
-testbench.
+no line can be written. The directed tests read every statistics register
+after every line. The ``STAT`` bit of the interrupt model and ``o_irq`` are
+compared at those times only, and ``ST_AMBIENT`` is left out of a read that
+comes within four cycles of the channel's zone decision. A write that meets a
+line in the same cycle cannot be placed from the ports, and is left to the
+unit's own testbench.
+
+A write that meets no line can still fall inside a running line, as long as
+the line before has settled and the running line's last gate has not ended.
+The random test writes ``STAT_PERIOD``, ``CH_ALARM``, the alarm registers and
+``IRQ_STATUS`` at such times, and checks the statistics registers there too.
+A check in mid-run reads the global registers and then as many channels as
+fit before the next line can be written, in random order. A crossing of an
+alarm whose bit is still set sets ``STAT`` as any crossing does, and the
+interrupt model expects it.
+
+``CNT_CLR`` in mid-run is written only between two shots. The ports do not
+show when a hit is counted, so the write waits until every hit of the shots
+fired so far has been driven, the last one at least 40 cycles before, and
+comes before the next slot. ``SINGLES`` and ``ACCEPTS`` then hold the shots
+still to come, whose passed hits and accepts the statistics model gives per
+shot from the line's events. The statistics themselves must not change.
 
 The scenes mix three kinds of channel. A return channel has a fixed coarse
 peak and a weak return that only some fine shots detect, so its echo is valid
@@ -167,6 +185,12 @@ top_stat_alarms  NORET and SAT thresholds crossed and not crossed, alarms held a
 top_stat_reset   A reset in mid-period and one while idle, each with a statistics register
                  read in the first cycle after it, and the statistics stopped after reset
                  until ``STAT_PERIOD`` is written
+top_stat_random  Four to six runs of one to three lines with random periods (0, 1, short,
+                 longer than the run, up to 65535), thresholds (0, 1, reachable,
+                 unreachable, 65535), byte strobes, ``IRQ_ENABLE`` masks, sink modes,
+                 masked channels and scenes, and ``STAT_PERIOD``, ``CH_ALARM``, alarm and
+                 ``IRQ_STATUS`` writes, ``CNT_CLR`` and register checks at random points,
+                 most of them inside a running line, every draw printed
 ================ ==========================================================================
 
 Targets

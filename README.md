@@ -94,9 +94,10 @@ make -j$(nproc) ci
 | `make lint`        | file list check, Verible format check, refusal of an unsupported build, Verilator `-Wall` and slang on every build |
 | `make elab`        | synthesis lint of every build, refusing latches, loops and undriven or multiply driven nets |
 | `make test`        | every test of `dv/tests.txt`, in the simulator and in Verilator                      |
+| `make model-test`  | the reference models' self-checks against cases worked out by hand (`dv/model/test_model.py`) |
 | `make formal`      | every proof `dv/formal/*/*.sby`                                                       |
 | `make mutants`     | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the tree           |
-| `make ci`          | lint, elab, formal, mutants and coverage, then test                                   |
+| `make ci`          | lint, elab, formal, mutants, coverage and model-test, then test                       |
 | `make coverage`    | line and branch coverage of the top-level tests in the default build, at least 90 %, and the test plan's cover points, hit and missed |
 | `make synth`       | synthesis and timing of `clm_top` at `SYNTH_BUILD` (default `ch4`)                    |
 | `make synth-full`  | synthesis and timing of `clm_top` in the default build                                |
@@ -108,8 +109,17 @@ make -j$(nproc) ci
 
 A subset runs with `TESTS`, `BUILDS` and `SIMS`, for example
 `make test TESTS=top_line BUILDS=ch1 SIMS=verilator`. The simulators are
-named `sim` (the team's simulator) and `verilator`. `SEED=N` shifts the seed
-of every test, and logs are written under `build/test/`.
+named `sim` (the team's simulator) and `verilator`. Logs are written under
+`build/test/`.
+
+Each test runs with one seed per build, which the runner derives from the
+test name and the build and prints on the test's result line (`seed=...`).
+`SEED=N` adds N to every derived seed, so other seeds are run by repeating
+the same selection with other values, for example
+`make test TESTS=top_stat_random BUILDS='default ch4' SEED=7`. A failure is
+replayed with the same test, build, simulator and `SEED`. The random tests
+print their draws in their log. Each run replaces the logs of the one before
+unless `OUT` names another folder (`OUT=build/seed7`).
 
 Every test starts from a random initial state and runs with assertions on.
 A test passes only if the simulator exits with 0 and its log holds
@@ -285,6 +295,5 @@ building the top-level testbench for each build.
 - While a channel waits for its lane, its fine-histogram read port shows the
   reads of the channel being ranged. The reads are harmless, but they let a
   read-coverage check pass on reads meant for another channel.
-- Every test runs at one seed per build and simulator in `make test`. The
-  model's own self-checks (`dv/model/test_model.py`) are not part of
-  `make ci`.
+- Every test runs at one seed per build and simulator in `make test`. Other
+  seeds are run by hand with `SEED`, and `make ci` runs none of them.
