@@ -54,7 +54,7 @@ RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --seed $(SEED) \
   $(if $(TESTS),--tests '$(TESTS)') $(if $(BUILDS),--builds '$(BUILDS)') \
   $(if $(KEEP),--keep)
 
-.PHONY: all ci lint elab test formal mutants coverage clean
+.PHONY: all ci lint elab test model-test formal mutants coverage clean
 .PHONY: lint-files lint-format lint-refused $(FORMAL_TARGETS)
 
 all: lint elab
@@ -65,6 +65,7 @@ ci:
 	$(MAKE) -k lint elab formal || status=1; \
 	$(MAKE) mutants || status=1; \
 	$(MAKE) coverage || status=1; \
+	$(MAKE) model-test || status=1; \
 	$(MAKE) test || status=1; \
 	exit $$status
 
@@ -130,6 +131,10 @@ elab-%: rtl/build_%.f
 # Simulation in both simulators, from dv/tests.txt
 test:
 	@$(RUN_TESTS) --sims '$(SIMS)' --out $(OUT)/test
+
+# Self-checks of the reference models against cases worked out by hand
+model-test:
+	@python3 dv/model/test_model.py
 
 # Proofs, each in its own work folder; one that does not end in PASS fails
 formal: $(FORMAL_TARGETS)

@@ -1361,6 +1361,7 @@ module tb_top;
   `CLM_TB_TEST("top_write_in_apply", test_write_in_apply)
   `CLM_TB_TEST("top_cnt_clr_accept", test_cnt_clr_accept)
   `CLM_TB_TEST("top_dma_outstanding", test_dma_outstanding)
+  `CLM_TB_TEST("top_stat_random", test_stat_random)
 
   initial begin
     int seed;
