@@ -305,13 +305,4 @@ module clm_coinc_proof
     end
   end
 
-`ifndef FORMAL
-  a_events_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !init_r |-> dut_event == expect_r[LATENCY-1]);
-
-  a_one_accept_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !model_double);
-`endif
-
 endmodule

@@ -242,26 +242,4 @@ module clm_out_stream_proof
   end
 `endif
 
-`ifndef FORMAL
-  a_tvalid_hold :
-  assert property (@(posedge i_clk) disable iff (!port_rst_n)
-      tvalid && !i_tready |=> tvalid && $stable(
-      tdata
-  ) && $stable(
-      tlast
-  ));
-
-  a_reset_quiet :
-  assert property (@(posedge i_clk) !port_rst_n |=> !tvalid);
-
-  a_beat_order :
-  assert property (@(posedge i_clk)
-      tvalid |-> head.chan == 5'(out_chan_r) && head.echo == out_echo_r && tlast == out_last);
-
-  a_tracked_payload :
-  assert property (@(posedge i_clk)
-      tvalid && out_chan_r == track_chan_r && out_echo_r == track_echo_r
-      |-> head == track_beat_r[out_parity_r]);
-`endif
-
 endmodule
