@@ -68,8 +68,18 @@ module clm_fhist_sva
     hit_bin_r <= hit_bin;
   end
 
+  // The shadow is emptied only up to the first reset, as in the proof. The
+  // unit keeps its bins through a later reset, and so does the shadow.
+  logic unknown;
+
+  initial begin
+    unknown = 1'b1;
+    @(posedge i_clk iff !i_rst_n);
+    unknown <= 1'b0;
+  end
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (unknown) begin
       count_ok_r[0] <= 1'b0;
       count_ok_r[1] <= 1'b0;
     end else if (valid_r && clear_r) begin
