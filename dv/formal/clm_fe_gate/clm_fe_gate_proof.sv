@@ -1,0 +1,167 @@
+// Front end gate timing and alignment against a count from the shot
+//
+// After a shot in cycle F with offset sub + T0, the model expects beat j of
+// the gate in cycle F + ((sub + T0) >> 3) + 3 + j, for j from 0 to 767, and
+// nothing else on the gate stream. Each beat must carry the input fine bins
+// 8F + sub + T0 + 8j to + 7, masked and blanked. Hits, settings and shot
+// times are free, apart from no shot while the model still expects beats.
+module clm_fe_gate_proof
+  import clm_pkg::*;
+(
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input shot_t                        i_shot,
+    input cfg_t                         i_cfg,
+    input ch_cfg_t                      i_ch_cfg,
+    input logic    [SPADS-1:0][SUB-1:0] i_hit
+);
+
+  localparam int unsigned OFFSET_W = T0_W + 1;
+  localparam int unsigned COUNT_W = 11;
+
+  typedef logic [SPADS-1:0][SUB-1:0] hits_t;
+
+  // Front end
+  gate_t gate;
+
+  clm_fe u_dut (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_shot  (i_shot),
+      .i_cfg   (i_cfg),
+      .i_ch_cfg(i_ch_cfg),
+      .i_hit   (i_hit),
+      .o_gate  (gate)
+  );
+
+  // Reset in the first step. The hit registers have no reset and hold
+  // inputs from the second step on.
+  logic init_r = 1'b1;
+  logic warm_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+    warm_r <= !init_r;
+  end
+
+  // Model, cycles counted from the cycle after the shot
+  logic   [OFFSET_W-1:0] offset;
+  logic   [ COUNT_W-1:0] wait_cycles;
+  logic                  busy_r;
+  logic   [ COUNT_W-1:0] count_r;
+  logic   [ COUNT_W-1:0] wait_r;
+  logic   [   SUB_W-1:0] shift_r;
+  phase_t                phase_r;
+  logic                  beat_out;
+  logic   [ COUNT_W-1:0] beat;
+  logic                  gate_done;
+
+  assign offset = OFFSET_W'(i_shot.sub) + OFFSET_W'(i_ch_cfg.t0);
+  assign wait_cycles = COUNT_W'(offset >> SUB_W);
+  assign beat_out    = busy_r && (count_r >= wait_r + 2) && (count_r <= wait_r + 2 + (GATE_CYCLES - 1));
+  assign beat = count_r - wait_r - 2;
+  assign gate_done = busy_r && (count_r == wait_r + 2 + (GATE_CYCLES - 1));
+
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+    if (busy_r && !gate_done) begin
+      assume (!i_shot.fire);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r  <= 1'b0;
+      count_r <= '0;
+    end else if (i_shot.fire) begin
+      busy_r  <= 1'b1;
+      count_r <= '0;
+      wait_r  <= wait_cycles;
+      shift_r <= offset[SUB_W-1:0];
+      phase_r <= i_shot.phase;
+    end else if (gate_done) begin
+      busy_r  <= 1'b0;
+      count_r <= '0;
+    end else if (busy_r) begin
+      count_r <= count_r + 1'b1;
+    end
+  end
+
+  // Inputs and settings as the output beat saw them
+  hits_t              hit_d1_r;
+  hits_t              hit_d2_r;
+  hits_t              hit_d3_r;
+  logic  [ SPADS-1:0] mask_r;
+  logic  [FINE_W-1:0] blank_r;
+
+  always_ff @(posedge i_clk) begin
+    hit_d1_r <= i_hit;
+    hit_d2_r <= hit_d1_r;
+    hit_d3_r <= hit_d2_r;
+    mask_r   <= i_ch_cfg.mask;
+    blank_r  <= i_cfg.blank;
+  end
+
+  // Expected beat: input bin shift + p of the cycle three back, passed if
+  // its SPAD is enabled and its gate bin is at or above the blanking limit
+  hits_t expect_hits;
+
+  always_comb begin
+    for (int s = 0; s < SPADS; s++) begin
+      for (int p = 0; p < SUB; p++) begin
+        int unsigned bin;
+        int unsigned gate_bin;
+        bin = int'(shift_r) + p;
+        gate_bin = SUB * int'(beat) + p;
+        expect_hits[s][p] = ((bin < SUB) ? hit_d3_r[s][bin] : hit_d2_r[s][bin-SUB])
+            && mask_r[s] && (gate_bin >= int'(blank_r));
+      end
+    end
+  end
+
+  // Checks
+  always_comb begin
+    if (!init_r && i_rst_n) begin
+      assert (gate.valid == beat_out);
+      if (beat_out) begin
+        assert (gate.coarse == COARSE_W'(beat));
+        assert (gate.first == (beat == '0));
+        assert (gate.last == (beat == COUNT_W'(GATE_CYCLES - 1)));
+        assert (gate.phase == phase_r);
+        assert (gate.hits == expect_hits);
+      end else begin
+        assert (gate == '0);
+      end
+    end
+  end
+
+  // Invariants for the induction, the unit's counters against the model
+  always_comb begin
+    if (!init_r && i_rst_n) begin
+      assert (u_dut.hit_r == hit_d1_r);
+      if (warm_r) begin
+        assert (u_dut.hit_prev_r == hit_d2_r);
+      end
+      assert (u_dut.pending_r == (busy_r && (count_r <= wait_r)));
+      if (u_dut.pending_r) begin
+        assert (COUNT_W'(u_dut.wait_r) == wait_r - count_r);
+      end
+      assert (u_dut.active_r == (busy_r && (count_r >= wait_r + 1)
+                                 && (count_r <= wait_r + GATE_CYCLES)));
+      if (u_dut.active_r) begin
+        assert (u_dut.coarse_r == COARSE_W'(count_r - wait_r - 1));
+      end else begin
+        assert (u_dut.coarse_r == '0);
+      end
+      if (busy_r) begin
+        assert (u_dut.shift_r == shift_r);
+        assert (u_dut.phase_r == phase_r);
+        assert (wait_r <= COUNT_W'(((SUB - 1) + (2 ** T0_W - 1)) >> SUB_W));
+        assert (count_r <= wait_r + 2 + (GATE_CYCLES - 1));
+      end
+    end
+  end
+
+endmodule
