@@ -1,0 +1,227 @@
+// Tap words of the last coarse shot against a count from the shot
+//
+// Front end, coincidence detector and accumulator run as in a channel. After
+// a last coarse shot in cycle F, word w must be tapped in cycle
+// F + ((sub + T0) >> 3) + 16 + 8w for w from 0 to 95, and no other tap may
+// come. Any other shot gives no tap. Hits, settings, shot phases and readout
+// requests are free, apart from no shot while the model still waits for taps.
+module clm_tap_timing_proof
+  import clm_pkg::*;
+(
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input shot_t                            i_shot,
+    input cfg_t                             i_cfg,
+    input ch_cfg_t                          i_ch_cfg,
+    input logic    [    SPADS-1:0][SUB-1:0] i_hit,
+    input logic                             i_cnt_clr,
+    input logic                             i_dma_req,
+    input logic                             i_dma_bank,
+    input logic    [CH_ADDR_W-1:0]          i_dma_addr
+);
+
+  localparam int unsigned OFFSET_W = T0_W + 1;
+  localparam int unsigned COUNT_W = 11;
+  // Counted from the cycle after the shot, gate beat j leaves the front end
+  // at wait + 2 + j, and a word is tapped 6 cycles after its last beat.
+  localparam int unsigned TAP_FIRST = 2 + (WORD_BINS - 1) + 6;
+  localparam int unsigned TAP_LAST = TAP_FIRST + WORD_BINS * (CH_WORDS - 1);
+
+  // Channel path up to the tap
+  logic                   tap_valid;
+  logic   [CH_ADDR_W-1:0] tap_addr;
+  logic                   fe_pending;
+  logic   [  COUNT_W-1:0] fe_wait;
+  logic                   fe_active;
+  logic   [ COARSE_W-1:0] fe_coarse;
+  phase_t                 fe_phase;
+  gate_t                  gate;
+  gate_t                  beat1;
+  gate_t                  beat2;
+  event_t                 event_s;
+  event_t                 acc_event;
+  logic                   sum_valid;
+  logic   [CH_ADDR_W-1:0] sum_addr;
+  logic                   sum_last;
+  logic                   wr_valid;
+  logic   [CH_ADDR_W-1:0] wr_addr;
+  logic                   wr_last;
+
+  clm_tap_chain u_chain (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_shot      (i_shot),
+      .i_cfg       (i_cfg),
+      .i_ch_cfg    (i_ch_cfg),
+      .i_hit       (i_hit),
+      .i_cnt_clr   (i_cnt_clr),
+      .i_dma_req   (i_dma_req),
+      .i_dma_bank  (i_dma_bank),
+      .i_dma_addr  (i_dma_addr),
+      .o_tap_valid (tap_valid),
+      .o_tap_addr  (tap_addr),
+      .o_fe_pending(fe_pending),
+      .o_fe_wait   (fe_wait),
+      .o_fe_active (fe_active),
+      .o_fe_coarse (fe_coarse),
+      .o_fe_phase  (fe_phase),
+      .o_gate      (gate),
+      .o_beat1     (beat1),
+      .o_beat2     (beat2),
+      .o_event     (event_s),
+      .o_acc_event (acc_event),
+      .o_sum_valid (sum_valid),
+      .o_sum_addr  (sum_addr),
+      .o_sum_last  (sum_last),
+      .o_wr_valid  (wr_valid),
+      .o_wr_addr   (wr_addr),
+      .o_wr_last   (wr_last)
+  );
+
+  // Reset in the first step
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  // Model, cycles counted from the cycle after the shot
+  logic   [ OFFSET_W-1:0] offset;
+  logic                   busy_r;
+  logic   [  COUNT_W-1:0] count_r;
+  logic   [  COUNT_W-1:0] wait_r;
+  logic                   tapped_r;
+  phase_t                 phase_r;
+  logic                   done;
+  logic   [  COUNT_W-1:0] since_first;
+  logic                   tap_expect;
+  logic   [CH_ADDR_W-1:0] tap_word;
+
+  assign offset = OFFSET_W'(i_shot.sub) + OFFSET_W'(i_ch_cfg.t0);
+  assign done = busy_r && (count_r == wait_r + COUNT_W'(TAP_LAST));
+  assign since_first = count_r - wait_r - COUNT_W'(TAP_FIRST);
+  assign tap_expect = busy_r && tapped_r && (count_r >= wait_r + COUNT_W'(TAP_FIRST))
+      && (count_r <= wait_r + COUNT_W'(TAP_LAST)) && (since_first[SUB_W-1:0] == '0);
+  assign tap_word = CH_ADDR_W'(since_first >> SUB_W);
+
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+    if (busy_r && !done) begin
+      assume (!i_shot.fire);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r  <= 1'b0;
+      count_r <= '0;
+    end else if (i_shot.fire) begin
+      busy_r   <= 1'b1;
+      count_r  <= '0;
+      wait_r   <= COUNT_W'(offset >> SUB_W);
+      tapped_r <= i_shot.phase.coarse && i_shot.phase.last;
+      phase_r  <= i_shot.phase;
+    end else if (done) begin
+      busy_r  <= 1'b0;
+      count_r <= '0;
+    end else if (busy_r) begin
+      count_r <= count_r + 1'b1;
+    end
+  end
+
+  // Checks
+  always_comb begin
+    if (!init_r && i_rst_n) begin
+      assert (tap_valid == tap_expect);
+      if (tap_valid) begin
+        assert (tap_addr == tap_word);
+      end
+    end
+  end
+
+  // Invariants for the induction
+  // Each stage holds gate beat j exactly k cycles after the front end output
+  // would have, and is empty otherwise.
+  localparam int unsigned STAGES = 5;
+
+  logic   [STAGES-1:0]               stage_valid;
+  logic   [STAGES-1:0]               stage_first;
+  logic   [STAGES-1:0]               stage_last;
+  logic   [STAGES-1:0][COARSE_W-1:0] stage_coarse;
+  phase_t [STAGES-1:0]               stage_phase;
+
+  always_comb begin
+    stage_valid  = {acc_event.valid, event_s.valid, beat2.valid, beat1.valid, gate.valid};
+    stage_first  = {acc_event.first, event_s.first, beat2.first, beat1.first, gate.first};
+    stage_last   = {acc_event.last, event_s.last, beat2.last, beat1.last, gate.last};
+    stage_coarse = {acc_event.coarse, event_s.coarse, beat2.coarse, beat1.coarse, gate.coarse};
+    stage_phase  = {acc_event.phase, event_s.phase, beat2.phase, beat1.phase, gate.phase};
+  end
+
+  function automatic logic in_gate(logic [COUNT_W-1:0] count, logic [COUNT_W-1:0] wait_cycles,
+                                   int unsigned k);
+    return (count >= wait_cycles + COUNT_W'(2 + k))
+        && (count <= wait_cycles + COUNT_W'(2 + k + GATE_CYCLES - 1));
+  endfunction
+
+  always_comb begin
+    if (!init_r && i_rst_n) begin
+      assert (fe_pending == (busy_r && (count_r <= wait_r)));
+      if (fe_pending) begin
+        assert (fe_wait == wait_r - count_r);
+      end
+      assert (fe_active == (busy_r && (count_r >= wait_r + 1)
+                            && (count_r <= wait_r + GATE_CYCLES)));
+      if (fe_active) begin
+        assert (fe_coarse == COARSE_W'(count_r - wait_r - 1));
+      end else begin
+        assert (fe_coarse == '0);
+      end
+      if (busy_r) begin
+        assert (fe_phase == phase_r);
+        assert (tapped_r == (phase_r.coarse && phase_r.last));
+        assert (wait_r <= COUNT_W'(((SUB - 1) + (2 ** T0_W - 1)) >> SUB_W));
+        assert (count_r <= wait_r + COUNT_W'(TAP_LAST));
+      end
+      for (int k = 0; k < STAGES; k++) begin
+        logic [COUNT_W-1:0] beat;
+        beat = count_r - wait_r - COUNT_W'(2 + k);
+        if (busy_r && in_gate(count_r, wait_r, k)) begin
+          assert (stage_valid[k]);
+          assert (stage_coarse[k] == COARSE_W'(beat));
+          assert (stage_first[k] == (beat == '0));
+          assert (stage_last[k] == (beat == COUNT_W'(GATE_CYCLES - 1)));
+          assert (stage_phase[k] == phase_r);
+        end else begin
+          assert (!stage_valid[k]);
+          assert (stage_coarse[k] == '0);
+          assert (!stage_first[k]);
+          assert (!stage_last[k]);
+          assert (stage_phase[k] == '0);
+        end
+      end
+      begin
+        logic [COUNT_W-1:0] beat;
+        beat = count_r - wait_r - COUNT_W'(2 + STAGES);
+        assert (sum_valid == (busy_r && in_gate(
+            count_r, wait_r, STAGES
+        ) && phase_r.coarse && (beat[SUB_W-1:0] == '1)));
+        if (sum_valid) begin
+          assert (sum_addr == CH_ADDR_W'(beat >> SUB_W));
+          assert (sum_last == phase_r.last);
+        end
+        beat = count_r - wait_r - COUNT_W'(3 + STAGES);
+        assert (wr_valid == (busy_r && in_gate(
+            count_r, wait_r, STAGES + 1
+        ) && phase_r.coarse && (beat[SUB_W-1:0] == '1)));
+        if (wr_valid) begin
+          assert (wr_addr == CH_ADDR_W'(beat >> SUB_W));
+          assert (wr_last == phase_r.last);
+        end
+      end
+    end
+  end
+
+endmodule
