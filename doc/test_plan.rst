@@ -193,14 +193,19 @@ Each proof is a SymbiYosys job in ``dv/formal``, and ``make formal`` fails
 any job that does not end in PASS within 600 s. The proof tool takes only
 immediate assertions and clocked assertions of one expression, so the units
 are read with their own assertions ignored and the harness holds the
-properties. The accumulator, fine-histogram and zone-finder properties are
-written again as concurrent assertions in bind modules under ``dv/sva``.
-Their file lists are part of those units' testbenches and of the top-level
-testbench, so every simulation of them checks every bin and every decision,
-in the simulator and in Verilator. The readout properties are bound into the
-readout's unit testbench only, where every capture ends, and there they also
-check at each capture end that every issued burst has all its beats and that
-every masked word was written once when ERR is OK.
+properties. The detector, packer, accumulator, fine-histogram and zone-finder
+properties are written again as concurrent assertions in bind modules under
+``dv/sva``. Their file lists are part of those units' testbenches and of the
+top-level testbench, so every simulation of them checks every event, beat,
+bin and decision, in the simulator and in Verilator. The lemmas that only an
+induction needs, such as the detector's stage registers against the model,
+are not repeated in the binds. The packer's bind compares the payload of
+every slot, where the proof follows one tracked slot, and it also checks
+that no beat leaves before its result has been written. The readout
+properties are bound into the readout's unit testbench only, where every
+capture ends, and there they also check at each capture end that every
+issued burst has all its beats and that every masked word was written once
+when ERR is OK.
 
 ================ ================================================================== =================
 Proof            Property                                                           Kind, depth
@@ -211,6 +216,14 @@ clm_out_stream   Stream held stable while not ready, closed after a port reset, 
                  channels
 clm_out_order    Beats in channel and echo order, TLAST on the last beat, payload   bounded, 12
                  of one tracked slot
+clm_fe_gate      Beat j of a gate leaves the front end in cycle n0 + 3 + j, for j   k-induction, 4
+                 from 0 to 767, with its index, flags and phase, and carries input
+                 fine bins 8 n0 + 8j + shift onward of its enabled SPADs, at or
+                 above BLANK. Nothing else leaves the front end
+clm_tap_timing   Front end, detector and accumulator of one channel together. Tap   k-induction, 4
+                 word w of a last coarse shot comes in cycle n0 + 16 + 8w, for w
+                 from 0 to 95, and no other tap comes, for any hits, settings and
+                 shot phases
 clm_chist_incr   Every bank write, tap word and readout of a readable bank carries  k-induction, 16
                  in each bin the accepts since the bank's lazy clear, across bank
                  swaps, and each tap word comes three cycles after the last beat
@@ -248,22 +261,124 @@ readable.
 
 The fine-histogram proof abstracts nothing. It tracks one parity, zone and
 bin, and also asserts that the unit's zone register and tracked bin equal the
-harness's, which the induction needs.
+harness's, which the induction needs. Its shadow count stays valid through a
+reset, because the unit's bins have no reset and a reset only drops the
+increments in flight. The bind follows the same rule: it forgets its shadow
+counts only up to the first reset of the simulation and keeps checking every
+bin through later resets.
 
 The zone-finder proof feeds tap passes of 96 words, one every eight cycles,
 with free data and settings, and resets at any time. No part of the data path
 reaches the property, so the proof engine drops it and proves the control path
 whole. A pass may start at any time after reset or after the previous
-decision. A real line keeps passes at least two shot periods apart, so a trace
-that broke the bound there would break it here as well. The proof also
-asserts one fact about the inside of the unit, that the bin serialiser has
-emitted one bin a cycle since the second cycle after word 0, and names the
-serialiser's step count (``step_r``) for it. Without this lemma the engine had
-not finished after 40 minutes. The bound of 151 cycles takes word 95 to come
-at most 9 cycles after the end of the gate, as the stream timing in the
-design description gives it, which makes 160 cycles from the gate end. Of
-that path, the detector's 3 cycles and the accumulator's 3 cycles from the
-last beat of a word to its tap are proved. The front end's 3 cycles are not.
+decision. The proof also asserts one fact about the inside of the unit, that
+the bin serialiser has emitted one bin a cycle since the second cycle after
+word 0, and names the serialiser's step count (``step_r``) for it. Without
+this lemma the engine had not finished after 40 minutes. The bound of 151
+cycles takes word 95 to come at most 9 cycles after the end of the gate,
+which makes 160 cycles from the gate end.
+
+The tap-timing proof shows where those 9 cycles come from. It runs the front
+end, the detector and the accumulator of one channel together, from the shot,
+with the accumulator's one-word RAM model. In this proof and the front-end
+proof, *n0* is the cycle ``F + ((sub + T0) >> 3)`` of the design description
+(Streams between units) for a shot in cycle F, and *shift* is
+``(sub + T0) % 8``. Word w is tapped in cycle ``n0 + 16 + 8w``, so word 95
+comes in ``n0 + 776``. That is 9 cycles after the gate's last cycle *E* when
+``E = n0 + 767``, and 8 cycles after it when ``E = n0 + 768``. The front-end
+proof covers the front end alone, with the data of every beat. Both inductions
+need lemmas that name the units' registers: the front end's wait and gate
+counters in both, and in the tap-timing proof also the detector's two beat
+registers and the accumulator's input, sum and write registers. The lemmas
+must follow any change of those registers. Both proofs take the settings at
+the unit ports. In a channel the settings pass through one more register first
+(``clm_chan``), which does not move the gate, because the settings change only
+between lines.
+
+Some of the path from the gate end to the zone load still rests on argument
+rather than proof:
+
+* The tap-timing proof and the zone-finder proof are joined by hand. The
+  pass that the first proves (word 0 first, then one word every eight cycles
+  up to word 95) is the pass that the second feeds, but no single job runs
+  from the shot to the zone load.
+* The zone-finder proof starts a new pass only after the previous decision.
+  A real line keeps the last coarse shots of two lines at least two shot
+  periods apart, so a trace that broke the bound there would break it here
+  as well, but the sequencer's spacing is not proved.
+* The front-end and tap-timing proofs take no shot until the previous gate
+  has left the front end (front-end proof) or its last word has been tapped
+  (tap-timing proof), which is at most 904 cycles after the shot. The design
+  description (Front end) gives 929 cycles as the least spacing of two shots,
+  and ``clm_fe`` asserts in simulation that no shot arrives inside an open
+  gate, but no proof covers the sequencer's shot timing.
+
+Faults planted in the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+To show that the proofs can fail, ``dv/formal/faults/run.py`` plants the
+one-line faults of ``dv/formal/faults/faults.tsv`` one at a time, each in a
+copy of the RTL under ``build/formal_faults``, and runs a bounded check of
+the proof's own assertions and assumptions on the copy. These are
+deliberate test faults, applied to copies only. The proofs themselves are
+k-inductions or PDR runs, and a k-induction whose base case is only a few
+cycles deep ends UNKNOWN rather than FAIL on a fault that needs a longer
+trace, which is why the fault runs are bounded checks at the depth in the
+table. ``bmc`` is the SMT solver of the proofs and ``bmc3`` is ABC's bounded
+check, which reaches deep traces sooner. The unchanged RTL passes the same
+assertions in ``make formal``, so a failure comes from the fault (the
+runner's ``--clean`` option also runs each kind of check on the unchanged
+RTL, which was not done for this table because of its run time). A fault
+counts as found only if its run ends in FAIL and leaves a trace.
+
+The first check to fail is often an invariant of the induction (a lemma)
+rather than the end property, because the invariant sees the fault earlier.
+Either one ends the proof in FAIL.
+
+===== ================ ============================================================ ========= ==========================================
+Fault Proof            Planted fault                                                Run       Outcome
+===== ================ ============================================================ ========= ==========================================
+f01   clm_chist_incr   Word sum subtracts the accepts (``clm_chist``)               bmc, 30   FAIL at step 11, bank write count
+f02   clm_chist_incr   Increment mask cleared in the wrong slots                    bmc, 30   FAIL at step 11, bank write count
+f03   clm_chist_incr   No lazy clear at the first coarse shot                       bmc, 30   FAIL at step 11, bank write count
+f04   clm_chist_incr   Old word read from the other bank                            bmc, 30   FAIL at step 27, bank write count
+f05   clm_chist_incr   Word written after its fourth bin instead of its last        bmc, 30   FAIL at step 7, write time (lemma)
+f06   clm_chist_incr   Readout granted while the accumulator uses the bank          bmc3, 120 not found, stopped at step 47
+f07   clm_chist_incr   Bank readable from the first tap word of the last shot       bmc3, 120 FAIL at step 12, readable bank (lemma)
+f08   clm_fhist_incr   Bin incremented by two (``clm_fhist``)                       bmc, 12   FAIL at step 4, tracked bin (lemma)
+f09   clm_fhist_incr   Buffer cleared at every fine shot                            bmc, 12   FAIL at step 5, tracked bin (lemma)
+f10   clm_fhist_incr   Accepts counted into the other buffer                        bmc, 12   FAIL at step 3, tracked bin (lemma)
+f11   clm_fhist_incr   Reads from the buffer being counted                          bmc, 12   FAIL at step 4, port B read
+f12   clm_fhist_incr   Last bin of a zone never counted                             bmc, 12   FAIL at step 4, tracked bin (lemma)
+f13   clm_fhist_incr   Zone offset one bin late                                     bmc, 12   FAIL at step 4, tracked bin (lemma)
+f14   clm_peak_bound   Threshold never ready, so no decision (``clm_peak_amb``)     bmc3, 960 FAIL at step 912, decision bound
+f15   clm_peak_bound   Zone set loaded in every sort pass (``clm_peak``)            bmc3, 960 FAIL at step 781, load at no other time
+f16   clm_peak_bound   Decision taken when either path is ready                     bmc3, 960 not found, PASS to step 960
+f17   clm_peak_bound   Serialiser restarted by every tap word                       bmc3, 960 FAIL at step 10, serialiser (lemma)
+f18   clm_fe_gate      Gate starts a cycle early (``clm_fe``)                       bmc, 12   FAIL at step 2, wait counter (lemma)
+f19   clm_fe_gate      Alignment drops the sub-bin part of T0                       bmc, 12   FAIL at step 2, shift (lemma)
+f20   clm_fe_gate      Blanking limit bin itself blanked                            bmc, 12   FAIL at step 4, beat hits
+f21   clm_fe_gate      Gate one beat short                                          bmc3, 800 not found, stopped at step 33 of about 775
+f22   clm_tap_timing   Gate starts a cycle late (``clm_fe``)                        bmc, 24   FAIL at step 2, wait counter (lemma)
+f23   clm_tap_timing   Event gate cycle taken a stage early (``clm_coinc``)         bmc, 24   FAIL at step 7, event stage (lemma)
+f24   clm_tap_timing   Words tapped in every coarse shot (``clm_chist``)            bmc, 24   FAIL at step 17, tap time
+f25   clm_tap_timing   Gate one beat short (``clm_fe``)                             bmc3, 800 not found, stopped at step 35 of about 775
+===== ================ ============================================================ ========= ==========================================
+
+Four faults were not found. No depth would find f06 with this proof. The proof
+checks a readout only from a readable bank, and the accumulator never uses a
+readable bank, so a grant on a busy bank changes no value that the proof
+checks. The unit's own assertion ``a_dma_free`` checks the grant in simulation
+instead. Fault f16 passed the bounded check to step 960, past a whole pass and
+its decision. With it the zone set still loads once and within the bound, and
+only the data that the decision uses can change, which the zone-bound proof
+does not check. Faults f21 and f25 shorten the gate by one beat, so their
+first wrong cycle comes about 775 cycles after the shot. The front-end and
+tap-timing proofs are k-inductions 4 steps deep, which end UNKNOWN on such a
+fault, and the bounded checks had reached steps 33 and 35 when they were
+stopped after 7 and 5 minutes on a loaded machine. Both proofs assert that
+beat 767 is the last beat and that nothing follows it, but it is not shown
+here that they fail when the gate length changes.
 
 Cover points
 ------------

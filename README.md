@@ -163,10 +163,13 @@ seed per test.
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
 | Stream held stable under backpressure, closed after a port reset (record packer, 2 channels) | proof | proved (property-directed reachability) | `make formal` |
 | Beat order, TLAST and payload of the record packer | proof | bounded check to depth 12 only, about one line | `make formal` |
+| Front-end gate beats in time, in order and with the aligned, masked and blanked hits, after any shot | proof | proved by k-induction, depth 4 | `make formal` |
+| Tap word w of the last coarse shot in cycle n0 + 16 + 8w and no other tap (front end, detector and accumulator together) | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers | `make formal` |
 | One increment per accept in the coarse accumulator, across bank swaps | proof | proved by k-induction, depth 16, one tracked bin, one-word RAM model | `make formal` |
 | One increment per accept in every fine bin of each zone that holds it, across buffer swaps | proof | proved by k-induction, depth 3, one tracked bin | `make formal` |
 | Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser | `make formal` |
 | Readout writes: every beat inside a masked region with its words, the tracked word at most once, WLAST at AWLEN, no beat before its AW (1 channel, abstract banks and slave) | proof | bounded check to depth 24 only, which no capture end reaches | `make formal` |
+| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | 21 of 25 failed with a trace. f06 and f16 change nothing that their proofs check, and f21 and f25 (gate one beat short) were stopped undecided (known issues) | `python3 dv/formal/faults/run.py` |
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
 | Planted faults | 30, at most two waived | 40 rows (30 drawn, 2 left with their lines, 12 added by a later draw), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.7 % of lines (2202 of 2208), 99.1 % of branches (1120 of 1130), no exclusion | `make coverage` |
@@ -181,7 +184,7 @@ seed per test.
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
 `make ci` makes 902 test runs (51 tests, all but one in every build, in
-both simulators), the coverage run, ten proofs and 40 planted faults. On
+both simulators), the coverage run, twelve proofs and 40 planted faults. On
 eight cores that were also busy with other jobs, lint, elab, formal,
 mutants and coverage took about 30 minutes, the simulator's 451 test runs
 about 15 minutes, and the Verilator runs longer than that, most of it in
@@ -238,21 +241,38 @@ building the top-level testbench for each build.
 - The record packer's beat order is only checked to depth 12, which covers
   about one line and no buffer wrap. The testbenches check the beat order
   against the model. The packer's own concurrent assertions are not part of
-  its proof, because the proof tool reads it with assertions ignored, and the
-  concurrent versions of the detector and packer properties in their proof
-  harnesses are not run by any simulation.
+  its proof, because the proof tool reads it with assertions ignored.
 - The accumulator proof lets the words of a gate come in any order, because
   the gate length is fixed at 768 cycles in the package and a proof cannot
   shorten it. The zone-finder bound is proved with one lemma that names the
   bin serialiser's step count (`step_r`), so the lemma must follow any
-  change of that register. The front end's 3-cycle latency, part of the 9
-  cycles from the gate end to the last tap word that the bound takes, is
-  not proved. The test plan gives what each proof abstracts. The readout
-  proof is bounded at depth 24 on one channel, so its checks at the end of a
-  capture (every masked word written exactly once, every issued burst
-  complete) are never reached there. They run as concurrent assertions in
-  the readout's unit testbench, where captures end, and not in the
-  top-level tests. The two-stream case of the readout is not proved.
+  change of that register, and the front-end and tap-timing proofs name the
+  control registers of the front end, detector and accumulator in the same
+  way. The 9 cycles from the gate end to the last tap word are proved by the
+  tap-timing proof, but it is joined to the zone-finder proof by hand, and
+  both take the sequencer's spacing of shots and of lines as given (929
+  cycles between shots, passes at least a decision apart), which is argued
+  and not proved. The Proofs section of the test plan gives what each proof
+  abstracts and assumes. The readout proof is bounded at depth 24 on one
+  channel, so its checks at the end of a capture (every masked word written
+  exactly once, every issued burst complete) are never reached there. They
+  run as concurrent assertions in the readout's unit testbench, where
+  captures end, and not in the top-level tests. The two-stream case of the
+  readout is not proved.
+- Of the 25 faults planted in copies of the RTL for the proofs (test plan,
+  Proofs), 21 end in FAIL with a trace and 4 were not found. No proof can
+  find f06, a readout grant on a busy accumulator bank, because the
+  accumulator proof checks readouts of readable banks only, which the
+  accumulator never uses. The unit's assertion `a_dma_free` checks the grant
+  in simulation instead. Fault f16 (a zone decision taken when either of its
+  two paths is ready) passed a bounded check of the zone-bound proof to step
+  960, because the set still loads once and in time, and the proof does not
+  check the data that the decision uses. The two faults that shorten the
+  gate by one beat (f21, f25) were not found, because their first wrong
+  cycle comes about 775 cycles after the shot, and the bounded checks were
+  stopped for time far short of that. The fault runs have no make target.
+  Their bounded checks were not also run on the unchanged RTL, which passes
+  the same assertions in the proofs themselves.
 - Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
   have two rows each from a later draw. Row m11 is waived on an argument
   about the tap protocol that the equivalence checker could not prove, and
