@@ -67,6 +67,12 @@ top_disable_mid_line    EN cleared in mid-line finishes the line
 top_update_busy         An update written during a run is applied at the drained line boundary
 top_clamp_apply         Out-of-range settings are clamped at the apply
 top_random              A whole random configuration, scene and sink per seed, with updates in mid-run
+top_w1c_collide         IRQ_STATUS cleared in the cycle in which LINE, DONE, DMA and STAT
+                        each recur: the bit stays set and o_irq stays high
+top_write_in_apply      A staged write in the cycle of an apply at a line boundary: the
+                        active copy keeps the clamped old value, staging takes the written
+                        byte and the clamped value in the others
+top_cnt_clr_accept      CNT_CLR inside a gate with accepts in every cycle of every channel
 ======================= ===============================================================
 
 Histogram readout
@@ -116,6 +122,10 @@ top_dma_4k          Bases just below a 4 KB boundary and just below 2^32, so tha
 top_dma_reset       A reset in mid-burst, an ARM started in the first cycle after reset (no channel
                     after reset, so DONE in the second cycle after its access phase), then a capture.
 top_dense           Also reads the coarse histograms of the dense line out through the readout.
+top_dma_outstanding Write responses held back 180 to 280 cycles, so that eight bursts wait for
+                    theirs and no ninth is issued, with the image against the model. A capture of
+                    one channel has only three or four bursts, and in ``ch1`` all of them must be
+                    outstanding together.
 =================== ================================================================================
 
 Two readings of the specification are built into these checks. The pair
@@ -196,16 +206,15 @@ are read with their own assertions ignored and the harness holds the
 properties. The detector, packer, accumulator, fine-histogram and zone-finder
 properties are written again as concurrent assertions in bind modules under
 ``dv/sva``. Their file lists are part of those units' testbenches and of the
-top-level testbench, so every simulation of them checks every event, beat,
-bin and decision, in the simulator and in Verilator. The lemmas that only an
-induction needs, such as the detector's stage registers against the model,
-are not repeated in the binds. The packer's bind compares the payload of
-every slot, where the proof follows one tracked slot, and it also checks
-that no beat leaves before its result has been written. The readout
-properties are bound into the readout's unit testbench only, where every
-capture ends, and there they also check at each capture end that every
-issued burst has all its beats and that every masked word was written once
-when ERR is OK.
+top-level testbench, so every simulation of them checks every event, beat, bin
+and decision, in the simulator and in Verilator. The lemmas that only an
+induction needs, such as the detector's stage registers against the model, are
+not repeated in the binds. The packer's bind compares the payload of every
+slot, where the proof follows one tracked slot, and it also checks that no
+beat leaves before its result has been written. The readout properties are
+bound into the readout's unit testbench only. There they check every channel
+of every build and both read streams, with the same tracker of accepted bursts
+as the proof (``dv/sva/clm_dma_track.sv``).
 
 ================ ================================================================== =================
 Proof            Property                                                           Kind, depth
@@ -233,17 +242,21 @@ clm_fhist_incr   Every bin read through either lane port holds the fine accepts 
                  buffer swaps, with every input free
 clm_peak_bound   The zone set loads within 151 cycles of tap word 95 and at no      unbounded (PDR),
                  other time, for any tap data and settings, ZONES 1, 2 and 3        one job per ZONES
-clm_dma_proof    Readout, 1 channel, abstract bank ports (any grant, data a fixed    bounded, 24
-                 function of channel and word, lost when readable falls) and an
-                 abstract AXI slave (any ready, any response after the last beat).
-                 Every W beat lies in a masked region and holds its two words,
-                 the tracked word is written at most once a capture, WLAST ends
-                 each burst at AWLEN and no beat precedes its AW. The capture-end
-                 checks (tracked word written once, WLAST count equal to AW
-                 count) are in the harness but no capture ends within 24 cycles,
-                 so they are not proved. Reset only in the first cycle.
-clm_dma_reach    The bounded readout proof reaches a write of the tracked word and  cover, 24
-                 a W burst of more than one beat
+clm_dma_proof    Readout, 1 channel, abstract bank ports (any grant, data a fixed    k-induction, 4
+                 function of channel and word, lost when readable falls), an
+                 abstract AXI slave (any ready, any response after the last
+                 beat) and a beat buffer that keeps one tracked slot. Every W
+                 beat lies in a masked region, the tracked beat holds its two
+                 words, the tracked word is written at most once a capture,
+                 WLAST ends each burst at AWLEN and no beat precedes its AW. At
+                 every capture end every accepted burst has sent all its beats
+                 and has its response, and a capture that ends OK has written
+                 the tracked word. Reset only in the first cycle, the port
+                 reset with it.
+clm_dma_reach    The readout proof reaches a write of the tracked word and a W      cover, 24
+                 burst of more than one beat
+clm_dma_end      One capture with nothing stalled reaches its OK end with the        cover, 122
+                 tracked word written
 ================ ================================================================== =================
 
 The accumulator proof tracks one bank, one word and one bin, each free but
@@ -258,6 +271,34 @@ needs, because the gate length is fixed at 768 cycles in the package and
 cannot be shortened for a proof. A bin is checked from the first coarse shot
 that passes it after reset, and a readout is checked when its bank reads as
 readable.
+
+The readout proof tracks one word of one channel, free but constant, so it
+covers every word. Its beat buffer is a model that keeps only the slot of the
+tracked beat and returns a free value for any other read. Only W data depends
+on those reads, so the model allows every trace of the real buffer, and only
+the tracked beat's data is compared, which covers every beat. From each arm
+the harness counts the words granted by the bank, the beats assembled,
+buffered, read back and sent, and the bursts cut, loaded into AW, accepted,
+taken by the W reader, closed by WLAST and answered. The induction rests on
+invariants that tie the readout's registers to these counts, stage by stage.
+Every queue entry (burst descriptors, accepted bursts, the W queue and the
+slave's own list of bursts) holds the burst or beat that the counts give, the
+buffer credit equals the room left, the tracked slot holds the tracked beat
+while it is buffered, and the readout is empty between captures. A probe
+module brings out the registers that the invariants name. With these
+invariants the step holds at depth 4 (2 is the least that passes), so the
+checks at the end of a capture hold for captures of any length. Only the one-
+channel build is proved, in which one of the two read streams works, and the
+invariants state that the other stays idle. The interleaving of two streams
+and the order of several channels are checked in simulation only.
+
+The end of a capture lies more than 100 cycles from reset, beyond what a
+cover search reaches with a free environment. To show that the checks at the
+end are not vacuous, ``clm_dma_end`` drives one capture at fixed cycles, with
+a base that puts a 4 KB boundary 8 beats into the region and with grants,
+readies and responses that never wait or fail. The capture ends OK at step
+121 with the tracked word written. This search leaves the invariants out and
+starts one step before the end, because each step costs about a minute.
 
 The fine-histogram proof abstracts nothing. It tracks one parity, zone and
 bin, and also asserts that the unit's zone register and tracked bin equal the
@@ -400,6 +441,31 @@ before the staged reset reaches it, and a line or branch taken only then
 counts as reached. We keep that cycle, because Verilator counts many
 combinational blocks only once, when they settle at time zero, and zeroing the
 counts at reset marks those blocks as never run.
+
+The points of requests that meet in one cycle are driven by
+``top_w1c_collide``, ``top_write_in_apply`` and ``top_cnt_clr_accept``, and
+the readout's limit of 8 outstanding bursts by ``top_dma_outstanding``. An APB
+access is placed in a chosen cycle by starting its setup phase in the cycle
+before. LINE follows the last beat of a line, which the sink holds and then
+takes in a chosen cycle, and DMA follows the last write response, which the
+memory holds to a chosen cycle, so these two clears are placed by the
+specification's timing alone. DONE, STAT and an apply at a line boundary have
+no port that shows them in advance. For DONE and STAT the test measures the
+event's delay in a first run or line, from the rise of ``o_irq``, and aims the
+clear at the same delay in a second one that takes the same cycles. For the
+apply, STATUS polled every third cycle places it to within three cycles, and
+the staged write then moves one cycle later in each following line until its
+read-back shows that it came in or after the apply. The line before read back
+as before the apply, so that write met the apply cycle.
+
+A misplaced access fails the outcome checks. Each IRQ_STATUS bit is set
+before its clear, so ``o_irq`` dips for a cycle if the clear comes a cycle
+early, and falls if it comes late or if the clear wins. The CNT_CLR test
+cannot tell a lost count from a count one cycle later, because no port shows
+the cycle in which a hit is counted. It checks that each counter holds
+exactly the counts of the gate cycles after one cycle, the same cycle for
+every channel, and that this cycle lies inside every channel's gate. With
+these four tests ``make coverage`` hits all 76 bins of the points below.
 
 ======================================== ======================================================== ===============
 Point                                    What it shows                                            Sampled in
