@@ -67,6 +67,12 @@ top_disable_mid_line    EN cleared in mid-line finishes the line
 top_update_busy         An update written during a run is applied at the drained line boundary
 top_clamp_apply         Out-of-range settings are clamped at the apply
 top_random              A whole random configuration, scene and sink per seed, with updates in mid-run
+top_w1c_collide         IRQ_STATUS cleared in the cycle in which LINE, DONE, DMA and STAT
+                        each recur: the bit stays set and o_irq stays high
+top_write_in_apply      A staged write in the cycle of an apply at a line boundary: the
+                        active copy keeps the clamped old value, staging takes the written
+                        byte and the clamped value in the others
+top_cnt_clr_accept      CNT_CLR inside a gate with accepts in every cycle of every channel
 ======================= ===============================================================
 
 Histogram readout
@@ -116,6 +122,10 @@ top_dma_4k          Bases just below a 4 KB boundary and just below 2^32, so tha
 top_dma_reset       A reset in mid-burst, an ARM started in the first cycle after reset (no channel
                     after reset, so DONE in the second cycle after its access phase), then a capture.
 top_dense           Also reads the coarse histograms of the dense line out through the readout.
+top_dma_outstanding Write responses held back 180 to 280 cycles, so that eight bursts wait for
+                    theirs and no ninth is issued, with the image against the model. A capture of
+                    one channel has only three or four bursts, and in ``ch1`` all of them must be
+                    outstanding together.
 =================== ================================================================================
 
 Two readings of the specification are built into these checks. The pair
@@ -138,16 +148,34 @@ every record) and the writes to ``STAT_PERIOD``, ``CH_ALARM`` and the alarm
 registers, in the order they happened, and gives the period counts, the
 snapshots, ``PERIODS``, the alarm bits and the ``STAT`` events after each.
 It also gives the ambient of every zone decision from the coarse histogram.
+Both models are checked against cases worked out by hand in
+``make model-test``, which ``make ci`` runs before the tests.
 
 The ports do not show the cycle in which a line is written into the output
 FIFO, so the testbench reads the statistics registers only between lines: from
 four cycles after a line's last beat until the next line's last gate ends, when
-no line can be written. Every statistics register is read after every line.
-The ``STAT`` bit of the interrupt model and ``o_irq`` are compared at those
-times only, and ``ST_AMBIENT`` is left out of a read that comes within four
-cycles of the channel's zone decision. A write that meets a line in the same
-cycle cannot be placed from the ports, and is left to the unit's own
-testbench.
+no line can be written. The directed tests read every statistics register
+after every line. The ``STAT`` bit of the interrupt model and ``o_irq`` are
+compared at those times only, and ``ST_AMBIENT`` is left out of a read that
+comes within four cycles of the channel's zone decision. A write that meets a
+line in the same cycle cannot be placed from the ports, and is left to the
+unit's own testbench.
+
+A write that meets no line can still fall inside a running line, as long as
+the line before has settled and the running line's last gate has not ended.
+The random test writes ``STAT_PERIOD``, ``CH_ALARM``, the alarm registers and
+``IRQ_STATUS`` at such times, and checks the statistics registers there too.
+A check in mid-run reads the global registers and then as many channels as
+fit before the next line can be written, in random order. A crossing of an
+alarm whose bit is still set sets ``STAT`` as any crossing does, and the
+interrupt model expects it.
+
+``CNT_CLR`` in mid-run is written only between two shots. The ports do not
+show when a hit is counted, so the write waits until every hit of the shots
+fired so far has been driven, the last one at least 40 cycles before, and
+comes before the next slot. ``SINGLES`` and ``ACCEPTS`` then hold the shots
+still to come, whose passed hits and accepts the statistics model gives per
+shot from the line's events. The statistics themselves must not change.
 
 The scenes mix three kinds of channel. A return channel has a fixed coarse
 peak and a weak return that only some fine shots detect, so its echo is valid
@@ -167,6 +195,12 @@ top_stat_alarms  NORET and SAT thresholds crossed and not crossed, alarms held a
 top_stat_reset   A reset in mid-period and one while idle, each with a statistics register
                  read in the first cycle after it, and the statistics stopped after reset
                  until ``STAT_PERIOD`` is written
+top_stat_random  Four to six runs of one to three lines with random periods (0, 1, short,
+                 longer than the run, up to 65535), thresholds (0, 1, reachable,
+                 unreachable, 65535), byte strobes, ``IRQ_ENABLE`` masks, sink modes,
+                 masked channels and scenes, and ``STAT_PERIOD``, ``CH_ALARM``, alarm and
+                 ``IRQ_STATUS`` writes, ``CNT_CLR`` and register checks at random points,
+                 most of them inside a running line, every draw printed
 ================ ==========================================================================
 
 Targets
@@ -193,14 +227,18 @@ Each proof is a SymbiYosys job in ``dv/formal``, and ``make formal`` fails
 any job that does not end in PASS within 600 s. The proof tool takes only
 immediate assertions and clocked assertions of one expression, so the units
 are read with their own assertions ignored and the harness holds the
-properties. The accumulator, fine-histogram and zone-finder properties are
-written again as concurrent assertions in bind modules under ``dv/sva``.
-Their file lists are part of those units' testbenches and of the top-level
-testbench, so every simulation of them checks every bin and every decision,
-in the simulator and in Verilator. The readout properties are bound into the
-readout's unit testbench only, where every capture ends, and there they also
-check at each capture end that every issued burst has all its beats and that
-every masked word was written once when ERR is OK.
+properties. The detector, packer, accumulator, fine-histogram and zone-finder
+properties are written again as concurrent assertions in bind modules under
+``dv/sva``. Their file lists are part of those units' testbenches and of the
+top-level testbench, so every simulation of them checks every event, beat, bin
+and decision, in the simulator and in Verilator. The lemmas that only an
+induction needs, such as the detector's stage registers against the model, are
+not repeated in the binds. The packer's bind compares the payload of every
+slot, where the proof follows one tracked slot, and it also checks that no
+beat leaves before its result has been written. The readout properties are
+bound into the readout's unit testbench only. There they check every channel
+of every build and both read streams, with the same tracker of accepted bursts
+as the proof (``dv/sva/clm_dma_track.sv``).
 
 ================ ================================================================== =================
 Proof            Property                                                           Kind, depth
@@ -211,6 +249,14 @@ clm_out_stream   Stream held stable while not ready, closed after a port reset, 
                  channels
 clm_out_order    Beats in channel and echo order, TLAST on the last beat, payload   bounded, 12
                  of one tracked slot
+clm_fe_gate      Beat j of a gate leaves the front end in cycle n0 + 3 + j, for j   k-induction, 4
+                 from 0 to 767, with its index, flags and phase, and carries input
+                 fine bins 8 n0 + 8j + shift onward of its enabled SPADs, at or
+                 above BLANK. Nothing else leaves the front end
+clm_tap_timing   Front end, detector and accumulator of one channel together. Tap   k-induction, 4
+                 word w of a last coarse shot comes in cycle n0 + 16 + 8w, for w
+                 from 0 to 95, and no other tap comes, for any hits, settings and
+                 shot phases
 clm_chist_incr   Every bank write, tap word and readout of a readable bank carries  k-induction, 16
                  in each bin the accepts since the bank's lazy clear, across bank
                  swaps, and each tap word comes three cycles after the last beat
@@ -220,17 +266,21 @@ clm_fhist_incr   Every bin read through either lane port holds the fine accepts 
                  buffer swaps, with every input free
 clm_peak_bound   The zone set loads within 151 cycles of tap word 95 and at no      unbounded (PDR),
                  other time, for any tap data and settings, ZONES 1, 2 and 3        one job per ZONES
-clm_dma_proof    Readout, 1 channel, abstract bank ports (any grant, data a fixed    bounded, 24
-                 function of channel and word, lost when readable falls) and an
-                 abstract AXI slave (any ready, any response after the last beat).
-                 Every W beat lies in a masked region and holds its two words,
-                 the tracked word is written at most once a capture, WLAST ends
-                 each burst at AWLEN and no beat precedes its AW. The capture-end
-                 checks (tracked word written once, WLAST count equal to AW
-                 count) are in the harness but no capture ends within 24 cycles,
-                 so they are not proved. Reset only in the first cycle.
-clm_dma_reach    The bounded readout proof reaches a write of the tracked word and  cover, 24
-                 a W burst of more than one beat
+clm_dma_proof    Readout, 1 channel, abstract bank ports (any grant, data a fixed    k-induction, 4
+                 function of channel and word, lost when readable falls), an
+                 abstract AXI slave (any ready, any response after the last
+                 beat) and a beat buffer that keeps one tracked slot. Every W
+                 beat lies in a masked region, the tracked beat holds its two
+                 words, the tracked word is written at most once a capture,
+                 WLAST ends each burst at AWLEN and no beat precedes its AW. At
+                 every capture end every accepted burst has sent all its beats
+                 and has its response, and a capture that ends OK has written
+                 the tracked word. Reset only in the first cycle, the port
+                 reset with it.
+clm_dma_reach    The readout proof reaches a write of the tracked word and a W      cover, 24
+                 burst of more than one beat
+clm_dma_end      One capture with nothing stalled reaches its OK end with the        cover, 122
+                 tracked word written
 ================ ================================================================== =================
 
 The accumulator proof tracks one bank, one word and one bin, each free but
@@ -246,24 +296,154 @@ cannot be shortened for a proof. A bin is checked from the first coarse shot
 that passes it after reset, and a readout is checked when its bank reads as
 readable.
 
+The readout proof tracks one word of one channel, free but constant, so it
+covers every word. Its beat buffer is a model that keeps only the slot of the
+tracked beat and returns a free value for any other read. Only W data depends
+on those reads, so the model allows every trace of the real buffer, and only
+the tracked beat's data is compared, which covers every beat. From each arm
+the harness counts the words granted by the bank, the beats assembled,
+buffered, read back and sent, and the bursts cut, loaded into AW, accepted,
+taken by the W reader, closed by WLAST and answered. The induction rests on
+invariants that tie the readout's registers to these counts, stage by stage.
+Every queue entry (burst descriptors, accepted bursts, the W queue and the
+slave's own list of bursts) holds the burst or beat that the counts give, the
+buffer credit equals the room left, the tracked slot holds the tracked beat
+while it is buffered, and the readout is empty between captures. A probe
+module brings out the registers that the invariants name. With these
+invariants the step holds at depth 4 (2 is the least that passes), so the
+checks at the end of a capture hold for captures of any length. Only the one-
+channel build is proved, in which one of the two read streams works, and the
+invariants state that the other stays idle. The interleaving of two streams
+and the order of several channels are checked in simulation only.
+
+The end of a capture lies more than 100 cycles from reset, beyond what a
+cover search reaches with a free environment. To show that the checks at the
+end are not vacuous, ``clm_dma_end`` drives one capture at fixed cycles, with
+a base that puts a 4 KB boundary 8 beats into the region and with grants,
+readies and responses that never wait or fail. The capture ends OK at step
+121 with the tracked word written. This search leaves the invariants out and
+starts one step before the end, because each step costs about a minute.
+
 The fine-histogram proof abstracts nothing. It tracks one parity, zone and
 bin, and also asserts that the unit's zone register and tracked bin equal the
-harness's, which the induction needs.
+harness's, which the induction needs. Its shadow count stays valid through a
+reset, because the unit's bins have no reset and a reset only drops the
+increments in flight. The bind follows the same rule: it forgets its shadow
+counts only up to the first reset of the simulation and keeps checking every
+bin through later resets.
 
 The zone-finder proof feeds tap passes of 96 words, one every eight cycles,
 with free data and settings, and resets at any time. No part of the data path
 reaches the property, so the proof engine drops it and proves the control path
 whole. A pass may start at any time after reset or after the previous
-decision. A real line keeps passes at least two shot periods apart, so a trace
-that broke the bound there would break it here as well. The proof also
-asserts one fact about the inside of the unit, that the bin serialiser has
-emitted one bin a cycle since the second cycle after word 0, and names the
-serialiser's step count (``step_r``) for it. Without this lemma the engine had
-not finished after 40 minutes. The bound of 151 cycles takes word 95 to come
-at most 9 cycles after the end of the gate, as the stream timing in the
-design description gives it, which makes 160 cycles from the gate end. Of
-that path, the detector's 3 cycles and the accumulator's 3 cycles from the
-last beat of a word to its tap are proved. The front end's 3 cycles are not.
+decision. The proof also asserts one fact about the inside of the unit, that
+the bin serialiser has emitted one bin a cycle since the second cycle after
+word 0, and names the serialiser's step count (``step_r``) for it. Without
+this lemma the engine had not finished after 40 minutes. The bound of 151
+cycles takes word 95 to come at most 9 cycles after the end of the gate,
+which makes 160 cycles from the gate end.
+
+The tap-timing proof shows where those 9 cycles come from. It runs the front
+end, the detector and the accumulator of one channel together, from the shot,
+with the accumulator's one-word RAM model. In this proof and the front-end
+proof, *n0* is the cycle ``F + ((sub + T0) >> 3)`` of the design description
+(Streams between units) for a shot in cycle F, and *shift* is
+``(sub + T0) % 8``. Word w is tapped in cycle ``n0 + 16 + 8w``, so word 95
+comes in ``n0 + 776``. That is 9 cycles after the gate's last cycle *E* when
+``E = n0 + 767``, and 8 cycles after it when ``E = n0 + 768``. The front-end
+proof covers the front end alone, with the data of every beat. Both inductions
+need lemmas that name the units' registers: the front end's wait and gate
+counters in both, and in the tap-timing proof also the detector's two beat
+registers and the accumulator's input, sum and write registers. The lemmas
+must follow any change of those registers. Both proofs take the settings at
+the unit ports. In a channel the settings pass through one more register first
+(``clm_chan``), which does not move the gate, because the settings change only
+between lines.
+
+Some of the path from the gate end to the zone load still rests on argument
+rather than proof:
+
+* The tap-timing proof and the zone-finder proof are joined by hand. The
+  pass that the first proves (word 0 first, then one word every eight cycles
+  up to word 95) is the pass that the second feeds, but no single job runs
+  from the shot to the zone load.
+* The zone-finder proof starts a new pass only after the previous decision.
+  A real line keeps the last coarse shots of two lines at least two shot
+  periods apart, so a trace that broke the bound there would break it here
+  as well, but the sequencer's spacing is not proved.
+* The front-end and tap-timing proofs take no shot until the previous gate
+  has left the front end (front-end proof) or its last word has been tapped
+  (tap-timing proof), which is at most 904 cycles after the shot. The design
+  description (Front end) gives 929 cycles as the least spacing of two shots,
+  and ``clm_fe`` asserts in simulation that no shot arrives inside an open
+  gate, but no proof covers the sequencer's shot timing.
+
+Faults planted in the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+To show that the proofs can fail, ``dv/formal/faults/run.py`` plants the
+one-line faults of ``dv/formal/faults/faults.tsv`` one at a time, each in a
+copy of the RTL under ``build/formal_faults``, and runs a bounded check of
+the proof's own assertions and assumptions on the copy. These are
+deliberate test faults, applied to copies only. The proofs themselves are
+k-inductions or PDR runs, and a k-induction whose base case is only a few
+cycles deep ends UNKNOWN rather than FAIL on a fault that needs a longer
+trace, which is why the fault runs are bounded checks at the depth in the
+table. ``bmc`` is the SMT solver of the proofs and ``bmc3`` is ABC's bounded
+check, which reaches deep traces sooner. The unchanged RTL passes the same
+assertions in ``make formal``, so a failure comes from the fault (the
+runner's ``--clean`` option also runs each kind of check on the unchanged
+RTL, which was not done for this table because of its run time). A fault
+counts as found only if its run ends in FAIL and leaves a trace.
+
+The first check to fail is often an invariant of the induction (a lemma)
+rather than the end property, because the invariant sees the fault earlier.
+Either one ends the proof in FAIL.
+
+===== ================ ============================================================ ========= ==========================================
+Fault Proof            Planted fault                                                Run       Outcome
+===== ================ ============================================================ ========= ==========================================
+f01   clm_chist_incr   Word sum subtracts the accepts (``clm_chist``)               bmc, 30   FAIL at step 11, bank write count
+f02   clm_chist_incr   Increment mask cleared in the wrong slots                    bmc, 30   FAIL at step 11, bank write count
+f03   clm_chist_incr   No lazy clear at the first coarse shot                       bmc, 30   FAIL at step 11, bank write count
+f04   clm_chist_incr   Old word read from the other bank                            bmc, 30   FAIL at step 27, bank write count
+f05   clm_chist_incr   Word written after its fourth bin instead of its last        bmc, 30   FAIL at step 7, write time (lemma)
+f06   clm_chist_incr   Readout granted while the accumulator uses the bank          bmc3, 120 not found, stopped at step 47
+f07   clm_chist_incr   Bank readable from the first tap word of the last shot       bmc3, 120 FAIL at step 12, readable bank (lemma)
+f08   clm_fhist_incr   Bin incremented by two (``clm_fhist``)                       bmc, 12   FAIL at step 4, tracked bin (lemma)
+f09   clm_fhist_incr   Buffer cleared at every fine shot                            bmc, 12   FAIL at step 5, tracked bin (lemma)
+f10   clm_fhist_incr   Accepts counted into the other buffer                        bmc, 12   FAIL at step 3, tracked bin (lemma)
+f11   clm_fhist_incr   Reads from the buffer being counted                          bmc, 12   FAIL at step 4, port B read
+f12   clm_fhist_incr   Last bin of a zone never counted                             bmc, 12   FAIL at step 4, tracked bin (lemma)
+f13   clm_fhist_incr   Zone offset one bin late                                     bmc, 12   FAIL at step 4, tracked bin (lemma)
+f14   clm_peak_bound   Threshold never ready, so no decision (``clm_peak_amb``)     bmc3, 960 FAIL at step 912, decision bound
+f15   clm_peak_bound   Zone set loaded in every sort pass (``clm_peak``)            bmc3, 960 FAIL at step 781, load at no other time
+f16   clm_peak_bound   Decision taken when either path is ready                     bmc3, 960 not found, PASS to step 960
+f17   clm_peak_bound   Serialiser restarted by every tap word                       bmc3, 960 FAIL at step 10, serialiser (lemma)
+f18   clm_fe_gate      Gate starts a cycle early (``clm_fe``)                       bmc, 12   FAIL at step 2, wait counter (lemma)
+f19   clm_fe_gate      Alignment drops the sub-bin part of T0                       bmc, 12   FAIL at step 2, shift (lemma)
+f20   clm_fe_gate      Blanking limit bin itself blanked                            bmc, 12   FAIL at step 4, beat hits
+f21   clm_fe_gate      Gate one beat short                                          bmc3, 800 not found, stopped at step 33 of about 775
+f22   clm_tap_timing   Gate starts a cycle late (``clm_fe``)                        bmc, 24   FAIL at step 2, wait counter (lemma)
+f23   clm_tap_timing   Event gate cycle taken a stage early (``clm_coinc``)         bmc, 24   FAIL at step 7, event stage (lemma)
+f24   clm_tap_timing   Words tapped in every coarse shot (``clm_chist``)            bmc, 24   FAIL at step 17, tap time
+f25   clm_tap_timing   Gate one beat short (``clm_fe``)                             bmc3, 800 not found, stopped at step 35 of about 775
+===== ================ ============================================================ ========= ==========================================
+
+Four faults were not found. No depth would find f06 with this proof. The proof
+checks a readout only from a readable bank, and the accumulator never uses a
+readable bank, so a grant on a busy bank changes no value that the proof
+checks. The unit's own assertion ``a_dma_free`` checks the grant in simulation
+instead. Fault f16 passed the bounded check to step 960, past a whole pass and
+its decision. With it the zone set still loads once and within the bound, and
+only the data that the decision uses can change, which the zone-bound proof
+does not check. Faults f21 and f25 shorten the gate by one beat, so their
+first wrong cycle comes about 775 cycles after the shot. The front-end and
+tap-timing proofs are k-inductions 4 steps deep, which end UNKNOWN on such a
+fault, and the bounded checks had reached steps 33 and 35 when they were
+stopped after 7 and 5 minutes on a loaded machine. Both proofs assert that
+beat 767 is the last beat and that nothing follows it, but it is not shown
+here that they fail when the gate length changes.
 
 Cover points
 ------------
@@ -285,6 +465,31 @@ before the staged reset reaches it, and a line or branch taken only then
 counts as reached. We keep that cycle, because Verilator counts many
 combinational blocks only once, when they settle at time zero, and zeroing the
 counts at reset marks those blocks as never run.
+
+The points of requests that meet in one cycle are driven by
+``top_w1c_collide``, ``top_write_in_apply`` and ``top_cnt_clr_accept``, and
+the readout's limit of 8 outstanding bursts by ``top_dma_outstanding``. An APB
+access is placed in a chosen cycle by starting its setup phase in the cycle
+before. LINE follows the last beat of a line, which the sink holds and then
+takes in a chosen cycle, and DMA follows the last write response, which the
+memory holds to a chosen cycle, so these two clears are placed by the
+specification's timing alone. DONE, STAT and an apply at a line boundary have
+no port that shows them in advance. For DONE and STAT the test measures the
+event's delay in a first run or line, from the rise of ``o_irq``, and aims the
+clear at the same delay in a second one that takes the same cycles. For the
+apply, STATUS polled every third cycle places it to within three cycles, and
+the staged write then moves one cycle later in each following line until its
+read-back shows that it came in or after the apply. The line before read back
+as before the apply, so that write met the apply cycle.
+
+A misplaced access fails the outcome checks. Each IRQ_STATUS bit is set
+before its clear, so ``o_irq`` dips for a cycle if the clear comes a cycle
+early, and falls if it comes late or if the clear wins. The CNT_CLR test
+cannot tell a lost count from a count one cycle later, because no port shows
+the cycle in which a hit is counted. It checks that each counter holds
+exactly the counts of the gate cycles after one cycle, the same cycle for
+every channel, and that this cycle lies inside every channel's gate. With
+these four tests ``make coverage`` hits all 76 bins of the points below.
 
 ======================================== ======================================================== ===============
 Point                                    What it shows                                            Sampled in

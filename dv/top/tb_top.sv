@@ -271,7 +271,7 @@ module tb_top;
 
         if (u_dut.g_chan[c].u_chan.tap_valid === 1'b1)
           sb.tap(c, int'(u_dut.g_chan[c].u_chan.tap_addr), u_dut.g_chan[c].u_chan.tap_data);
-        if (u_dut.zone_load[c] === 1'b1) sb.zone_load(c, cycle, u_dut.zones[c]);
+        if (u_dut.zone_load[c] === 1'b1) sb.zone_load(c, cycle, u_dut.g_chan[c].u_chan.zones);
 
         if (u_dut.fine_ready[c] === 1'b1) begin
           if (!ready_seen || (done_seen && u_dut.fine_info[c].parity !== last_parity)) begin
@@ -309,6 +309,7 @@ module tb_top;
   // Memory, tests and checks of the histogram readout and the statistics
   `include "tb_top_dma.svh"
   `include "tb_top_stat.svh"
+  `include "tb_top_cover.svh"
 
   // Reset and register helpers
   task automatic hold_reset(int cycles, bit apb_at_release = 0);
@@ -1356,6 +1357,11 @@ module tb_top;
   `CLM_TB_TEST("top_stat_periods", test_stat_periods)
   `CLM_TB_TEST("top_stat_alarms", test_stat_alarms)
   `CLM_TB_TEST("top_stat_reset", test_stat_reset)
+  `CLM_TB_TEST("top_w1c_collide", test_w1c_collide)
+  `CLM_TB_TEST("top_write_in_apply", test_write_in_apply)
+  `CLM_TB_TEST("top_cnt_clr_accept", test_cnt_clr_accept)
+  `CLM_TB_TEST("top_dma_outstanding", test_dma_outstanding)
+  `CLM_TB_TEST("top_stat_random", test_stat_random)
 
   initial begin
     int seed;

@@ -94,9 +94,10 @@ make -j$(nproc) ci
 | `make lint`        | file list check, Verible format check, refusal of an unsupported build, Verilator `-Wall` and slang on every build |
 | `make elab`        | synthesis lint of every build, refusing latches, loops and undriven or multiply driven nets |
 | `make test`        | every test of `dv/tests.txt`, in the simulator and in Verilator                      |
+| `make model-test`  | the reference models' self-checks against cases worked out by hand (`dv/model/test_model.py`) |
 | `make formal`      | every proof `dv/formal/*/*.sby`                                                       |
 | `make mutants`     | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the tree           |
-| `make ci`          | lint, elab, formal, mutants and coverage, then test                                   |
+| `make ci`          | lint, elab, formal, mutants, coverage and model-test, then test                       |
 | `make coverage`    | line and branch coverage of the top-level tests in the default build, at least 90 %, and the test plan's cover points, hit and missed |
 | `make synth`       | synthesis and timing of `clm_top` at `SYNTH_BUILD` (default `ch4`)                    |
 | `make synth-full`  | synthesis and timing of `clm_top` in the default build                                |
@@ -108,8 +109,19 @@ make -j$(nproc) ci
 
 A subset runs with `TESTS`, `BUILDS` and `SIMS`, for example
 `make test TESTS=top_line BUILDS=ch1 SIMS=verilator`. The simulators are
-named `sim` (the team's simulator) and `verilator`. `SEED=N` shifts the seed
-of every test, and logs are written under `build/test/`.
+named `sim` (the team's simulator) and `verilator`. Logs are written under
+`build/test/`. Each testbench build is deleted once its runs are over, with
+its compile log kept, because the builds of a whole run would need more than
+10 GB. `KEEP=1` keeps them.
+
+Each test runs with one seed per build, which the runner derives from the
+test name and the build and prints on the test's result line (`seed=...`).
+`SEED=N` adds N to every derived seed, so other seeds are run by repeating
+the same selection with other values, for example
+`make test TESTS=top_stat_random BUILDS='default ch4' SEED=7`. A failure is
+replayed with the same test, build, simulator and `SEED`. The random tests
+print their draws in their log. Each run replaces the logs of the one before
+unless `OUT` names another folder (`OUT=build/seed7`).
 
 Every test starts from a random initial state and runs with assertions on.
 A test passes only if the simulator exits with 0 and its log holds
@@ -176,29 +188,37 @@ seed per test.
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
 | Stream held stable under backpressure, closed after a port reset (record packer, 2 channels) | proof | proved (property-directed reachability) | `make formal` |
 | Beat order, TLAST and payload of the record packer | proof | bounded check to depth 12 only, about one line | `make formal` |
+| Front-end gate beats in time, in order and with the aligned, masked and blanked hits, after any shot | proof | proved by k-induction, depth 4 | `make formal` |
+| Tap word w of the last coarse shot in cycle n0 + 16 + 8w and no other tap (front end, detector and accumulator together) | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers | `make formal` |
 | One increment per accept in the coarse accumulator, across bank swaps | proof | proved by k-induction, depth 16, one tracked bin, one-word RAM model | `make formal` |
 | One increment per accept in every fine bin of each zone that holds it, across buffer swaps | proof | proved by k-induction, depth 3, one tracked bin | `make formal` |
 | Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser | `make formal` |
-| Readout writes: every beat inside a masked region with its words, the tracked word at most once, WLAST at AWLEN, no beat before its AW (1 channel, abstract banks and slave) | proof | bounded check to depth 24 only, which no capture end reaches | `make formal` |
+| Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
+| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | 21 of 25 failed with a trace. f06 and f16 change nothing that their proofs check, and f21 and f25 (gate one beat short) were stopped undecided (known issues) | `python3 dv/formal/faults/run.py` |
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
 | Planted faults | 30, at most two waived | 40 rows (30 drawn, 2 left with their lines, 12 added by a later draw), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.7 % of lines (2202 of 2208), 99.1 % of branches (1120 of 1130), no exclusion | `make coverage` |
-| Cover points of the test plan, top-level tests, default build | every point listed | 68 of 76 bins hit, the missed ones under known issues | `make coverage` |
+| Cover points of the test plan, top-level tests, default build | every point listed | 76 of 76 bins hit | `make coverage` |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +50 ps estimated with wires, +48 ps ideal clock, 810k cells | `make synth-full` |
 | Hold at the fast corner after synthesis, default build | reported | -14.0 ps, TNS -617 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +25 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +16 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
 | Hold at the fast corner after synthesis, ch4 | reported | -3.5 ps, TNS -456 ps (ideal clock, no wires, before the layout's hold repair) | `make synth` |
+| Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +9 ps estimated, +198 ps ideal clock, 52k cells | `make synth-run-clm_stat-ch32` |
+| Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.3 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
 | Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 276,807 nets routed, no router DRC violation, setup +351.8 ps (WC) and +954.1 ps (BC), hold +34.7 ps (WC) and +5.4 ps (BC), each of the 878 ports with a minimum and a maximum delay | `make pnr` |
 | Routed netlist against the RTL, ch4 | proof | proved equivalent, with the 10 macros compared at their pins and an x of the RTL taken as any value | `make eqcheck` |
 | Synthesized netlist, ch4 | `top_line` passes | fails to compile, because the statistics checks of the top-level testbench reach into the design (see the known issues) | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
-`make ci` makes 902 test runs (51 tests, all but one in every build, in
-both simulators), the coverage run, ten proofs and 40 planted faults. On
-eight cores that were also busy with other jobs, lint, elab, formal,
-mutants and coverage took about 30 minutes, the simulator's 451 test runs
-about 15 minutes, and the Verilator runs longer than that, most of it in
-building the top-level testbench for each build.
+`make ci` makes 974 test runs (55 tests, all but one in every build, in
+both simulators), the coverage run, thirteen proofs and 40 planted faults.
+The whole of `make ci`, before the four collision and outstanding-limit
+tests and the readout proof's induction, took 89 minutes on eight cores
+that were at load averages of 30 to 90 with other jobs, 72 of them in the
+test runs. The three jobs of the readout proof, run alone under
+`make formal` on the same cores at load averages of about 30 and 60, took
+104 s and 316 s (the induction), 24 s and 55 s, and 99 s and 185 s (the two
+covers) of wall time.
 
 ## Known issues
 
@@ -224,6 +244,11 @@ building the top-level testbench for each build.
   is short by 14.0 ps (TNS -617 ps) with ideal clocks, which the layout's
   hold repair would have to pad. The statistics unit alone at 32 channels
   meets the clock in synthesis by only 9 ps.
+- The estimated setup margins after synthesis are small in part because
+  synthesis spends spare time on area, and they move between runs of nearly
+  the same RTL. Removing two unused ports moved the ch4 estimate from +25 ps
+  to +16 ps, and its worst path from the APB read to a dead-time sum of a
+  ranging lane, which synthesis had built as a slow ripple adder.
 - The port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
   50 ps minimum at the inputs, -20 ps at the outputs) are our own
   assumption of the integration. In the layout the worst setup path is
@@ -234,14 +259,22 @@ building the top-level testbench for each build.
   of the verification access table. Only `top_line` runs on the netlist.
   The equivalence check treats an x of the RTL as a free value
   (`golden_x: dont_care`).
-- `make coverage` misses 8 of the 76 cover-point bins of the test plan, in
-  cases that no top-level test drives: an IRQ_STATUS clear in the cycle its
-  event recurs (`c_w1c_clear_collide` and the four `cg_regs.cp_w1c_collide`
-  bins), a register write in the apply cycle (`c_write_in_apply`), a
-  CNT_CLR in the cycle of an accept (`c_cnt_clr_accept`) and the readout's
-  limit of 8 outstanding bursts (`c_outstanding_full`). The register and
-  readout unit testbenches drive these cases, but their runs are not part of
-  the coverage run.
+- The cover points of requests that meet are hit by APB accesses aimed at
+  one cycle. DONE, STAT and an apply at a line boundary show at no port in
+  advance, so `top_w1c_collide` measures the delay of DONE and STAT in an
+  earlier run or line, and `top_write_in_apply` finds the apply cycle by
+  moving its write one cycle later in each line. Both rely on lines with the
+  same settings and hits being ranged in the same cycles. In one run the
+  apply's delay after the last gate differed by at least a cycle between two
+  lines whose last shots had different dither sub-phases, so that test gives
+  the last shot of every line sub-phase 0. The STAT clear is checked by `o_irq` and IRQ_STATUS
+  reads in the test, with the testbench's interrupt model off.
+- `top_cnt_clr_accept` cannot tell a count lost in the cycle of CNT_CLR
+  from one counted a cycle later, because no port shows when a hit is
+  counted, so the rule that the clear wins is not checked at the top level.
+  In `ch1` a capture has only three or four bursts, so `top_dma_outstanding`
+  checks that all of them are outstanding together and cannot reach the
+  limit of 8 there.
 - Verilator's line coverage counts many combinational blocks only once, when
   they settle at time zero, so such a line counts as run whether or not a
   test ever changes its inputs. Counts also start before the staged reset
@@ -250,21 +283,42 @@ building the top-level testbench for each build.
 - The record packer's beat order is only checked to depth 12, which covers
   about one line and no buffer wrap. The testbenches check the beat order
   against the model. The packer's own concurrent assertions are not part of
-  its proof, because the proof tool reads it with assertions ignored, and the
-  concurrent versions of the detector and packer properties in their proof
-  harnesses are not run by any simulation.
+  its proof, because the proof tool reads it with assertions ignored.
 - The accumulator proof lets the words of a gate come in any order, because
   the gate length is fixed at 768 cycles in the package and a proof cannot
   shorten it. The zone-finder bound is proved with one lemma that names the
   bin serialiser's step count (`step_r`), so the lemma must follow any
-  change of that register. The front end's 3-cycle latency, part of the 9
-  cycles from the gate end to the last tap word that the bound takes, is
-  not proved. The test plan gives what each proof abstracts. The readout
-  proof is bounded at depth 24 on one channel, so its checks at the end of a
-  capture (every masked word written exactly once, every issued burst
-  complete) are never reached there. They run as concurrent assertions in
-  the readout's unit testbench, where captures end, and not in the
-  top-level tests. The two-stream case of the readout is not proved.
+  change of that register, and the front-end and tap-timing proofs name the
+  control registers of the front end, detector and accumulator in the same
+  way. The 9 cycles from the gate end to the last tap word are proved by the
+  tap-timing proof, but it is joined to the zone-finder proof by hand, and
+  both take the sequencer's spacing of shots and of lines as given (929
+  cycles between shots, passes at least a decision apart), which is argued
+  and not proved. The Proofs section of the test plan gives what each proof
+  abstracts and assumes.
+- The readout proof covers the one-channel build only, in which one of the
+  two read streams works. The interleaving of two streams and the order of
+  several channels are checked by the concurrent assertions of the
+  readout's unit testbench, in simulation only and not in the top-level
+  tests. The proof compares the data of one tracked beat through a model of
+  the beat buffer that keeps one slot, and its invariants name 85 signals
+  of the readout through a probe module, so they must follow any change of
+  those signals. The cover of a capture's end fixes every grant,
+  ready and response, so it shows one reachable end and not every kind.
+- Of the 25 faults planted in copies of the RTL for the proofs (test plan,
+  Proofs), 21 end in FAIL with a trace and 4 were not found. The accumulator
+  proof cannot find f06, a readout grant on a busy accumulator bank, because
+  the accumulator proof checks readouts of readable banks only, which the
+  accumulator never uses. The unit's assertion `a_dma_free` checks the grant
+  in simulation instead. Fault f16 (a zone decision taken when either of its
+  two paths is ready) passed a bounded check of the zone-bound proof to step
+  960, because the set still loads once and in time, and the proof does not
+  check the data that the decision uses. The two faults that shorten the
+  gate by one beat (f21, f25) were not found, because their first wrong
+  cycle comes about 775 cycles after the shot, and the bounded checks were
+  stopped for time far short of that. The fault runs have no make target.
+  Their bounded checks were not also run on the unchanged RTL, which passes
+  the same assertions in the proofs themselves.
 - Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
   have two rows each from a later draw. Row m11 is waived on an argument
   about the tap protocol that the equivalence checker could not prove, and
@@ -289,14 +343,12 @@ building the top-level testbench for each build.
 - The zone sets of the channels and the lanes' busy flag have no user inside
   the block. The top-level testbench watches the zone sets (verification
   access) and the lane testbench the busy flag.
-- The top-level testbench compares counters only when the block is idle,
-  knows the moment of an apply to within a few cycles, and does not check a
-  counter clear or an interrupt clear that collides with its event, nor an
-  update written in the apply cycle. These are covered at unit level by the
-  register testbench.
+- The top-level testbench compares counters only when the block is idle.
+  Outside `top_write_in_apply` it knows the moment of an apply to within a
+  few cycles, and no top-level test writes UPDATE in the apply cycle, which
+  the register testbench drives at unit level.
 - While a channel waits for its lane, its fine-histogram read port shows the
   reads of the channel being ranged. The reads are harmless, but they let a
   read-coverage check pass on reads meant for another channel.
-- Every test runs at one seed per build and simulator in `make test`. The
-  model's own self-checks (`dv/model/test_model.py`) are not part of
-  `make ci`.
+- Every test runs at one seed per build and simulator in `make test`. Other
+  seeds are run by hand with `SEED`, and `make ci` runs none of them.
