@@ -19,10 +19,10 @@ export SDC_FILE = $(CLM_ROOT)/syn/clm_top.sdc
 
 # Macros
 # The register file's abstract leaves M4 open in a 0.1 um lane along each
-# long edge, right beside its supply rails, and the router drops its pin
-# vias there, where they short to the rails. We read a copy whose M4
-# obstruction covers the whole macro, as the RAM's abstract does. It is
-# written to the flow's work folder when the config is read.
+# long edge, right beside its supply rails. Depending on the placement, the
+# router drops pin vias there, where they short to the rails. We read a
+# copy whose M4 obstruction covers the whole macro, as the RAM's abstract
+# does. It is written to the flow's work folder when the config is read.
 CLM_PLATFORM_LEF = $(FLOW_HOME)/platforms/$(PLATFORM)/lef
 CLM_REGFILE_LEF := $(shell python3 $(CLM_ROOT)/syn/cover_lef.py --layer M4 \
   $(CLM_PLATFORM_LEF)/fakeregfile_128x64.lef \
