@@ -150,23 +150,25 @@ report, a crash or a time-out fails it.
 The flow reads the register file through a copy of its abstract. The
 platform's `fakeregfile_128x64` obstructs M4 only from 0.1 um inside each
 long edge, while its supply rails on M4 start 0.048 um inside the pin edge,
-level with some of the signal pins. The router placed its pin vias in that
-open lane, where they shorted to the rails and broke the M4 and V4 spacing
-rules along the pin edge of both register files. `syn/config.mk` therefore
-has `syn/cover_lef.py` write a copy into the flow's work folder whose M4
-obstruction covers the whole macro, as the RAM's abstract does. The copy
-only takes routing room away. The routed layout of `make pnr` was also read
-back once with the platform's own abstract, outside the make targets, and
-the router's check found no violation there either.
+level with some of the signal pins. Whether the router keeps its pin vias
+out of that open lane depends on where the macros are placed. With an
+earlier netlist of the block it did not, and the vias shorted to the rails
+and broke the M4 and V4 spacing rules along the pin edges of both register
+files. `syn/config.mk` therefore has `syn/cover_lef.py` write a copy into
+the flow's work folder whose M4 obstruction covers the whole macro, as the
+RAM's abstract does. The copy only takes routing room away. The routed
+layout of `make pnr` was also read back once with the platform's own
+abstract, outside the make targets, and the router's check found no
+violation there either.
 
 We lay out the block whole at four channels, the size the requirements ask
 for. At 247k cells it is far past the 40,000 at which a block may be taken
-unit by unit or at a reduced size, but `make pnr` takes it whole in about
-25 minutes on three cores of a busy machine, so there was no need to split
-it. The 16-channel default build is synthesized and timed only
-(`make synth-full`). `make pnr` runs outside the per-landing CI, because of
-its run time and its 3.5 GB of memory. The port delays of the SDC are our
-assumption of the integration, and the file gives the reasons.
+unit by unit or at a reduced size, but `make pnr` takes it whole in 5 to 25
+minutes on three cores, depending on the machine's other load, so there was
+no need to split it. The 16-channel default build is synthesized and timed
+only (`make synth-full`). `make pnr` runs outside the per-landing CI,
+because of its run time and its 3.5 GB of memory. The port delays of the
+SDC are our assumption of the integration, and the file gives the reasons.
 
 ## Measured results
 
@@ -205,7 +207,7 @@ seed per test.
 | Hold at the fast corner after synthesis, ch4 | reported | -3.5 ps, TNS -456 ps (ideal clock, no wires, before the layout's hold repair) | `make synth` |
 | Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +9 ps estimated, +198 ps ideal clock, 52k cells | `make synth-run-clm_stat-ch32` |
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.3 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
-| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 276,807 nets routed, no router DRC violation, setup +351.8 ps (WC) and +954.1 ps (BC), hold +34.7 ps (WC) and +5.4 ps (BC), each of the 878 ports with a minimum and a maximum delay | `make pnr` |
+| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 275,649 nets routed, no router DRC violation, setup +556.2 ps (WC) and +1,050.5 ps (BC), hold +40.5 ps (WC) and +7.5 ps (BC), each of the 878 ports with a minimum and a maximum delay | `make pnr` |
 | Routed netlist against the RTL, ch4 | proof | proved equivalent, with the 10 macros compared at their pins and an x of the RTL taken as any value | `make eqcheck` |
 | Synthesized netlist, ch4 | `top_line` passes | fails to compile, because the statistics checks of the top-level testbench reach into the design (see the known issues) | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
@@ -222,17 +224,19 @@ covers) of wall time.
 
 ## Known issues
 
-- The layout passes only with the covered copy of the register file's
-  abstract (see Layout). With the platform's own abstract the router ends
-  with 68 DRC violations on M4, V4 and M5 (spacing, end-of-line and
-  shorts), all at the pin edges of the two register files, and the shorts
-  stop the final report in extraction. Neither a macro halo of 4 um with a
-  placement density of 0.55 (378 violations) nor ports kept six tracks
-  apart on the die's edge (68 violations) cleared them, each counted by the
-  router in the flow of `make pnr` with only those settings changed. A real
+- The covered abstract of the register file is our own repair of the
+  platform's. With the platform's abstract an earlier netlist of the block
+  ended with 68 router DRC violations on M4, V4 and M5 (spacing,
+  end-of-line and shorts), all at the pin edges of the two register files,
+  and the shorts stopped the final report in extraction. Neither a macro
+  halo of 4 um with a placement density of 0.55 (378 violations) nor ports
+  kept six tracks apart on the die's edge (68 violations) cleared them,
+  each counted by the router in the flow of `make pnr` with only those
+  settings changed. The current netlist has its register files placed
+  elsewhere and routes with no violation with either abstract. A real
   register file that replaces the fake one must be checked for the same pin
   access.
-- Hold at the fast corner is met by 5.4 ps only, so a change of the clock
+- Hold at the fast corner is met by 7.5 ps only, so a change of the clock
   tree or of the extraction can turn it negative.
 - `make netlist-test` stops at compile, because the statistics checks in
   `dv/top/tb_top_stat.svh` count zone loads through `u_dut.zone_load`,
@@ -251,9 +255,8 @@ covers) of wall time.
   ranging lane, which synthesis had built as a slow ripple adder.
 - The port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
   50 ps minimum at the inputs, -20 ps at the outputs) are our own
-  assumption of the integration. In the layout the worst setup path is
-  the APB read from `i_paddr` to `o_prdata`, which has no register, so its
-  margin rests on that assumption.
+  assumption of the integration. The APB read from `i_paddr` to
+  `o_prdata` has no register, so its margin rests on that assumption.
 - The netlist test checks the ports alone (records, register reads and
   the laser), because the netlist keeps none of the internal access points
   of the verification access table. Only `top_line` runs on the netlist.
