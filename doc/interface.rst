@@ -403,9 +403,14 @@ lines after the captured one opens on that channel. If that happens before
 every word of a masked channel has been read from the bank, the capture
 stops the same way with ``OVERRUN``, and ``DMA_ADDR`` holds the base of that
 channel's region, ``DMA_BASE + 768 * c`` (the lowest such channel when
-several are lost in one cycle). The first fault of a capture decides
-``ERR`` and ``DMA_ADDR``, and an error response wins over an overrun seen in
-the same cycle. Data not yet issued when a capture stops is dropped, and
+several are lost in one cycle). The bank's words are overwritten only once
+the accumulator takes the gate's first beat, so the readout sees the
+reclaim 8 cycles after cycle ``G >> 3``, the cycle in which that gate opens
+(Range gate). The first fault that the readout sees decides ``ERR`` and
+``DMA_ADDR``, and an error response wins over an overrun seen in the same
+cycle. For example, with the gate opening in cycle 1000, an error response
+handshaken in cycle 1008 or earlier decides the status, and one in cycle
+1009 or later leaves it to the overrun. Data not yet issued when a capture stops is dropped, and
 regions that were not completely written hold whatever was there before
 or a part of the new data.
 
@@ -594,7 +599,7 @@ ARM with DMA_MASK of zero                         No transfer. DONE with ERR 0 r
 ARM in the cycle a channel's bank completes       The captured line is chosen by its last coarse shot, so the bank completing changes nothing.
 DMA_BASE or DMA_MASK written during a capture     The capture keeps the values taken at its arm.
 DMA_STATUS read in the cycle it changes           The read returns the value before the change.
-Error response and overrun in the same cycle      The error response decides ERR and DMA_ADDR.
+Error response and overrun in the same cycle      The error response decides ERR and DMA_ADDR. The readout sees the overrun 8 cycles after the reclaiming gate opens.
 Accumulator and readout on one coarse bank        The accumulator wins, and the readout waits for a free cycle.
 STAT_PERIOD written                               The period restarts. From the cycle after the access phase the line count and the period counts are zero, and a line written in that cycle counts in the new period. A line written in the access phase itself belongs to the old period, so it is dropped with it unless it completes it.
 Period end in the cycle of a snapshot read        The read returns the old snapshot.
