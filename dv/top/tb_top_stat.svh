@@ -216,12 +216,15 @@ always @(negedge clk) begin
       stat_zone_cycle[c] = -1;
     end
   end else if (stat_on) begin
+    // The netlist test sees the ports only, and runs no statistics test
+`ifndef CLM_TB_PORTS_ONLY
     for (int c = 0; c < NUM_CH; c++) begin
       if (u_dut.zone_load[c] === 1'b1) begin
         stat_zone_loads[c]++;
         stat_zone_cycle[c] = cycle;
       end
     end
+`endif
     while (stat_streamed < sb.lines_since_reset) begin
       clm_tb_line line;
       if (stat_streamed >= stat_fired.size()) begin
