@@ -343,9 +343,6 @@ covers) of wall time.
   is not seen at the ports. The collisions of a period end with a read, a
   restart or an alarm clear are driven at their exact cycle in the unit
   testbench only.
-- The zone sets of the channels and the lanes' busy flag have no user inside
-  the block. The top-level testbench watches the zone sets (verification
-  access) and the lane testbench the busy flag.
 - The top-level testbench compares counters only when the block is idle.
   Outside `top_write_in_apply` it knows the moment of an apply to within a
   few cycles, and no top-level test writes UPDATE in the apply cycle, which
