@@ -209,7 +209,7 @@ seed per test.
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.3 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
 | Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 275,649 nets routed, no router DRC violation, setup +556.2 ps (WC) and +1,050.5 ps (BC), hold +40.5 ps (WC) and +7.5 ps (BC), each of the 878 ports with a minimum and a maximum delay | `make pnr` |
 | Routed netlist against the RTL, ch4 | proof | proved equivalent, with the 10 macros compared at their pins and an x of the RTL taken as any value | `make eqcheck` |
-| Synthesized netlist, ch4 | `top_line` passes | fails to compile, because the statistics checks of the top-level testbench reach into the design (see the known issues) | `make netlist-test` |
+| Synthesized netlist, ch4 | `top_line` passes | passed, 16 record beats of two lines checked against the model, from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
 `make ci` makes 974 test runs (55 tests, all but one in every build, in
@@ -238,11 +238,6 @@ covers) of wall time.
   access.
 - Hold at the fast corner is met by 7.5 ps only, so a change of the clock
   tree or of the extraction can turn it negative.
-- `make netlist-test` stops at compile, because the statistics checks in
-  `dv/top/tb_top_stat.svh` count zone loads through `u_dut.zone_load`,
-  which the netlist does not have, and `CLM_TB_PORTS_ONLY` does not leave
-  them out. The testbench must count them from the ports, or skip the
-  count, under that macro.
 - The layout is made at four channels only. The 16-channel default build
   is synthesized and timed but not laid out, and its hold after synthesis
   is short by 14.0 ps (TNS -617 ps) with ideal clocks, which the layout's
