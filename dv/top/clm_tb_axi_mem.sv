@@ -34,6 +34,7 @@ module clm_tb_axi_mem
     logic [AXI_ADDR_W-1:0] addr;
     int beats;
     int channel;
+    int number;
     logic [1:0] resp;
     bit accepted = 0;
     int received = 0;
@@ -50,6 +51,13 @@ module clm_tb_axi_mem
   logic [1:0] error_resp = RESP_OKAY;
   logic [AXI_ADDR_W-1:0] error_addr = '0;
   longint hold_last_until = -1;
+  // Stall window, responses held back to a cycle, error by burst number,
+  // and a limit on the bursts taken (AW and W) in a capture
+  longint stall_from = -1;
+  longint stall_until = -1;
+  longint hold_until = -1;
+  int error_number = -1;
+  int accept_limit = -1;
 
   logic [7:0] mem[bit [AXI_ADDR_W-1:0]];
 
@@ -62,6 +70,8 @@ module clm_tb_axi_mem
   int beats_left[NUM_CH];
   int beats_written[NUM_CH];
   bit started[NUM_CH];
+  longint written_cycle[NUM_CH];
+  int accepted = 0;
 
   // Capture results
   int offers = 0;
@@ -125,6 +135,10 @@ module clm_tb_axi_mem
     return mem.exists(addr) ? mem[addr] : 8'hxx;
   endfunction
 
+  function bit has_byte(logic [AXI_ADDR_W-1:0] addr);
+    return mem.exists(addr);
+  endfunction
+
   // Beats of the next burst of a region, by the cutting rule
   function int rule_beats(logic [AXI_ADDR_W-1:0] addr, int left);
     int to_page;
@@ -146,6 +160,7 @@ module clm_tb_axi_mem
       next_addr[c] = base + AXI_ADDR_W'(DMA_CH_BYTES * c);
       beats_left[c] = mask[c] ? CH_BEATS : 0;
       beats_written[c] = 0;
+      written_cycle[c] = -1;
       started[c] = 0;
       addr = next_addr[c];
       left = beats_left[c];
@@ -158,6 +173,7 @@ module clm_tb_axi_mem
       end
     end
     offers = 0;
+    accepted = 0;
     responses = 0;
     splits = 0;
     offer_cycles.delete();
@@ -281,7 +297,10 @@ module clm_tb_axi_mem
     if (!in_region(addr)) fail($sformatf("beat written at %08h, outside the masked regions", addr));
     if (burst.resp == RESP_OKAY)
       for (int k = 0; k < BEAT_BYTES; k++) mem[addr+AXI_ADDR_W'(k)] = i_wdata[8*k+:8];
-    if (burst.channel >= 0) beats_written[burst.channel]++;
+    if (burst.channel >= 0) begin
+      beats_written[burst.channel]++;
+      if (beats_written[burst.channel] == CH_BEATS) written_cycle[burst.channel] = i_cycle;
+    end
     burst.received++;
     if (burst.received == burst.beats) w_index++;
     mid_burst = burst.received != burst.beats;
@@ -299,6 +318,14 @@ module clm_tb_axi_mem
       first_error = burst.resp;
       first_error_addr = burst.addr;
     end
+  endfunction
+
+  function bit stall_now();
+    return stalled || (i_cycle >= stall_from && i_cycle < stall_until);
+  endfunction
+
+  function bit below_limit(int number);
+    return accept_limit < 0 || number < accept_limit;
   endfunction
 
   function bit chance(real percent);
@@ -334,12 +361,13 @@ module clm_tb_axi_mem
       // response and an address in the same cycle leave the count unchanged.
       if (response_taken) o_bvalid = 1'b0;
       response_taken = 0;
-      if (!o_bvalid && !stalled && flight.size() != 0 && flight[0].complete_cycle >= 0) begin
+      if (!o_bvalid && !stall_now() && flight.size() != 0 && flight[0].complete_cycle >= 0) begin
         if (flight[0].response_cycle < 0)
           flight[0].response_cycle = flight[0].complete_cycle + $urandom_range(b_min, b_max);
         // The last response of a capture can be held to a chosen cycle
         if (i_cycle >= flight[0].response_cycle &&
-            (stopped || responses != bursts_expected - 1 || i_cycle >= hold_last_until)) begin
+            (stopped || responses != bursts_expected - 1 || i_cycle >= hold_last_until) &&
+            i_cycle >= hold_until) begin
           o_bvalid = 1'b1;
           o_bresp  = flight[0].resp;
         end
@@ -350,7 +378,7 @@ module clm_tb_axi_mem
       end
 
       // Write address
-      o_awready = !stalled && chance(aw_percent);
+      o_awready = !stall_now() && below_limit(accepted) && chance(aw_percent);
       if (i_awvalid === 1'b1) begin
         if (aw_held) begin
           if (i_awaddr !== held_awaddr || i_awlen !== held_awlen || i_awsize !== held_awsize ||
@@ -363,9 +391,11 @@ module clm_tb_axi_mem
           burst.addr = i_awaddr;
           burst.beats = int'(i_awlen) + 1;
           burst.channel = -1;
+          burst.number = offers;
           check_offer(burst);
           burst.resp = RESP_OKAY;
-          if (error_resp != RESP_OKAY && error_addr - burst.addr < AXI_ADDR_W'(BEAT_BYTES * burst.beats))
+          if (error_resp != RESP_OKAY && (error_number >= 0 ? burst.number == error_number :
+              error_addr - burst.addr < AXI_ADDR_W'(BEAT_BYTES * burst.beats)))
             burst.resp = error_resp;
           flight.push_back(burst);
           aw_waiting = burst;
@@ -374,6 +404,7 @@ module clm_tb_axi_mem
         end
         if (o_awready) begin
           aw_waiting.accepted = 1;
+          accepted++;
           if (aw_waiting.received == aw_waiting.beats) aw_waiting.complete_cycle = i_cycle;
           aw_waiting = null;
           aw_held = 0;
@@ -398,7 +429,7 @@ module clm_tb_axi_mem
 
       // Write data, taken only once its burst has been offered
       target   = w_index < flight.size() ? flight[w_index] : null;
-      o_wready = !stalled && target != null && chance(w_percent);
+      o_wready = !stall_now() && target != null && below_limit(target.number) && chance(w_percent);
       if (i_wvalid === 1'b1) begin
         if (w_held && (i_wdata !== held_wdata || i_wstrb !== held_wstrb || i_wlast !== held_wlast))
           fail("W payload changed while waiting");
