@@ -692,3 +692,707 @@ task automatic test_dma_reset();
   dma_finish("capture after reset");
   wait_idle();
 endtask
+
+// Rise of o_irq after an arm, with DMA alone enabled
+longint dma_irq_rise = -1;
+logic   dma_irq_before = 1'b0;
+always @(negedge clk) begin
+  if (rst_n !== 1'b1) begin
+    dma_irq_before = 1'b0;
+  end else begin
+    if (irq === 1'b1 && dma_irq_before !== 1'b1 && dma_irq_rise < 0) dma_irq_rise = cycle;
+    dma_irq_before = irq;
+  end
+end
+
+// Cycle in which each channel's bank takes the last tap word of a line
+`ifndef CLM_TB_PORTS_ONLY
+longint dma_complete[NUM_CH][$];
+for (genvar c = 0; c < NUM_CH; c++) begin : g_dma_tap
+  int words = 0;
+  always @(negedge clk) begin
+    if (rst_n !== 1'b1) begin
+      words = 0;
+      dma_complete[c].delete();
+    end else if (u_dut.g_chan[c].u_chan.tap_valid === 1'b1) begin
+      words++;
+      if (words == CH_WORDS) begin
+        dma_complete[c].push_back(cycle);
+        words = 0;
+      end
+    end
+  end
+end
+`endif
+
+// Random draws of a capture
+function automatic logic [AXI_ADDR_W-1:0] dma_draw_base(output string kind);
+  logic [AXI_ADDR_W-1:0] page;
+  page = AXI_ADDR_W'($urandom) & ~AXI_ADDR_W'('hFFF);
+  case ($urandom_range(
+      0, 5
+  ))
+    0: begin
+      kind = "on a 4 KB boundary";
+      return page;
+    end
+    1: begin
+      kind = "just below a 4 KB boundary";
+      return page - AXI_ADDR_W'(16 * $urandom_range(1, 15));
+    end
+    2: begin
+      kind = "across a 4 KB boundary";
+      return page - AXI_ADDR_W'(16 * $urandom_range(16, DMA_BEATS * NUM_CH));
+    end
+    3: begin
+      kind = "wrapping at 2^32";
+      return -AXI_ADDR_W'(16 * $urandom_range(1, DMA_BEATS * NUM_CH));
+    end
+    4: begin
+      kind = "regions ending at 2^32";
+      return -AXI_ADDR_W'(DMA_CH_BYTES * NUM_CH);
+    end
+    default: begin
+      kind = "random";
+      return AXI_ADDR_W'($urandom) & ~AXI_ADDR_W'('hF);
+    end
+  endcase
+endfunction
+
+function automatic logic [NUM_CH-1:0] dma_draw_mask(output string kind);
+  logic [NUM_CH-1:0] mask;
+  case ($urandom_range(
+      0, 4
+  ))
+    0: begin
+      kind = "every channel";
+      mask = '1;
+    end
+    1: begin
+      kind = "one channel";
+      mask = NUM_CH'(1) << $urandom_range(0, NUM_CH - 1);
+    end
+    2: begin
+      kind = "sparse";
+      mask = '0;
+      repeat ($urandom_range(2, 3)) mask[$urandom_range(0, NUM_CH-1)] = 1'b1;
+    end
+    3: begin
+      kind = "top channel";
+      mask = '0;
+      mask[NUM_CH-1] = 1'b1;
+      if ($urandom_range(0, 1)) mask[$urandom_range(0, NUM_CH-1)] = 1'b1;
+    end
+    default: begin
+      kind = "random";
+      mask = NUM_CH'({$urandom, $urandom});
+    end
+  endcase
+  if (mask == '0) mask[$urandom_range(0, NUM_CH-1)] = 1'b1;
+  return mask;
+endfunction
+
+// Memory timing of a capture, with a stall window that starts from the next cycles
+function automatic string dma_draw_memory();
+  u_mem.stall_from  = -1;
+  u_mem.stall_until = -1;
+  case ($urandom_range(
+      0, 5
+  ))
+    0: u_mem.set_ready(100, 100, 1, $urandom_range(1, 4));
+    1:
+    u_mem.set_ready($urandom_range(40, 100), $urandom_range(40, 100), 1, $urandom_range(1, 30));
+    2: u_mem.set_ready($urandom_range(10, 40), $urandom_range(10, 40), 1, $urandom_range(1, 60));
+    3:
+    u_mem.set_ready($urandom_range(50, 100), $urandom_range(50, 100), $urandom_range(1, 100),
+                    $urandom_range(100, 300));
+    default: begin
+      u_mem.set_ready($urandom_range(50, 100), $urandom_range(50, 100), 1, $urandom_range(1, 30));
+      u_mem.stall_from  = cycle + $urandom_range(0, 4000);
+      u_mem.stall_until = u_mem.stall_from + $urandom_range(200, 6000);
+    end
+  endcase
+  return $sformatf(
+      "AWREADY %0.0f%%, WREADY %0.0f%%, response after %0d to %0d cycles, stall %0d to %0d",
+      u_mem.aw_percent,
+      u_mem.w_percent,
+      u_mem.b_min,
+      u_mem.b_max,
+      u_mem.stall_from,
+      u_mem.stall_until
+  );
+endfunction
+
+// Error response on one burst of the capture just armed, drawn by number
+function automatic string dma_draw_error();
+  u_mem.set_error(2'b00, 0);
+  u_mem.error_number = -1;
+  if (u_mem.bursts_expected == 0 || $urandom_range(0, 2) != 0) return "none";
+  u_mem.error_resp   = $urandom_range(0, 1) ? DMA_RESP_SLVERR : DMA_RESP_DECERR;
+  u_mem.error_number = $urandom_range(0, u_mem.bursts_expected - 1);
+  return $sformatf(
+      "%s on burst %0d of %0d",
+      u_mem.error_resp == DMA_RESP_SLVERR ? "SLVERR" : "DECERR",
+      u_mem.error_number,
+      u_mem.bursts_expected
+  );
+endfunction
+
+function automatic void dma_memory_reset_knobs();
+  u_mem.set_error(2'b00, 0);
+  u_mem.error_number = -1;
+  u_mem.stall_from   = -1;
+  u_mem.stall_until  = -1;
+  u_mem.hold_until   = -1;
+  u_mem.accept_limit = -1;
+  u_mem.set_ready(100, 100, 1, 4);
+endfunction
+
+// Bytes that a capture stopped early did write must be the model's
+task automatic dma_check_written(string where, int entry);
+  clm_tb_line line;
+  int wrong;
+  int written;
+  if (entry < 0) begin
+    sb.fail($sformatf("%s: no line fired its last coarse shot after the ARM", where));
+    return;
+  end
+  line = dma_lines[entry];
+  wrong = 0;
+  written = 0;
+  for (int c = 0; c < NUM_CH; c++) begin
+    if (!dma_mask[c]) continue;
+    for (int j = 0; j < DMA_CH_BYTES; j++) begin
+      logic [AXI_ADDR_W-1:0] addr;
+      logic [7:0] expected;
+      logic [7:0] seen;
+      addr = dma_region(c) + AXI_ADDR_W'(j);
+      if (!u_mem.has_byte(addr)) continue;
+      written++;
+      expected = line.chist[c][j/WORD_BINS][BIN_W*(j%WORD_BINS)+:BIN_W];
+      seen = u_mem.read_byte(addr);
+      if (seen !== expected && wrong++ < 4)
+        sb.fail($sformatf(
+                "%s: line %0d channel %0d bin %0d at %08h is %02h, model %02h",
+                where,
+                line.index,
+                c,
+                j,
+                addr,
+                seen,
+                expected
+                ));
+    end
+  end
+  $display("%s: line %0d, %0d bytes written before the stop, %0d wrong", where, line.index,
+           written, wrong);
+endtask
+
+// A masked channel whose bank may have been reclaimed before all of it was
+// read: reclaimed before its last beat was taken. Returns its reclaim cycle.
+function automatic longint dma_maybe_lost(int entry, int c);
+  longint reclaim;
+  if (!dma_mask[c]) return -1;
+  reclaim = dma_reclaim(entry, c);
+  if (reclaim < 0) return -1;
+  if (u_mem.written_cycle[c] >= 0 && u_mem.written_cycle[c] <= reclaim) return -1;
+  return reclaim;
+endfunction
+
+// Outcome of a capture against everything the ports show. An error response
+// taken no later than the first possible loss decides ERR and DMA_ADDR. A
+// possible loss first allows OVERRUN, or the other outcome when the block
+// held the channel.
+task automatic dma_check_outcome(string where, output int outcome);
+  logic [31:0] status;
+  logic [31:0] addr;
+  longint last_busy;
+  longint done_read;
+  longint error_cycle;
+  longint lost_first;
+  int entry;
+  bit error_first;
+  dma_wait_end(where, status, last_busy, done_read);
+  entry = dma_line_after(dma_arm_cycle);
+  u_mem.check_idle(where);
+  apb.read(int'(REG_DMA_ADDR), addr);
+  outcome = int'(status[5:4]);
+
+  error_cycle = u_mem.stopped ? u_mem.error_cycle : -1;
+  lost_first = -1;
+  for (int c = 0; c < NUM_CH; c++) begin
+    longint reclaim;
+    reclaim = dma_maybe_lost(entry, c);
+    if (reclaim >= 0 && (lost_first < 0 || reclaim < lost_first)) lost_first = reclaim;
+  end
+  error_first = error_cycle >= 0 && (lost_first < 0 || error_cycle <= lost_first);
+  $display("%s: ERR %0d, DMA_ADDR %08h, error response in cycle %0d, first possible loss in %0d",
+           where, outcome, addr, error_cycle, lost_first);
+
+  // Outcomes allowed
+  if (error_first && outcome != int'(u_mem.first_error == DMA_RESP_SLVERR ? DMA_SLVERR : DMA_DECERR))
+    sb.fail($sformatf("%s: ERR %0d, the error response came first", where, outcome));
+  if (!error_first && lost_first < 0 && error_cycle < 0 && outcome != int'(DMA_OK))
+    sb.fail($sformatf("%s: ERR %0d with no fault", where, outcome));
+  if (!error_first && lost_first >= 0 && outcome != int'(DMA_OVERRUN) &&
+    outcome != (error_cycle >= 0 ? int'(u_mem.first_error == DMA_RESP_SLVERR ? DMA_SLVERR :
+                                    DMA_DECERR) : int'(DMA_OK)))
+    sb.fail($sformatf("%s: ERR %0d after a possible loss", where, outcome));
+
+  // Each outcome's own checks
+  case (outcome)
+    int'(DMA_OK): begin
+      if (addr !== 0) sb.fail($sformatf("%s: DMA_ADDR %08h after a clean capture", where, addr));
+      if (u_mem.responses != u_mem.bursts_expected)
+        sb.fail(
+            $sformatf(
+            "%s: %0d responses taken of %0d bursts", where, u_mem.responses, u_mem.bursts_expected
+            ));
+      if (u_mem.end_cycle < 0 || done_read <= u_mem.end_cycle || last_busy > u_mem.end_cycle)
+        sb.fail($sformatf(
+                "%s: BUSY read in cycle %0d and DONE in %0d, last response in %0d",
+                where,
+                last_busy,
+                done_read,
+                u_mem.end_cycle
+                ));
+      if (dma_mask != '0) dma_check_image(where, entry);
+    end
+    int'(DMA_OVERRUN): begin
+      int c;
+      dma_check_overrun(where, entry, status, last_busy, done_read, 0);
+      c = int'((addr - dma_base) / DMA_CH_BYTES);
+      if (c < NUM_CH && (addr - dma_base) % DMA_CH_BYTES == 0) begin
+        if (dma_maybe_lost(entry, c) < 0)
+          sb.fail($sformatf("%s: channel %0d reported lost, but it was written in time", where, c
+                  ));
+        else if (error_cycle >= 0 && dma_reclaim(entry, c) >= error_cycle)
+          sb.fail($sformatf(
+                  "%s: channel %0d reclaimed in cycle %0d, the error response came in %0d",
+                  where,
+                  c,
+                  dma_reclaim(
+                      entry, c
+                  ),
+                  error_cycle
+                  ));
+      end
+      dma_check_written(where, entry);
+    end
+    default: begin
+      if (addr !== u_mem.first_error_addr)
+        sb.fail($sformatf(
+                "%s: DMA_ADDR %08h, the first error response was for %08h",
+                where,
+                addr,
+                u_mem.first_error_addr
+                ));
+      if (u_mem.end_cycle < 0 || done_read <= u_mem.end_cycle || last_busy > u_mem.end_cycle)
+        sb.fail($sformatf(
+                "%s: BUSY read in cycle %0d and DONE in %0d, last response in %0d",
+                where,
+                last_busy,
+                done_read,
+                u_mem.end_cycle
+                ));
+      dma_check_written(where, entry);
+    end
+  endcase
+
+  // o_irq rises two cycles after the end
+  if (outcome != int'(DMA_OVERRUN) && u_mem.end_cycle >= 0) begin
+    if (dma_irq_rise != u_mem.end_cycle + 3)
+      sb.fail($sformatf(
+              "%s: o_irq rose in cycle %0d, the capture ended in %0d",
+              where,
+              dma_irq_rise,
+              u_mem.end_cycle + 1
+              ));
+  end else if (dma_irq_rise < last_busy + 3 || dma_irq_rise > done_read + 2) begin
+    sb.fail($sformatf(
+            "%s: o_irq rose in cycle %0d, BUSY read in %0d and DONE in %0d",
+            where,
+            dma_irq_rise,
+            last_busy,
+            done_read
+            ));
+  end
+  dma_irq_clear(where);
+endtask
+
+// ARM with the o_irq rise tracked from it
+task automatic dma_arm_tracked(logic [AXI_ADDR_W-1:0] base, logic [NUM_CH-1:0] mask,
+                               longint at = -1);
+  if (irq !== 1'b0) sb.fail("o_irq high before an ARM");
+  dma_irq_rise = -1;
+  dma_arm(base, mask, 0, at);
+endtask
+
+task automatic test_dma_random();
+  int captures;
+  int outcomes [4];
+  outcomes = '{0, 0, 0, 0};
+  captures = $urandom_range(3, 4);
+  dma_irq_setup();
+  for (int pass = 0; pass < captures; pass++) begin
+    string where;
+    string base_kind;
+    string mask_kind;
+    string memory;
+    string error;
+    string arm_kind;
+    logic [AXI_ADDR_W-1:0] base;
+    logic [NUM_CH-1:0] mask;
+    int lines;
+    int outcome;
+    where = $sformatf("capture %0d", pass);
+
+    // Lines and scene
+    cfg_random_channels();
+    cfg.kc = $urandom_range(1, 2);
+    cfg.kf = $urandom_range(1, 2);
+    cfg.period = $urandom_range(960, 1100);
+    lines = $urandom_range(3, 4);
+    scene_returns($urandom_range(1, ZONES + 1), 4.0 + 16.0 * uniform(), 1.5 + 1.5 * uniform(),
+                  1.0e-4 + 4.0e-3 * uniform());
+
+    // Capture
+    base   = dma_draw_base(base_kind);
+    mask   = dma_draw_mask(mask_kind);
+    memory = dma_draw_memory();
+    $display("%s: %0d lines of KC %0d KF %0d at P %0d, base %08h (%s), mask %0h (%s)", where,
+             lines, cfg.kc, cfg.kf, cfg.period, base, base_kind, mask, mask_kind);
+    $display("%s: memory %s", where, memory);
+
+    case ($urandom_range(
+        0, 3
+    ))
+      0: begin
+        arm_kind = "before the run";
+        dma_arm_tracked(base, mask);
+        error = dma_draw_error();
+        run_lines(lines, 0);
+      end
+      1: begin
+        int wait_cycles;
+        run_lines(lines, 0);
+        wait_cycles = $urandom_range(0, (cfg.kc + cfg.kf) * cfg.period);
+        arm_kind = $sformatf("%0d cycles into the run", wait_cycles);
+        repeat (wait_cycles) @(posedge clk);
+        dma_arm_tracked(base, mask);
+        error = dma_draw_error();
+      end
+      2: begin
+        longint fire;
+        int offset;
+        run_lines(lines, 0);
+        offset = $urandom_range(0, 2) - 1;
+        if (cfg.kc >= 2) begin
+          dma_next_coarse_fire(fire);
+          arm_kind = $sformatf("%0d cycles from the fire of a last coarse shot", offset);
+          dma_arm_tracked(base, mask, fire + offset);
+        end else begin
+          int first;
+          first = dma_coarse_fire.size();
+          while (dma_coarse_fire.size() == first && cycle < watchdog - 10) @(posedge clk);
+          arm_kind = "just after the fire of a last coarse shot";
+          dma_arm_tracked(base, mask);
+        end
+        error = dma_draw_error();
+      end
+      default: begin
+        int first;
+        int wait_cycles;
+        run_lines(lines, 0);
+        first = dma_coarse_fire.size();
+        while ((dma_coarse_fire.size() == first || dma_coarse_fire[first] < 0) &&
+             cycle < watchdog - 10)
+        @(posedge clk);
+        wait_cycles = $urandom_range(0, 700);
+        arm_kind = $sformatf("%0d cycles after the fire of a last coarse shot", wait_cycles);
+        repeat (wait_cycles) @(posedge clk);
+        dma_arm_tracked(base, mask);
+        error = dma_draw_error();
+      end
+    endcase
+    $display("%s: ARM %s, error %s", where, arm_kind, error);
+
+    // Base and mask rewritten during the capture, which keeps its own
+    if ($urandom_range(0, 2) == 0) begin
+      logic [AXI_ADDR_W-1:0] other;
+      other = AXI_ADDR_W'($urandom) & ~AXI_ADDR_W'('hF);
+      $display("%s: DMA_BASE %08h and DMA_MASK %0h written after the ARM", where, other, ~mask);
+      apb.write(int'(REG_DMA_BASE), other);
+      apb.write(int'(REG_DMA_MASK), 32'(~mask));
+      apb.check(int'(REG_DMA_BASE), other);
+    end
+
+    dma_check_outcome(where, outcome);
+    outcomes[outcome]++;
+    dma_memory_reset_knobs();
+    wait_idle();
+  end
+  $display("outcomes: %0d OK, %0d SLVERR, %0d DECERR, %0d OVERRUN", outcomes[0], outcomes[1],
+           outcomes[2], outcomes[3]);
+endtask
+
+// Every channel on one time zero, so that all banks are reclaimed in one cycle
+function automatic void dma_same_t0(int t0);
+  foreach (cfg.t0[c]) cfg.t0[c] = t0;
+endfunction
+
+function automatic int dma_lowest(logic [NUM_CH-1:0] mask);
+  for (int c = 0; c < NUM_CH; c++) if (mask[c]) return c;
+  return -1;
+endfunction
+
+// Captured line of the last ARM, once the line two after it has fired
+task automatic dma_wait_reclaim(output int entry, output longint reclaim);
+  do begin
+    @(negedge clk);
+    entry = dma_line_after(dma_arm_cycle);
+  end while ((entry < 0 || dma_first_pulse.size() < entry + 3) && cycle < watchdog - 10);
+  reclaim = dma_reclaim(entry, dma_lowest(dma_mask));
+endtask
+
+// The memory takes the first burst only, holds its error response to a
+// cycle set against the reclaim of every bank, and takes the rest once the
+// banks are gone
+task automatic test_dma_err_overrun();
+  int offsets[$];
+  offsets = '{-1, 0, 1};
+  offsets.shuffle();
+  dma_irq_setup();
+  foreach (offsets[pass]) begin
+    string where;
+    logic [1:0] resp;
+    int entry;
+    int outcome;
+    int offset;
+    longint reclaim;
+    offset = offsets[pass];
+    where  = $sformatf("error response %0d cycles from the reclaim", offset);
+    cfg_random_channels();
+    cfg.kc = 1;
+    cfg.kf = 1;
+    cfg.period = 960;
+    dma_same_t0($urandom_range(600, 1023));
+    scene_returns(2, 10.0, 2.5, 2.0e-3);
+    dma_memory_reset_knobs();
+    u_mem.set_ready(100, 100, 1, 1);
+    u_mem.accept_limit = 1;
+    u_mem.hold_until = watchdog;
+    resp = $urandom_range(0, 1) ? DMA_RESP_SLVERR : DMA_RESP_DECERR;
+    dma_arm_tracked(dma_random_base(), '1);
+    u_mem.error_resp   = resp;
+    u_mem.error_number = 0;
+    $display("%s: T0 %0d on every channel, %s on the first burst", where, cfg.t0[0],
+             resp == DMA_RESP_SLVERR ? "SLVERR" : "DECERR");
+    run_lines(4, 0);
+
+    dma_wait_reclaim(entry, reclaim);
+    if (u_mem.flight.size() == 0 || u_mem.flight[0].complete_cycle < 0 ||
+      cycle >= reclaim + offset - 1)
+      sb.fail($sformatf(
+              "testbench: first burst not complete in cycle %0d, reclaim in %0d", cycle, reclaim
+              ));
+    u_mem.hold_until = reclaim + offset;
+    while (cycle < reclaim + 32) @(posedge clk);
+    u_mem.accept_limit = -1;
+    if (u_mem.error_cycle != reclaim + offset)
+      sb.fail($sformatf(
+              "testbench: error response in cycle %0d, wanted %0d",
+              u_mem.error_cycle,
+              reclaim + offset
+              ));
+
+    dma_check_outcome(where, outcome);
+    if (offset > 0 && NUM_CH >= 3 && outcome != int'(DMA_OVERRUN))
+      sb.fail($sformatf("%s: ERR %0d, the banks were reclaimed first", where, outcome));
+    dma_memory_reset_knobs();
+    wait_idle();
+  end
+endtask
+
+// Several masked channels lost in one cycle, with the memory stalled from
+// the ARM until every bank of the captured line has been reclaimed
+task automatic test_dma_lost_many();
+  dma_irq_setup();
+  for (int pass = 0; pass < 2; pass++) begin
+    string where;
+    logic [NUM_CH-1:0] mask;
+    logic [31:0] addr;
+    int entry;
+    int outcome;
+    longint reclaim;
+    mask = '1;
+    if (pass == 1 && NUM_CH > 3) begin
+      mask = '0;
+      while ($countones(mask) < 3) mask[$urandom_range(0, NUM_CH-1)] = 1'b1;
+    end
+    where = $sformatf("stalled memory, mask %0h", mask);
+    cfg_random_channels();
+    cfg.kc = 1;
+    cfg.kf = $urandom_range(1, 2);
+    cfg.period = 960;
+    dma_same_t0($urandom_range(0, 1023));
+    scene_returns(2, 10.0, 2.5, 2.0e-3);
+    dma_memory_reset_knobs();
+    u_mem.set_stall(1);
+    dma_arm_tracked(dma_random_base(), mask);
+    run_lines(4, 0);
+
+    dma_wait_reclaim(entry, reclaim);
+    while (cycle < reclaim + 64) @(posedge clk);
+    u_mem.set_ready(100, 100, 1, 8);
+    dma_check_outcome(where, outcome);
+    if ($countones(mask) >= 3 && outcome != int'(DMA_OVERRUN))
+      sb.fail($sformatf("%s: ERR %0d, expected OVERRUN", where, outcome));
+    apb.read(int'(REG_DMA_ADDR), addr);
+    $display("%s: T0 %0d on every channel, DMA_ADDR %08h, channel %0d, lowest masked %0d", where,
+             cfg.t0[0], addr, int'((addr - dma_base) / DMA_CH_BYTES), dma_lowest(mask));
+    dma_memory_reset_knobs();
+    wait_idle();
+  end
+endtask
+
+// Last gate end of a line's first shot on a channel
+function automatic longint dma_gate_end(int entry, int c);
+  return (dma_first_pulse[entry] + dma_lines[entry].cfg.t0[c] + GATE_BINS - 1) >> 3;
+endfunction
+
+// ARM in the cycle a masked channel's bank completes, or one cycle either
+// side. The bank completes long after the line's last coarse shot, so the
+// next line is captured in every case.
+task automatic test_dma_arm_complete();
+`ifdef CLM_TB_PORTS_ONLY
+  sb.fail("top_dma_arm_complete needs the verification access points");
+`else
+  int offsets[$];
+  int c;
+  int first;
+  int done_before;
+  longint delay;
+  offsets = '{-1, 0, 1};
+  offsets.shuffle();
+  cfg_random_channels();
+  cfg.kc = 1;
+  cfg.kf = 1;
+  cfg.period = $urandom_range(960, 1100);
+
+  // Without dither the gate ends of a channel keep one sub-phase, and so
+  // the bank completes the same number of cycles after each.
+  cfg.dither_en = 0;
+  scene_returns(2, 10.0, 2.5, 2.0e-3);
+  dma_irq_setup();
+  dma_memory_reset_knobs();
+  c = $urandom_range(0, NUM_CH - 1);
+  first = dma_first_pulse.size();
+  done_before = dma_complete[c].size();
+  run_lines(7, 0);
+
+  // Completion after the gate end, learnt from the first line
+  while (dma_complete[c].size() == done_before && cycle < watchdog - 10) @(posedge clk);
+  delay = dma_complete[c][done_before] - dma_gate_end(first, c);
+  $display("channel %0d: bank complete %0d cycles after its last coarse gate", c, delay);
+
+  foreach (offsets[pass]) begin
+    string where;
+    int line;
+    int entry;
+    longint target;
+    logic [NUM_CH-1:0] mask;
+    line = first + 1 + 2 * pass;
+    where = $sformatf(
+        "ARM %0d cycles from the completion of channel %0d, line %0d",
+        offsets[pass],
+        c,
+        line - first
+    );
+    while (dma_first_pulse.size() <= line && cycle < watchdog - 10) @(posedge clk);
+    target = dma_gate_end(line, c) + delay + offsets[pass];
+    if (target < cycle + 16)
+      sb.fail($sformatf("testbench: %s: cycle %0d has passed", where, target));
+    mask = dma_random_mask();
+    mask[c] = 1'b1;
+    dma_arm(dma_random_base(), mask, 1, target);
+    dma_finish(where);
+    entry = dma_line_after(dma_arm_cycle);
+    if (entry != line + 1)
+      sb.fail($sformatf("testbench: %s: line %0d captured", where, entry - first));
+    if (dma_complete[c].size() <= done_before + line - first ||
+      dma_complete[c][done_before+line-first] != target - offsets[pass])
+      sb.fail(
+          $sformatf(
+          "testbench: %s: the bank did not complete in cycle %0d", where, target - offsets[pass]
+          ));
+  end
+  wait_idle();
+`endif
+endtask
+
+// Reset while a burst is on the bus, with random memory timing, and a
+// random capture after it
+task automatic test_dma_reset_burst();
+  for (int pass = 0; pass < 2; pass++) begin
+    string where;
+    string base_kind;
+    string mask_kind;
+    string memory;
+    string error;
+    logic [AXI_ADDR_W-1:0] base;
+    logic [NUM_CH-1:0] mask;
+    int cut;
+    int outcome;
+    where = $sformatf("reset %0d", pass);
+    cfg_random_channels();
+    cfg.kc = $urandom_range(1, 2);
+    cfg.kf = $urandom_range(1, 2);
+    cfg.period = $urandom_range(960, 1100);
+    scene_returns(2, 10.0, 2.5, 2.0e-3);
+    dma_irq_setup();
+    dma_memory_reset_knobs();
+    u_mem.set_ready($urandom_range(20, 100), $urandom_range(20, 100), 1, $urandom_range(1, 60));
+    base = dma_draw_base(base_kind);
+    mask = dma_draw_mask(mask_kind);
+    dma_arm_tracked(base, mask);
+    cut = $urandom_range(1, u_mem.bursts_expected);
+    $display(
+        "%s: base %08h (%s), mask %0h (%s), AWREADY %0.0f%% WREADY %0.0f%%, response after %0d to %0d cycles, cut in burst %0d",
+        where, base, base_kind, mask, mask_kind, u_mem.aw_percent, u_mem.w_percent, u_mem.b_min,
+        u_mem.b_max, cut);
+    run_lines(3, 0);
+
+    // Cut in mid-burst
+    do @(negedge clk); while (!(u_mem.mid_burst && u_mem.offers >= cut) && cycle < watchdog - 10);
+    $display("cycle %0d: reset with %0d bursts open, %0d responses taken", cycle,
+             u_mem.flight.size(), u_mem.responses);
+    hold_reset($urandom_range(1, 6));
+    dma_base = '0;
+    dma_mask = '0;
+    apb.check(int'(REG_DMA_STATUS), 0);
+    apb.check(int'(REG_DMA_ADDR), 0);
+    apb.check(int'(REG_DMA_BASE), 0);
+    apb.check(int'(REG_DMA_MASK), 0);
+    apb.check(clm_tb_reg("IRQ_STATUS", 0), 0);
+
+    // A capture after the reset, under new random timing
+    cfg_random_channels();
+    cfg.kc = $urandom_range(1, 2);
+    cfg.kf = $urandom_range(1, 2);
+    cfg.period = $urandom_range(960, 1100);
+    scene_returns(2, 10.0, 2.5, 2.0e-3);
+    dma_irq_setup();
+    base   = dma_draw_base(base_kind);
+    mask   = dma_draw_mask(mask_kind);
+    memory = dma_draw_memory();
+    dma_arm_tracked(base, mask);
+    error = dma_draw_error();
+    $display("%s: then base %08h (%s), mask %0h (%s), memory %s, error %s", where, base,
+             base_kind, mask, mask_kind, memory, error);
+    run_lines(3, 0);
+    dma_check_outcome($sformatf("capture after %s", where), outcome);
+    dma_memory_reset_knobs();
+    wait_idle();
+  end
+endtask
