@@ -95,36 +95,74 @@ bit reads 1 one cycle later, cycle by cycle on ``o_irq``. After an overrun
 the end is only bounded, so the interrupt model leaves the ``DMA`` bit out
 until a read shows ``DONE``.
 
-=================== ================================================================================
-Test                What it shows
-=================== ================================================================================
-top_dma_capture     Several captures over one run with random bases, masks and memory speeds,
-                    each image against the model. An ARM placed in the fire cycle of a last coarse
-                    shot or one cycle either side, an ARM ignored while busy with new base and mask
-                    written, an ARM in the cycle of the last write response (ignored), an ARM with
-                    no channel, and the register fields.
-top_dma_bandwidth   Every channel at KC = KF = 1 and P = 960 into a memory that is always ready.
-                    The capture ends without overrun before the first bank is reclaimed.
-top_dma_overrun     A memory stalled until the captured banks are reclaimed, then a memory ready
-                    in 0.05 % of cycles a channel, each sped up once the captured
-                    banks are reclaimed. ERR, DMA_ADDR, no burst after the reclaim, the end time
-                    and the interrupt, with every record and shot of the run against the model.
-top_dma_error       SLVERR and DECERR on one burst each. No burst after the error, every issued
-                    burst completed, ERR, DMA_ADDR and the interrupt, then a capture without error.
-top_dma_4k          Bases just below a 4 KB boundary and just below 2^32, so that bursts are cut
-                    and addresses wrap.
-top_dma_reset       A reset in mid-burst, an ARM started in the first cycle after reset (no channel
-                    after reset, so DONE in the second cycle after its access phase), then a capture.
-top_dense           Also reads the coarse histograms of the dense line out through the readout.
-=================== ================================================================================
+==================== ================================================================================
+Test                 What it shows
+==================== ================================================================================
+top_dma_capture      Several captures over one run with random bases, masks and memory speeds,
+                     each image against the model. An ARM placed in the fire cycle of a last coarse
+                     shot or one cycle either side, an ARM ignored while busy with new base and mask
+                     written, an ARM in the cycle of the last write response (ignored), an ARM with
+                     no channel, and the register fields.
+top_dma_bandwidth    Every channel at KC = KF = 1 and P = 960 into a memory that is always ready.
+                     The capture ends without overrun before the first bank is reclaimed.
+top_dma_overrun      A memory stalled until the captured banks are reclaimed, then a memory ready
+                     in 0.05 % of cycles a channel, each sped up once the captured
+                     banks are reclaimed. ERR, DMA_ADDR, no burst after the reclaim, the end time
+                     and the interrupt, with every record and shot of the run against the model.
+top_dma_error        SLVERR and DECERR on one burst each. No burst after the error, every issued
+                     burst completed, ERR, DMA_ADDR and the interrupt, then a capture without error.
+top_dma_4k           Bases just below a 4 KB boundary and just below 2^32, so that bursts are cut
+                     and addresses wrap.
+top_dma_reset        A reset in mid-burst, an ARM started in the first cycle after reset (no channel
+                     after reset, so DONE in the second cycle after its access phase), then a capture.
+top_dense            Also reads the coarse histograms of the dense line out through the readout.
+top_dma_random       Three or four captures, each over a run of three or four lines with a scene and
+                     settings of its own. The seed draws the mask (every channel, one, sparse, the
+                     top channel, random), the base (on, just below or across a 4 KB boundary,
+                     wrapping at 2^32, regions that end at 2^32, random), the memory (ready
+                     probabilities of 10 to 100 %, responses after up to 300 cycles, a stall of up
+                     to 6,000 cycles), an error response on one burst in a third of the captures,
+                     where the ARM falls (before the run, at a random point of it, at the fire of a
+                     last coarse shot or one cycle either side, during the last coarse gate), and
+                     new DMA_BASE and DMA_MASK written during a third of the captures. Every draw
+                     is printed.
+top_dma_err_overrun  Every channel on one T0, so that all banks are reclaimed in one cycle. The
+                     memory takes the first burst only and gives its error response one cycle
+                     before the reclaim, in its cycle and one cycle after. The error decides ERR
+                     and DMA_ADDR in the first two cases and OVERRUN in the third (in builds of
+                     three or more channels, as the block may hold one or two whole channels).
+top_dma_lost_many    Every channel on one T0 and a memory stalled from the ARM until the banks are
+                     reclaimed, with every channel and then three or more channels masked. OVERRUN,
+                     DMA_ADDR the base of a masked channel lost in that cycle, no burst after the
+                     reclaim and the end time.
+top_dma_arm_complete ARM in the cycle a masked channel's bank takes its last tap word, and one
+                     cycle either side. The next line is captured in all three cases. The taps
+                     are the verification access points, so the ARM can be placed to the cycle.
+top_dma_reset_burst  A reset while a burst is on the bus, at a drawn burst, under random memory
+                     timing. The readout registers and IRQ_STATUS read their reset values, and a
+                     random capture follows.
+==================== ================================================================================
+
+The random test judges a capture from what the ports show. A channel
+counts as possibly lost when its bank is reclaimed before the memory has
+taken its last beat, because the block may hold part of a channel inside.
+An error response taken no later than the first possible loss must decide
+``ERR`` and ``DMA_ADDR``. After a possible loss, ``OVERRUN`` is accepted with
+the overrun checks below, and so is the outcome the capture would have had
+without the loss. A clean capture is compared byte by byte, and a stopped one
+on every byte it did write. ``o_irq`` must rise two cycles after the end,
+exactly when the end follows a write response and within the polling bounds
+after an overrun.
 
 Two readings of the specification are built into these checks. The pair
 rule is checked as "a channel starts only when every lower masked channel
 has started, except possibly its partner, and at most two channels have
 bursts left to issue". A capture stopped by an overrun with no burst
-outstanding must end within 8 cycles of the reclaim. The lowest channel
-rule of a multi-channel overrun is not checked, because the testbench cannot
-see which channels were completely read. In builds with one or two channels
+outstanding must end within 8 cycles of the reclaim. The reclaim is the
+cycle in which the gate opens. The rule that the lowest of several channels
+lost in one cycle gives ``DMA_ADDR`` is checked only as "a masked channel
+lost in that cycle", because the testbench cannot see which channels were
+completely read. In builds with one or two channels
 the stalled pass of ``top_dma_overrun`` also accepts a capture without
 overrun, because the block may hold a whole channel.
 
