@@ -290,9 +290,9 @@ covers) of wall time.
 - An error response taken one cycle after a masked channel's bank is
   reclaimed still decides `ERR` and `DMA_ADDR`, where the specification
   gives `OVERRUN` to the earlier fault. `top_dma_err_overrun` fails on this
-  in the default, ch4 and ch32 builds and is listed as a known failure in
-  every build of three or more channels. With one channel the block may hold
-  the whole channel, so the test accepts either outcome there.
+  in every build of three or more channels and is listed as a known failure.
+  With one channel the block may hold the whole channel, so the test accepts
+  either outcome there.
 - The rule that the lowest of several channels lost in one cycle gives
   `DMA_ADDR` is checked only as "a masked channel lost in that cycle"
   (`top_dma_lost_many`), because the ports do not show which channels the
@@ -303,10 +303,10 @@ covers) of wall time.
   seen at the ports. In builds of one or two channels the stalled pass of
   `top_dma_overrun` also accepts a capture that ends without an overrun,
   because the block may hold a whole channel.
-- The readout tests `top_dma_random`, `top_dma_err_overrun`,
-  `top_dma_lost_many`, `top_dma_arm_complete` and `top_dma_reset_burst`
-  have run only in the default, ch1, ch4 and ch32 builds, in both
-  simulators, each at one seed.
+- `top_dma_reset_burst` holds reset for at least four cycles. With a
+  shorter reset the testbench reads a channel's access points before the
+  staged reset has reached them, and the scoreboard fails on a fine
+  histogram that belongs to no line.
 - The statistics interrupt bit is compared at the top level only at settled
   times, because the cycle in which a line is written into the output FIFO
   is not seen at the ports. The collisions of a period end with a read, a
