@@ -101,6 +101,16 @@ function automatic longint dma_reclaim(int entry, int c);
   return (dma_first_pulse[entry+2] + dma_lines[entry+2].cfg.t0[c]) >> 3;
 endfunction
 
+// Cycle in which the readout sees that reclaim, which orders it against an
+// error response
+localparam int DMA_RECLAIM_SEEN = 8;
+
+function automatic longint dma_reclaim_seen(int entry, int c);
+  longint reclaim;
+  reclaim = dma_reclaim(entry, c);
+  return reclaim < 0 ? -1 : reclaim + DMA_RECLAIM_SEEN;
+endfunction
+
 function automatic logic [AXI_ADDR_W-1:0] dma_region(int c);
   return dma_base + AXI_ADDR_W'(DMA_CH_BYTES * c);
 endfunction
@@ -893,7 +903,7 @@ endtask
 function automatic longint dma_maybe_lost(int entry, int c);
   longint reclaim;
   if (!dma_mask[c]) return -1;
-  reclaim = dma_reclaim(entry, c);
+  reclaim = dma_reclaim_seen(entry, c);
   if (reclaim < 0) return -1;
   if (u_mem.written_cycle[c] >= 0 && u_mem.written_cycle[c] <= reclaim) return -1;
   return reclaim;
@@ -966,12 +976,12 @@ task automatic dma_check_outcome(string where, output int outcome);
         if (dma_maybe_lost(entry, c) < 0)
           sb.fail($sformatf("%s: channel %0d reported lost, but it was written in time", where, c
                   ));
-        else if (error_cycle >= 0 && dma_reclaim(entry, c) >= error_cycle)
+        else if (error_cycle >= 0 && dma_reclaim_seen(entry, c) >= error_cycle)
           sb.fail($sformatf(
-                  "%s: channel %0d reclaimed in cycle %0d, the error response came in %0d",
+                  "%s: channel %0d reclaim seen in cycle %0d, the error response came in %0d",
                   where,
                   c,
-                  dma_reclaim(
+                  dma_reclaim_seen(
                       entry, c
                   ),
                   error_cycle
@@ -1156,8 +1166,8 @@ task automatic dma_wait_reclaim(output int entry, output longint reclaim);
 endtask
 
 // The memory takes the first burst only, holds its error response to a
-// cycle set against the reclaim of every bank, and takes the rest once the
-// banks are gone
+// cycle set against the cycle in which the readout sees the reclaim of every
+// bank, and takes the rest once the banks are gone
 task automatic test_dma_err_overrun();
   int offsets[$];
   offsets = '{-1, 0, 1};
@@ -1171,7 +1181,7 @@ task automatic test_dma_err_overrun();
     int offset;
     longint reclaim;
     offset = offsets[pass];
-    where  = $sformatf("error response %0d cycles from the reclaim", offset);
+    where  = $sformatf("error response %0d cycles from the reclaim seen", offset);
     cfg_random_channels();
     cfg.kc = 1;
     cfg.kf = 1;
@@ -1191,6 +1201,7 @@ task automatic test_dma_err_overrun();
     run_lines(4, 0);
 
     dma_wait_reclaim(entry, reclaim);
+    reclaim = dma_reclaim_seen(entry, dma_lowest(dma_mask));
     if (u_mem.flight.size() == 0 || u_mem.flight[0].complete_cycle < 0 ||
       cycle >= reclaim + offset - 1)
       sb.fail($sformatf(
