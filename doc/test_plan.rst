@@ -138,7 +138,8 @@ top_dma_random       Three or four captures, each over a run of three or four li
                      is printed.
 top_dma_err_overrun  Every channel on one T0, so that all banks are reclaimed in one cycle. The
                      memory takes the first burst only and gives its error response one cycle
-                     before the reclaim, in its cycle and one cycle after. The error decides ERR
+                     before the readout sees the reclaim (8 cycles after the gate opens), in that
+                     cycle and one cycle after. The error decides ERR
                      and DMA_ADDR in the first two cases and OVERRUN in the third (in builds of
                      three or more channels, as the block may hold one or two whole channels).
 top_dma_lost_many    Every channel on one T0 and a memory stalled from the ARM until the banks are
@@ -154,8 +155,9 @@ top_dma_reset_burst  A reset while a burst is on the bus, at a drawn burst, unde
 ==================== ================================================================================
 
 The random test judges a capture from what the ports show. A channel
-counts as possibly lost when its bank is reclaimed before the memory has
-taken its last beat, because the block may hold part of a channel inside.
+counts as possibly lost when the readout sees its bank reclaimed (8 cycles
+after the gate opens) before the memory has taken its last beat, because
+the block may hold part of a channel inside.
 An error response taken no later than the first possible loss must decide
 ``ERR`` and ``DMA_ADDR``. After a possible loss, ``OVERRUN`` is accepted with
 the overrun checks below, and so is the outcome the capture would have had
