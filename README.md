@@ -308,6 +308,12 @@ covers) of wall time.
   of the readout through a probe module, so they must follow any change of
   those signals. The cover of a capture's end fixes every grant,
   ready and response, so it shows one reachable end and not every kind.
+- The concurrent checks bound to the coincidence detector and the record
+  packer (`dv/sva/clm_coinc_sva.sv`, `dv/sva/clm_out_sva.sv`) keep their
+  own copies of the reference models that the proof harnesses of those
+  units use, and the front-end and tap-timing proofs share a block of
+  environment code by copy. One module each should serve both sides, as
+  `dv/sva/clm_dma_track.sv` does for the readout.
 - Of the 25 faults planted in copies of the RTL for the proofs (test plan,
   Proofs), 21 end in FAIL with a trace and 4 were not found. The accumulator
   proof cannot find f06, a readout grant on a busy accumulator bank, because
