@@ -134,7 +134,7 @@ A test passes only if the simulator exits with 0 and its log holds
 per test, build and simulator, and closes with the line `N passed, N failed`.
 Known failures are listed in `dv/known_failures.txt`. They still run and are
 reported as XFAIL, and a listed test that passes fails the run, so the list
-stays current. The list is empty today.
+stays current. It holds one run today.
 
 ## Layout
 
@@ -217,15 +217,12 @@ seed per test.
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 record beats of two lines checked against the model, from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
-`make ci` makes 974 test runs (55 tests, all but one in every build, in
-both simulators), the coverage run, thirteen proofs and 40 planted faults.
-The whole of `make ci`, before the four collision and outstanding-limit
-tests and the readout proof's induction, took 89 minutes on eight cores
-that were at load averages of 30 to 90 with other jobs, 72 of them in the
-test runs. The three jobs of the readout proof, run alone under
-`make formal` on the same cores at load averages of about 30 and 60, took
-104 s and 316 s (the induction), 24 s and 55 s, and 99 s and 185 s (the two
-covers) of wall time.
+`make ci` makes 1,082 test runs (61 tests, all but one in every build, in
+both simulators), the coverage run, the reference models' own checks,
+thirteen proofs and 40 planted faults. A whole `.ci/run` on a clean clone
+took 67 minutes (4,042 s) on eight cores with no other job, 43 minutes of
+it in the test runs. In that run 1,081 runs passed and `top_stat_random`
+failed in ch1 in the simulator, which is now listed as a known failure.
 
 ## Known issues
 
@@ -371,5 +368,11 @@ covers) of wall time.
 - While a channel waits for its lane, its fine-histogram read port shows the
   reads of the channel being ranged. The reads are harmless, but they let a
   read-coverage check pass on reads meant for another channel.
+- `top_stat_random` fails in ch1 in the simulator at its seed, on its own
+  check that the drawn scenes gave at least one valid echo without SAT:
+  with one channel every valid echo of that seed's scenes saturated. Every
+  check of the design in that run passed. The scene draw should place one
+  unsaturated return on purpose. The run is listed in
+  `dv/known_failures.txt`, so CI expects it to fail.
 - Every test runs at one seed per build and simulator in `make test`. Other
   seeds are run by hand with `SEED`, and `make ci` runs none of them.
