@@ -12,6 +12,9 @@
 `ifndef CLM_ZONES
 `define CLM_ZONES 2
 `endif
+`ifndef CLM_ROWS
+`define CLM_ROWS 4
+`endif
 
 package clm_pkg;
 
@@ -20,6 +23,7 @@ package clm_pkg;
   localparam int unsigned SPADS = `CLM_SPADS;
   localparam int unsigned WIN_MAX = `CLM_WIN_MAX;
   localparam int unsigned ZONES = `CLM_ZONES;
+  localparam int unsigned ROWS = `CLM_ROWS;
 
   // Time base
   localparam int unsigned SUB = 8;
@@ -41,12 +45,22 @@ package clm_pkg;
   localparam int unsigned ZONE_W = (ZONES > 1) ? $clog2(ZONES) : 1;
   localparam int unsigned SINGLES_W = $clog2(SPADS * SUB + 1);
 
+  // Flash mode
+  // Rows travel in a two-bit field in every build, so the record and the
+  // descriptors keep one layout. ROW_BITS is zero when ROWS is 1.
+  localparam int unsigned ROW_W = 2;
+  localparam int unsigned ROW_BITS = $clog2(ROWS);
+  localparam int unsigned PIXELS = ROWS * NUM_CH;
+  localparam int unsigned PIX_W = (PIXELS > 1) ? $clog2(PIXELS) : 1;
+  localparam int unsigned SETTLE_W = 8;
+
   // Coarse histogram
   localparam int unsigned BIN_W = 8;
   localparam int unsigned WORD_BINS = 8;
   localparam int unsigned WORD_W = WORD_BINS * BIN_W;
   localparam int unsigned CH_WORDS = GATE_CYCLES / WORD_BINS;
   localparam int unsigned CH_ADDR_W = 7;
+  localparam int unsigned BANK_ADDR_W = CH_ADDR_W + ROW_BITS;
   localparam int unsigned WORD_SUM_W = 11;
   localparam int unsigned TOTAL_W = 18;
 
@@ -67,7 +81,7 @@ package clm_pkg;
   localparam int unsigned RANGE_W = 22;
   localparam int unsigned RANGE_FRAC = 8;
   localparam int unsigned WIDTH_W = 7;
-  localparam int unsigned CONF_W = 8;
+  localparam int unsigned CONF_W = 7;
   localparam int unsigned WALK_ENTRIES = 32;
   localparam int unsigned WALK_W = 16;
   localparam int unsigned CAL_W = 16;
@@ -75,8 +89,9 @@ package clm_pkg;
   // Output
   localparam int unsigned BEAT_W = 64;
   localparam int unsigned LINE_BEATS = NUM_CH * ZONES;
-  localparam int unsigned FIFO_BEATS = 2 * LINE_BEATS;
-  localparam int unsigned CREDIT_W = $clog2(2 * NUM_CH + 1);
+  localparam int unsigned FLASH_BEATS = PIXELS * ZONES;
+  localparam int unsigned FIFO_BEATS = 2 * FLASH_BEATS;
+  localparam int unsigned CREDIT_W = $clog2(2 * PIXELS + 1);
 
   // Register interface
   localparam int unsigned APB_ADDR_W = 12;
@@ -113,14 +128,15 @@ package clm_pkg;
   } dma_status_t;
 
   // Statistics
-  // A period holds at most 65535 lines of 510 shots. Singles can then reach
-  // 65535 x 510 x 768 x 16 x 8 and accepts 65535 x 510 x 768.
+  // A period holds at most 65535 lines of 510 shots per pixel. Singles can
+  // then reach 65535 x 510 x ROWS x 768 x 16 x 8 and accepts
+  // 65535 x 510 x ROWS x 768, so a flash line needs ROW_BITS more.
   localparam int unsigned STAT_PERIOD_W = 16;
   localparam int unsigned STAT_THR_W = 16;
-  localparam int unsigned STAT_SINGLES_W = 42;
-  localparam int unsigned STAT_ACCEPTS_W = 35;
-  localparam int unsigned STAT_NORET_W = 16;
-  localparam int unsigned STAT_SAT_W = 18;
+  localparam int unsigned STAT_SINGLES_W = 42 + ROW_BITS;
+  localparam int unsigned STAT_ACCEPTS_W = 35 + ROW_BITS;
+  localparam int unsigned STAT_NORET_W = 16 + ROW_BITS;
+  localparam int unsigned STAT_SAT_W = 18 + ROW_BITS;
   localparam int unsigned STAT_COUNT_W = 16;
 
   typedef struct packed {
@@ -139,7 +155,11 @@ package clm_pkg;
   localparam int unsigned RST_STAGES = 2;
 
   // Phase of the line a shot or gate belongs to
+  // In flash mode first and last mark the row's own first and last shot of
+  // the phase, so each row sees a line-mode phase of its own.
   typedef struct packed {
+    logic flash;
+    logic [ROW_W-1:0] row;
     logic coarse;
     logic first;
     logic last;
@@ -190,6 +210,8 @@ package clm_pkg;
 
   // Ranged buffer of one channel as handed to a lane
   typedef struct packed {
+    logic flash;
+    logic [ROW_W-1:0] row;
     logic parity;
     zone_set_t zones;
     logic [ZONES-1:0][BIN_W-1:0] guard_sum;
@@ -197,6 +219,8 @@ package clm_pkg;
 
   // One lane result, one per zone
   typedef struct packed {
+    logic flash;
+    logic [ROW_W-1:0] row;
     logic [CH_W-1:0] chan;
     logic [1:0] echo;
     logic parity;
@@ -208,13 +232,13 @@ package clm_pkg;
     logic [CONF_W-1:0] conf;
   } lane_res_t;
 
-  // Record beat on the stream, one per zone and channel
+  // Record beat on the stream, one per zone and pixel
   typedef struct packed {
+    logic [ROW_W-1:0] row;
     logic [4:0] chan;
     logic [1:0] echo;
     logic valid;
     logic saturated;
-    logic reserved;
     logic [RANGE_W-1:0] range;
     logic [INTENSITY_W-1:0] intensity;
     logic [WIDTH_W-1:0] width;
@@ -236,9 +260,11 @@ package clm_pkg;
     logic [2:0] boxcar;
     logic [7:0] cfar_k;
     logic [5:0] min_sep;
+    logic flash;
+    logic [SETTLE_W-1:0] row_settle;
   } cfg_t;
 
-  // Active per-channel configuration
+  // Active per-pixel configuration
   typedef struct packed {
     logic [SPADS-1:0] mask;
     logic [T0_W-1:0]  t0;
@@ -263,6 +289,7 @@ package clm_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_PIX_ROW = 12'h018;
   localparam logic [APB_ADDR_W-1:0] REG_LINE = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_PERIOD = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_LINE_COUNT = 12'h028;
@@ -270,6 +297,7 @@ package clm_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_COINC = 12'h030;
   localparam logic [APB_ADDR_W-1:0] REG_BLANK = 12'h034;
   localparam logic [APB_ADDR_W-1:0] REG_PEAK = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_FLASH = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_PERIOD = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_STATUS = 12'h044;
   localparam logic [APB_ADDR_W-1:0] REG_ALARM_NORET = 12'h048;
@@ -310,6 +338,7 @@ package clm_pkg;
   localparam logic [2:0] RST_BOXCAR = 3'd2;
   localparam logic [7:0] RST_CFAR_K = 8'h30;
   localparam logic [5:0] RST_MIN_SEP = 6'd16;
+  localparam logic [SETTLE_W-1:0] RST_ROW_SETTLE = 8'd16;
 
   // Dither generator, x^16 + x^14 + x^13 + x^11 + 1 in Galois form
   localparam logic [15:0] LFSR_TAPS = 16'hB400;
