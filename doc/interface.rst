@@ -2,18 +2,20 @@ Clematis-dToF interface specification
 =====================================
 
 Clematis-dToF turns the sampled SPAD hits of ``NUM_CH`` receiver channels into
-up to ``ZONES`` range echoes per channel and line. This document gives
-everything that can be seen at the ports and registers of ``clm_top``: port
-timing, the line schedule, the arithmetic behind every record field, the
-register map, the error cases and reset. A reference model written from this
+up to ``ZONES`` range echoes per channel and line. In flash mode the same
+channels read a receiver array of ``ROWS`` rows in turn, and a line gives the
+echoes of every pixel of the array. This document gives everything that can
+be seen at the ports and registers of ``clm_top``: port timing, the line
+schedule, the arithmetic behind every record field, the register map, the
+error cases and reset. A reference model written from this
 document alone must produce every record bit for bit.
 
 Build parameters
 ----------------
 
 The build parameters are set by the macros ``CLM_NUM_CH``, ``CLM_SPADS``,
-``CLM_WIN_MAX`` and ``CLM_ZONES`` and can be read back from the ``BUILD``
-register. The design is meant to meet every target of this specification in
+``CLM_WIN_MAX``, ``CLM_ZONES`` and ``CLM_ROWS`` and can be read back from the
+``BUILD`` register. The design is meant to meet every target of this specification in
 any build inside the ranges below, and ``clm_top`` refuses any other build at
 elaboration with an error that names the parameter. Only the shipped builds
 are tested.
@@ -25,7 +27,15 @@ NUM_CH    16      1, 4, 32       1 to 32 Receiver channels
 SPADS     16      4, 12          1 to 16 SPADs per channel
 WIN_MAX   32      8              2 to 32 Largest coincidence window in fine bins
 ZONES     2       1, 3           1 to 3  Echoes per channel and line
+ROWS      4       1              1 to 4  Receiver rows read in flash mode
 ========= ======= ============== ======= =======================================
+
+The other shipped builds keep four rows. A build with
+``ROWS = 1`` has no flash mode and none of its storage. Its ``MODE`` field
+reads 0 and ignores writes, and ``o_row``, ``PIX_ROW`` and the record's ``ROW``
+field are always 0. Two derived numbers are used below: the array has
+``PIXELS = ROWS * NUM_CH`` pixels, and ``ROW_BITS`` is ``log2(ROWS)`` rounded
+up (2 in the default build, 0 with one row).
 
 ``NUM_CH * ZONES`` must also be 72 or less, so a build with three zones has
 at most 24 channels. The reason is the record bound of 640 cycles (see
@@ -33,7 +43,9 @@ Records). Each of the two ranging lanes serves half of the channels and
 ranges one zone every 16 cycles, so the last record of a line leaves about
 ``16 * ceil(NUM_CH / 2) * ZONES + 36`` cycles after the last fine gate. For
 24 channels and three zones that is 612 cycles, and 25 or 26 channels would
-take 660.
+take 660. The same bound holds in flash mode, because the rows end their fine
+shots at least one shot period apart, so only the last row is still being
+ranged after the line's last fine gate.
 
 The other limits come from the formats and the timing. A record and the
 register map have room for 32 channels, and the ambient reciprocal of the
@@ -59,9 +71,10 @@ Coarse bin        one cycle, 8 fine bins
 Range gate        768 cycles, gate fine bins 0 to 6143
 Shot period P     960 to 65535 cycles
 Laser dither      0 to 255 fine bins per shot
-Time zero T0      0 to 1023 fine bins per channel
+Time zero T0      0 to 1023 fine bins per channel (per pixel in flash mode)
 Holdoff           8 to 32 fine bins, dead time H = holdoff - 1
 Fine zone         96 bins: 32 guard bins, then 64 data bins
+Row settle        0 to 255 cycles, ``ROW_SETTLE``
 ================= ====================================================
 
 Ports
@@ -75,6 +88,7 @@ i_rst_n                 in    1                           Synchronous reset, act
 i_spad_hit              in    [NUM_CH][SPADS][8]          SPAD hits, sub-phase 0 earliest
 o_laser_fire            out   1                           One-cycle laser fire pulse
 o_laser_phase           out   3                           Fire sub-phase, valid with the pulse
+o_row                   out   2                           Receiver row (Row select)
 i_psel .. i_pprot       in    APB4                        Register slave, 12-bit address
 o_prdata                out   32                          Read data
 o_pready                out   1                           Ready, low only around reset
@@ -139,8 +153,9 @@ following hold, and otherwise the slot passes without a shot:
 * ``CTRL.EN`` is set, and the programmed line count has not been reached.
 * No staged update is pending.
 * The output FIFO has room for the whole line. The FIFO holds two lines of
-  records, and a line reserves ``NUM_CH`` records at its start. A record's
-  room is returned when its last beat is accepted on the stream.
+  records of the active mode, and a line reserves one record per pixel at its
+  start (``NUM_CH`` records in line mode and ``PIXELS`` in flash mode). A
+  record's room is returned when its last beat is accepted on the stream.
 
 The next line can start at the slot after the previous line's last shot, so
 with a ready sink the laser fires at every slot. A slot that falls within two
@@ -155,14 +170,70 @@ and records. With ``LINE_COUNT = L > 0``, exactly *L* lines run after
 from the second cycle after the last shot of line *L* fires. ``LINE_COUNT = 0`` runs without
 end.
 
-Lines alternate between two coarse banks and two fine buffers. The first line
-after reset uses parity 0.
+Lines alternate between two coarse banks, and in line mode between two fine
+buffers as well. The first line after reset uses parity 0.
+
+Flash lines
+~~~~~~~~~~~
+
+In flash mode (``FLASH.MODE = 1``) the block reads a receiver array of
+``ROWS`` rows of ``NUM_CH`` pixels through the same channel inputs, one row
+per shot. The block drives the row on ``o_row``. Outside the block the laser
+fires that row's emitters and the receiver connects that row's pixels to the
+channel inputs. Pixel *p* is the pixel of row *r* on channel *c*, with
+``p = r * NUM_CH + c``.
+
+A flash line is ``ROWS * KC`` coarse shots followed by ``ROWS * KF`` fine
+shots. Shot *k* of either phase serves row ``k mod ROWS``, so the rows take
+turns (0, 1, 2, 3, 0, ...) and each pixel sees ``KC`` coarse and ``KF`` fine
+shots, as a channel of a line-mode line does. The dither generator advances
+at every shot as in line mode, so each pixel's shots carry the dithers of
+those shots. For example, with four rows, ``KC = 2`` and ``KF = 3``, the line
+has 20 shots, row 1 takes coarse shots 1 and 5 and fine shots 9, 13 and 17
+of the line, and its pixels are ranged from those five shots alone.
+
+Each pixel is processed exactly as a channel of a line-mode line, from its
+own row's shots and with its own ``CH_MASK``, ``CH_T0`` and ``CH_CAL``
+(Per-pixel settings). Every rule of Channel processing and Ranging
+arithmetic therefore applies to the pixel in place of the channel. The
+records of one row are those of a line-mode line made of that row's shots
+and settings, with ``ROW`` set to the row. The coincidence, blanking, zone
+decision, walk and statistics settings are shared by all pixels. Line mode
+uses row 0's settings and reports row 0.
+
+Row select
+~~~~~~~~~~
+
+``o_row`` is 0 in reset and after it. Its target is the row of the next shot
+while a line has shots left to fire, and 0 otherwise. ``o_row`` moves to its
+target only in a cycle in which no channel holds a shot, that is no front end
+has a shot waiting for its gate or a gate still being taken in. So ``o_row``
+never changes while a gate is open, and it shows the row of a shot from
+before the shot's slot until every gate of the shot has ended.
+
+A shot is held until ``o_row`` has shown its row for ``ROW_SETTLE`` cycles.
+With *X* the first cycle in which ``o_row`` shows the new row, the shot's
+slot is no earlier than cycle ``X + ROW_SETTLE``, and the laser pulse and
+every gate of the shot follow the slot as usual. When the hold ends after
+the shot timer has expired, the slot is the first cycle after the hold and
+the timer reloads there, so slots are never less than P cycles apart.
+
+In flash mode the row changes at every shot, so every shot waits for the
+previous shot's gates to end and for the settle time. At the shortest shot
+period the last gate of a shot can end only about 32 cycles before the next
+slot (dither 255 and ``T0`` 1023 on one row), so a long ``ROW_SETTLE`` can
+stretch the spacing of the shots beyond P. After the last shot of a flash line
+with no line to follow, ``o_row`` returns to 0 once the last gate has ended,
+and the first shot of a later line-mode run waits for row 0 to settle. In a
+run that stays in line mode the row never changes, no shot is ever held and
+the schedule is exactly as described above.
 
 Channel processing
 ------------------
 
 All channels work the same way in their own gate time, from the active
-settings of the line.
+settings of the line. In flash mode this section applies to each pixel, with
+its row's shots and its own settings (Flash lines).
 
 Front end
 ~~~~~~~~~
@@ -231,7 +302,11 @@ of the boxcar window. Zone bins outside the gate read zero.
 
 The decision of every channel is complete within 160 cycles of the end of
 its last coarse gate, for any histogram content, and always before its next
-gate opens.
+gate opens. In flash mode the decision of each pixel is complete within 160
+cycles of the end of its row's last coarse gate on that channel, and before
+the first tap word of the channel's next row (Verification access). Note
+that with per-pixel ``T0`` the next row's gate can open about 32 cycles
+after the previous row's gate has ended.
 
 Fine histogram
 ~~~~~~~~~~~~~~
@@ -282,7 +357,8 @@ Then, with ``s[d] = max(r[d] - amb, 0)``:
   zero, between -512 and 512.
 * Intensity ``I = den``, 17 bits with 12 fraction bits.
 * Width: the number of data bins 0 to 63 with ``2 * s[d] >= s[p]``.
-* Confidence ``min(255, s[p] >> 8)``.
+* Confidence ``min(127, s[p] >> 8)``. The limit is never reached, because
+  ``s[p]`` is at most ``LN[255] + LN2 = 25536``, so ``s[p] >> 8`` is at most 99.
 * Walk correction, with the table ``WALK[0..31]`` (signed, 8 fraction bits):
   with ``t = I >> 12``, ``walk = WALK[31]`` when ``t >= 31``, and otherwise
   ``walk = WALK[t] + (((WALK[t+1] - WALK[t]) * ((I >> 4) & 255)) >>> 8)``,
@@ -298,23 +374,26 @@ confidence. An invalid zone also reports no saturation.
 Records
 -------
 
-Every line produces exactly ``NUM_CH * ZONES`` beats on the stream: channel 0
-first, and within a channel echo 0 to ``ZONES - 1``, which are the zone slots
-in range order. ``o_tlast`` marks the last beat of each line. A record is the
-``ZONES`` beats of one channel.
+A record is the ``ZONES`` beats of one pixel, echo 0 to ``ZONES - 1``,
+which are the zone slots in range order. Records leave in pixel order. A
+line-mode line produces exactly ``NUM_CH * ZONES`` beats, channel 0 first,
+all with row 0. A flash line produces exactly ``PIXELS * ZONES`` beats,
+with row 0's channels in order first, then row 1's, and so on. ``o_tlast`` marks the
+last beat of each line, which in flash mode is echo ``ZONES - 1`` of channel
+``NUM_CH - 1`` of row ``ROWS - 1``.
 
 ========= ======= ===================================================
 Bits      Field   Meaning
 ========= ======= ===================================================
-63:59     CHAN    Channel
-58:57     ECHO    Echo index, the zone slot
-56        VALID   Valid echo
-55        SAT     A data bin of the zone was saturated
-54        \-      Reserved, zero
-53:32     RANGE   Signed range, gate fine bins with 8 fraction bits
-31:15     INTEN   Intensity, 12 fraction bits
-14:8      WIDTH   Width in fine bins, 0 to 64
-7:0       CONF    Confidence, 4 fraction bits
+63:62     ROW     Row of the pixel, 0 in line mode
+61:57     CHAN    Channel
+56:55     ECHO    Echo index, the zone slot
+54        VALID   Valid echo
+53        SAT     A data bin of the zone was saturated
+52:31     RANGE   Signed range, gate fine bins with 8 fraction bits
+30:14     INTEN   Intensity, 12 fraction bits
+13:7      WIDTH   Width in fine bins, 0 to 64
+6:0       CONF    Confidence, 4 fraction bits
 ========= ======= ===================================================
 
 The stream follows AXI4-Stream. ``o_tvalid``, ``o_tdata`` and ``o_tlast``
@@ -322,7 +401,8 @@ hold stable from the cycle ``o_tvalid`` rises until the beat is accepted.
 ``i_tready`` may be low for any number of cycles.
 
 The last record of a line leaves within 640 cycles of the end of the line's
-last fine gate (the latest over the channels) while the sink is ready.
+last fine gate (the latest over the channels) while the sink is ready, in
+both modes.
 
 Histogram readout
 -----------------
@@ -333,29 +413,42 @@ channel mask to ``DMA_MASK``, and then writes ``DMA_CTRL.ARM``. Base and mask
 are taken at the arm, so later writes to them only affect the next capture.
 
 The captured line is the first line whose last coarse shot fires (its
-``o_laser_fire`` cycle) after the access phase of the ARM write. For every
-channel *c* set in the mask, the coarse histogram of that line (768 bins of
-8 bits) is written to the 768 bytes starting at ``DMA_BASE + 768 * c``, bin
-*j* at byte offset *j*. Bytes outside the regions of masked channels are
-never written. The copy of a channel starts once its histogram is complete,
-that is after its last coarse gate of the line has been accumulated, and
-reads the idle bank only in cycles that ranging leaves free, so ranging
-never waits on the readout. The capture ends when every burst has received
-its response.
+``o_laser_fire`` cycle) after the access phase of the ARM write. In flash
+mode that shot is row ``ROWS - 1``'s last coarse shot, shot
+``ROWS * KC - 1`` of the line. The capture takes its layout and its bank
+from the captured line's last coarse shot, so it copies the line in the mode
+the line was measured in, whatever the mode at the arm.
+
+In line mode, for every channel *c* set in the mask, the coarse histogram of
+that line (768 bins of 8 bits) is written to the 768 bytes starting at
+``DMA_BASE + 768 * c``, bin *j* at byte offset *j*. In flash mode every
+masked channel *c* has ``ROWS`` regions, one per pixel, and the coarse
+histogram of pixel ``p = r * NUM_CH + c`` is written to the 768 bytes starting at
+``DMA_BASE + 768 * p``. With 16 channels, for example, pixel 35 (row 2,
+channel 3) lands at ``DMA_BASE + 26880``. Bytes outside the regions of
+masked channels are never written.
+
+The copy of a channel starts once its histogram is complete, that is after
+its last coarse gate of the line has been accumulated (in flash mode, after
+the zone decision of its last row), and reads the idle bank only in cycles
+that ranging leaves free, so ranging never waits on the readout. The capture
+ends when every burst has received its response.
 
 Transfers
 ~~~~~~~~~
 
 Every transfer is an INCR burst of 128-bit beats with ``AWSIZE = 4``,
 ``AWBURST = 1``, ``AWCACHE = 0``, ``AWPROT = 0`` and all 16 ``WSTRB`` bits
-set. Each channel's region is cut into bursts in increasing address order:
+set. Each region is cut into bursts in increasing address order:
 a burst starts where the previous one ended and has
 ``min(16, beats left in the region, beats to the next 4 KB boundary)``
 beats, so no burst crosses a 4 KB boundary. Addresses wrap at 2^32, which is
 also a 4 KB boundary. Channels are taken in increasing channel order, and
 two are copied at a time, each from its own bank port. The bursts of the two
 channels being copied may interleave, and the copy of a channel may start
-before that of a lower one that waits for buffer room.
+before that of a lower one that waits for buffer room. In flash mode a
+channel's copy covers its ``ROWS`` regions, and the order of the regions
+within a channel is not specified.
 
 * ``AWADDR`` and ``AWLEN`` of a burst are issued only when all of its data
   is held inside the block, so a burst is never left without data.
@@ -370,7 +463,11 @@ With a memory that accepts every beat at once, the copy moves 128 bits a
 cycle while two channels are being copied. A channel copied alone (the last
 of an odd count, or the only one) moves 64 bits a cycle, because its bank
 gives one word a cycle. A capture of 32 channels at one coarse and one fine shot a line and
-a shot period of 960 cycles completes before any bank is reclaimed.
+a shot period of 960 cycles completes before any bank is reclaimed. In
+flash mode with four rows, a bank stays readable for at least 12 shot
+periods between flash lines, so a capture of every pixel at 32 channels,
+about 6,200 cycles with a memory that accepts every beat at once, also
+completes before its bank is reclaimed at that shot period.
 
 Status and errors
 ~~~~~~~~~~~~~~~~~
@@ -403,7 +500,9 @@ lines after the captured one opens on that channel. If that happens before
 every word of a masked channel has been read from the bank, the capture
 stops the same way with ``OVERRUN``, and ``DMA_ADDR`` holds the base of that
 channel's region, ``DMA_BASE + 768 * c`` (the lowest such channel when
-several are lost in one cycle). The bank's words are overwritten only once
+several are lost in one cycle). In flash mode the channel's row regions are
+reclaimed together, and ``DMA_ADDR`` holds the base of its row 0 region,
+which is the same address. The bank's words are overwritten only once
 the accumulator takes the gate's first beat, so the readout sees the
 reclaim 8 cycles after cycle ``G >> 3``, the cycle in which that gate opens
 (Range gate). The first fault that the readout sees decides ``ERR`` and
@@ -420,7 +519,8 @@ reset. Ranging is never affected.
 Statistics
 ----------
 
-Each channel keeps statistics over periods of lines. A period is
+Each channel input keeps statistics over periods of lines, and in flash
+mode its counts take in every row. A period is
 ``STAT_PERIOD`` lines long, and ``STAT_PERIOD = 0`` stops the statistics,
 with every period counter held at zero. A line counts in the period in which
 its last record is written into the output FIFO, and every count of that
@@ -432,13 +532,16 @@ Count     Events of a line, per channel
 ========= ===================================================================
 SINGLES   Passed hits in every gate of the line, as the SINGLES register counts them
 ACCEPTS   Coincidence accepts in every gate of the line
-NORET     1 when none of the channel's ``ZONES`` echoes of the line is valid
-SAT       The number of the channel's echoes of the line that have SAT set
+NORET     The number of the channel's pixels in the line with none of their ``ZONES`` echoes valid (0 or 1 in line mode, 0 to ``ROWS`` in flash mode)
+SAT       The number of the channel's echoes of the line that have SAT set, over every row
 ========= ===================================================================
 
-The counters are wide enough for a period of 65535 lines of 510 shots with
-every SPAD firing in every sub-phase (SINGLES 42 bits, ACCEPTS 35 bits,
-NORET 16 bits and SAT 18 bits), so they cannot overflow. They wrap.
+The counters are wide enough for a period of 65535 flash lines of 510 shots
+per pixel with every SPAD firing in every sub-phase, so they cannot
+overflow. SINGLES has ``42 + ROW_BITS`` bits, ACCEPTS ``35 + ROW_BITS``,
+NORET ``16 + ROW_BITS`` and SAT ``18 + ROW_BITS`` (44, 37, 18 and 20 bits in
+the default build). The per-line counts behind them are widened by
+``ROW_BITS`` as well. The counters wrap.
 
 When the line that completes a period is written, every channel's period
 counts, with that line included, are copied to its snapshot registers
@@ -450,7 +553,8 @@ before and after to check that no period ended in between.
 
 ``ST_AMBIENT`` holds the ambient per coarse bin of the channel's latest
 zone decision (``a8`` of the zone decision, 8 fraction bits), updated at
-every decision whatever the period.
+every decision whatever the period. In flash mode that is the decision of
+the latest row.
 
 Alarms
 ~~~~~~
@@ -481,11 +585,12 @@ stored at the time of its access phase.
 Offset    Register         Access Fields
 ========= ================ ====== ==========================================================
 0x000     ID               RO     0x434C4D01
-0x004     BUILD            RO     [7:0] NUM_CH, [15:8] SPADS, [23:16] WIN_MAX, [27:24] ZONES
+0x004     BUILD            RO     [7:0] NUM_CH, [15:8] SPADS, [23:16] WIN_MAX, [27:24] ZONES, [30:28] ROWS
 0x008     CTRL             RW     [0] EN, [1] UPDATE, [2] CNT_CLR
 0x00C     STATUS           RO     [0] BUSY, [1] UPD_PENDING, [31:16] LINES
 0x010     IRQ_STATUS       W1C    [0] LINE, [1] DONE, [2] DMA, [3] STAT
 0x014     IRQ_ENABLE       RW     [3:0], one bit per IRQ_STATUS bit
+0x018     PIX_ROW          RW     [1:0] row of the pixels that CH_MASK, CH_T0 and CH_CAL access
 0x020     LINE             staged [7:0] KC, [15:8] KF
 0x024     PERIOD           staged [15:0] P
 0x028     LINE_COUNT       staged [15:0]
@@ -493,6 +598,7 @@ Offset    Register         Access Fields
 0x030     COINC            staged [4:0] N, [13:8] WINDOW, [21:16] HOLDOFF
 0x034     BLANK            staged [12:0] blanking limit in gate fine bins
 0x038     PEAK             staged [2:0] BOXCAR, [15:8] CFAR_K, [21:16] MIN_SEP
+0x03C     FLASH            staged [0] MODE, [15:8] ROW_SETTLE
 0x040     STAT_PERIOD      RW     [15:0] lines per statistics period
 0x044     STAT_STATUS      RO     [15:0] PERIODS, completed periods, wrapping
 0x048     ALARM_NORET      W1C    [NUM_CH-1:0] NORET alarm of each channel
@@ -503,18 +609,18 @@ Offset    Register         Access Fields
 0x06C     DMA_STATUS       RO     [0] BUSY, [1] DONE, [5:4] ERR
 0x070     DMA_ADDR         RO     Failing address of the last capture
 0x080+4i  WALK[i]          staged [15:0] signed walk correction, i = 0 .. 31
-0x400+32c CH_MASK[c]       staged [SPADS-1:0] SPAD enable
-0x404+32c CH_T0[c]         staged [9:0] time zero in fine bins
-0x408+32c CH_CAL[c]        staged [15:0] signed calibration offset
+0x400+32c CH_MASK[c]       staged [SPADS-1:0] SPAD enable of pixel (PIX_ROW, c)
+0x404+32c CH_T0[c]         staged [9:0] time zero of pixel (PIX_ROW, c) in fine bins
+0x408+32c CH_CAL[c]        staged [15:0] signed calibration offset of pixel (PIX_ROW, c)
 0x40C+32c CH_ALARM[c]      RW     [15:0] NORET threshold, [31:16] SAT threshold
 0x410+32c SINGLES[c]       RO     Passed hits, 32-bit wrapping
 0x414+32c ACCEPTS[c]       RO     Coincidence accepts, 32-bit wrapping
 0x800+32c ST_SINGLES_LO[c] RO     Snapshot of SINGLES, bits 31:0
-0x804+32c ST_SINGLES_HI[c] RO     Snapshot of SINGLES, bits 41:32 in [9:0]
+0x804+32c ST_SINGLES_HI[c] RO     Snapshot of SINGLES, bits 41+ROW_BITS:32 in [9+ROW_BITS:0]
 0x808+32c ST_ACCEPTS_LO[c] RO     Snapshot of ACCEPTS, bits 31:0
-0x80C+32c ST_ACCEPTS_HI[c] RO     Snapshot of ACCEPTS, bits 34:32 in [2:0]
-0x810+32c ST_NORET[c]      RO     [15:0] snapshot of NORET
-0x814+32c ST_SAT[c]        RO     [17:0] snapshot of SAT
+0x80C+32c ST_ACCEPTS_HI[c] RO     Snapshot of ACCEPTS, bits 34+ROW_BITS:32 in [2+ROW_BITS:0]
+0x810+32c ST_NORET[c]      RO     [15+ROW_BITS:0] snapshot of NORET
+0x814+32c ST_SAT[c]        RO     [17+ROW_BITS:0] snapshot of SAT
 0x818+32c ST_AMBIENT[c]    RO     [23:0] latest ambient per coarse bin, 8 fraction bits
 ========= ================ ====== ==========================================================
 
@@ -541,6 +647,9 @@ BLANK        0       0 to 6143    Gate bins below this are blanked
 BOXCAR       2       1 to 4       Boxcar length L in coarse bins
 CFAR_K       0x30    any          Threshold factor k, 4 fraction bits
 MIN_SEP      16      8 to 63      Minimum peak separation S in coarse bins
+MODE         0       0, 1         0 line mode, 1 flash mode. Reads 0 and ignores writes when ROWS = 1
+ROW_SETTLE   16      0 to 255     Cycles o_row must show a shot's row before its slot
+PIX_ROW      0       0 to ROWS-1  Acts at once. A write at or above ROWS stores ROWS - 1
 WALK[i]      0       any          Signed, 8 fraction bits, fine bins
 CH_MASK      all 1   any          Bit s enables SPAD s
 CH_T0        0       0 to 1023    Time zero in fine bins
@@ -571,6 +680,25 @@ clamped value becomes active and is written back to the staging copy. A
 field can therefore be written byte by byte with any intermediate value, and
 reads show the written value until the apply and the clamped value after it.
 The apply also reloads the LFSR with the seed.
+
+An apply that changes ``MODE`` also waits until every output credit has
+come back, that is until every record of every started line has been
+accepted on the stream and the output FIFO is empty. A pending apply that
+changes the mode therefore waits for the sink. An apply that leaves ``MODE``
+unchanged follows the rule above exactly.
+
+Per-pixel settings
+~~~~~~~~~~~~~~~~~~
+
+``CH_MASK``, ``CH_T0`` and ``CH_CAL`` are kept per pixel, with a staging and
+an active copy for each of the ``PIXELS`` pixels. The channel block at
+``0x400 + 32c`` reaches pixel (``PIX_ROW``, *c*) for these three registers,
+so software selects a row in ``PIX_ROW`` and then writes that row's
+channels. ``PIX_ROW`` is not staged and acts from the access after its
+write. One apply makes every pixel's staging copy active. Every pixel resets
+to the values given above (every SPAD enabled, ``T0`` 0 and ``CAL`` 0).
+``CH_ALARM``, ``SINGLES`` and ``ACCEPTS`` stay per channel and ignore
+``PIX_ROW``.
 
 Interrupts
 ~~~~~~~~~~
@@ -607,6 +735,11 @@ Period end in the cycle of CNT_CLR                Independent. CNT_CLR clears on
 Period end in the cycle STAT_PERIOD is written    The period ends with its snapshot and interrupt, and the restart follows.
 Alarm raised in the cycle its bit is cleared      The alarm wins and the bit stays set.
 Event in the cycle its period count restarts      Counts wait in per-line counts until their line is written, so a restart or period end never loses or splits a line.
+Mode change applied with records queued           The apply waits until every credit is back and the FIFO is empty, so every record of the old mode leaves first, in order.
+ARM across a mode change                          The capture copies the captured line in the mode it was measured in, taken with the bank from the line's last coarse shot.
+UPDATE during a flash line                        Only staging changes. The line completes with its own settings, and the apply follows the drain rule, and the empty-FIFO rule as well if MODE changes.
+Reset during a flash line                         As in line mode, everything returns to reset values. ``o_row`` takes the reset pin directly, like the laser pin, so it is 0 from the first cycle of reset (Reset).
+PIX_ROW written between two channel accesses      Each access uses the PIX_ROW value stored at its access phase.
 ================================================= ================================================
 
 Error and limit cases
@@ -615,7 +748,9 @@ Error and limit cases
 ========================================= ========================================================
 Case                                      Outcome
 ========================================= ========================================================
-Sink not ready                            The FIFO absorbs up to two lines, then lines are held before their first shot
+Sink not ready                            The FIFO absorbs up to two lines of the active mode, then lines are held before their first shot
+Row not yet settled                       The shot is held until o_row has shown its row for ROW_SETTLE cycles
+PIX_ROW written at or above ROWS          ROWS - 1 is stored
 No taken peak above the threshold         Zone slot invalid, echo reported with VALID clear
 Zone with no peak candidate or den = 0    Echo reported with VALID clear
 Bin with every live shot detected         r = ln(2D), SAT set on the echo
@@ -632,8 +767,9 @@ Reset
 ``i_rst_n`` is sampled at the rising edge. While it is low every register
 returns to its reset value, every line, histogram and record in flight is
 dropped, and the ports are closed: ``o_pready``, ``o_tvalid``,
-``o_laser_fire``, ``o_awvalid``, ``o_wvalid`` and ``o_bready`` are low from
-the cycle after the first rising edge that samples ``i_rst_n`` low. While
+``o_laser_fire``, ``o_awvalid``, ``o_wvalid`` and ``o_bready`` are low, and
+``o_row`` is 0, from the cycle after the first rising edge that samples
+``i_rst_n`` low. While
 the reset leaves the pipeline they stay low up to and including cycle
 ``R + 2``, where cycle *R* is the first with ``i_rst_n`` high, and
 ``o_pready`` rises in cycle ``R + 3``. An APB access started in the first
@@ -661,15 +797,22 @@ Signal in clm_top                       Meaning
 ``g_chan[c].u_chan.tap_valid``          Final coarse word written in the last coarse shot
 ``g_chan[c].u_chan.tap_addr``           Its word index 0 to 95
 ``g_chan[c].u_chan.tap_data``           Its eight bins, bin ``8w + k`` in bits ``8k+7:8k``
+``g_chan[c].u_chan.tap_row``            The row of the tap word, 0 in line mode
+``g_chan[c].u_chan.zone_row``           The row of the zone set loaded with ``zone_load[c]``
 ``fine_ready[c]``                       Channel c's fine histogram is complete and waits for ranging
-``fine_info[c]``                        Its parity, zone set and guard sums
+``fine_info[c]``                        Its flash flag, row, parity, zone set and guard sums
 ``rd_zone[c]``, ``rd_idx_a[c]``         Lane read of four zone bins starting at the index
 ``rd_bins_a[c]``                        The four bins, one cycle after the read
 ``fine_done[c]``                        Pulse when the lane has finished with channel c
 ======================================= ===============================================
 
 Every final word of the last coarse shot passes the tap exactly once, so the
-taps give the whole coarse histogram. A lane reads every data bin of every
+taps give the whole coarse histogram. In flash mode this holds for each
+row's last coarse shot, and each row's zone set is loaded within 160 cycles
+of the end of that row's gate and before the channel's first tap word of the
+next row. A channel keeps each row's fine histogram until the next line's
+first fine shot of that row, and when several rows wait for ranging,
+``fine_ready[c]`` presents the oldest first. A lane reads every data bin of every
 valid zone through port A while the channel is ready. While ``fine_ready[c]``
 is high, port A of channel c returns the bins addressed in one cycle in the
 next, whichever channel the lane is serving.
