@@ -133,3 +133,79 @@ Findings of the second review
      - Staging keeps bytes as written. Clamping happens at the apply, and the
        clamped value is written back to staging.
      - ``regs_apb`` (the two byte writes), ``top_period_bytes``, ``top_clamp_apply``
+
+Findings of the flash-mode review
+---------------------------------
+
+Flash mode was reviewed once before its RTL was written, against the
+requirements and the whole plan. The reviewer worked concrete cases through
+normal operation, limits, errors, mode changes and the budgets, and each
+finding changed the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - FM-1
+     - critical
+     - The output FIFO was sized for two flash lines, but the credits were
+       not stated. If line mode drew 16 credits from a pool of 128, a stalled
+       sink let lines L to L+7 start, and records placed by parity, channel
+       and echo overwrote records not yet sent. With a pool per mode, a
+       switch to flash applied while lines L and L+1 were queued let flash
+       line L+2 write row 0 over the slots of line L.
+     - The credit pool is two lines of the active mode, and FIFO slots are
+       addressed by parity, row, channel and echo. A mode change is applied
+       only when every credit has come back and the FIFO is empty.
+     - ``top_flash_backpressure`` (sink stalled across a switch in each
+       direction, and the laser held as in line mode), ``top_flash_random``
+   * - FM-2
+     - major
+     - A flash line at Kc = Kf = 255 in full sunlight brings one channel
+       2.0 x 10^8 singles and 1.6 x 10^6 accepts. The 26-bit and 19-bit line
+       counts wrapped after 683 shots, and the NORET and SAT period fields
+       overflowed.
+     - Every line count, period count and statistics register field grows
+       by ROW_BITS bits.
+     - ``top_flash_stat``, ``top_flash_dense``, ``stat_unit`` (counter
+       limits), model self-checks
+   * - FM-3
+     - major
+     - With a T0 per pixel, row r at dither 255 and T0 1023 followed by row
+       r+1 at dither 0 and T0 0 puts two gates of one channel only about 32
+       cycles apart, and the next row's tap starts about 49 cycles after the
+       end of row r's gate. A zone finder that scanned the bank after the
+       shot would still have been busy. The plan also left only one cycle
+       for the row to settle.
+     - The zone finder stays tap-only, and its load must come before the
+       next row's first tap word, which a concurrent assertion checks in
+       every test. The room between the gates is stated as about 32 cycles.
+     - ``top_flash_latency`` (that dither and T0 pattern on adjacent rows),
+       ``top_flash_line``
+   * - FM-4
+     - major
+     - Flash mode at Kc = Kf = 1, with an ARM after the last coarse shot of
+       line L, then MODE set to line mode and UPDATE. The captured line L+1
+       ran in line mode, but a layout taken at the arm copied its row 0
+       beside rows 1 to 3 of flash line L-1, and the status read OK.
+     - The capture takes its layout and bank parity from the captured
+       line's last coarse shot. The case is in the table of requests that
+       meet in the interface specification.
+     - ``top_flash_dma`` (an ARM across a mode change in each direction)
+   * - FM-5
+     - major
+     - With four channels, a switch back to line mode: the apply followed
+       the last record and the next slot fired at once, so ``o_row`` moved
+       from 3 to 0 with two cycles to settle before a gate with T0 = 0
+       opened.
+     - A shot whose row differs from the settled row is held until the new
+       row has been shown for ROW_SETTLE cycles, in both modes. After the
+       last flash line ``o_row`` returns to 0 once the last gate has closed.
+     - ``top_flash_row`` (in flash mode and at both switches), the
+       ``o_row`` check of every top-level test, ``top_flash_mid_gate``
+       (reset in a flash gate)
