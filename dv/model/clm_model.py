@@ -31,14 +31,19 @@ AMB_SHIFT = 16
 LFSR_TAPS = 0xB400
 
 # Record beat
-CHAN_SHIFT = 59
-ECHO_SHIFT = 57
-VALID_SHIFT = 56
-SAT_SHIFT = 55
-RANGE_SHIFT = 32
-INTEN_SHIFT = 15
-WIDTH_SHIFT = 8
+ROW_SHIFT = 62
+CHAN_SHIFT = 57
+ECHO_SHIFT = 55
+VALID_SHIFT = 54
+SAT_SHIFT = 53
+RANGE_SHIFT = 31
+INTEN_SHIFT = 14
+WIDTH_SHIFT = 7
 CONF_SHIFT = 0
+CONF_BITS = 7
+
+# Flash mode
+MAX_ROWS = 4
 
 
 @dataclass
@@ -310,7 +315,7 @@ def range_zone(h, kf, holdoff, base, blank, zone_valid, walk, cal):
 
     intensity = den
     width = sum(1 for d in range(DATA_BINS) if 2 * s[d] >= s[p])
-    conf = min(255, s[p] >> 8)
+    conf = min((1 << CONF_BITS) - 1, s[p] >> 8)
 
     value = ((base + GUARD_BINS + p) << 8) + off + walk_correction(intensity, walk) + cal
     echo.valid = True
@@ -377,9 +382,10 @@ def lfsr_dither(seed, count, enable):
 # Records
 
 
-def pack_beat(chan, echo, echo_result):
+def pack_beat(chan, echo, echo_result, row=0):
     e = echo_result
-    beat = (chan & 0x1F) << CHAN_SHIFT
+    beat = (row & 0x3) << ROW_SHIFT
+    beat |= (chan & 0x1F) << CHAN_SHIFT
     beat |= (echo & 0x3) << ECHO_SHIFT
     beat |= int(bool(e.sat)) << SAT_SHIFT
     if e.valid:
@@ -387,14 +393,46 @@ def pack_beat(chan, echo, echo_result):
         beat |= (e.range & ((1 << RANGE_BITS) - 1)) << RANGE_SHIFT
         beat |= (e.intensity & ((1 << INTEN_BITS) - 1)) << INTEN_SHIFT
         beat |= (e.width & 0x7F) << WIDTH_SHIFT
-        beat |= (e.conf & 0xFF) << CONF_SHIFT
+        beat |= (e.conf & ((1 << CONF_BITS) - 1)) << CONF_SHIFT
     return beat
+
+
+def flash_shot(k, rows, kc):
+    """Row of shot k of a flash line, and the shot's index in that row's
+    own line of kc + kf shots."""
+    if k < rows * kc:
+        return k % rows, k // rows
+    fine = k - rows * kc
+    return fine % rows, kc + fine // rows
+
+
+def split_flash_shots(shots, rows, kc, kf):
+    """Hits of a flash line's shots, keyed by line shot index, as one
+    line-mode shot dict per row."""
+    per_row = [dict() for _ in range(rows)]
+    for k, hits in shots.items():
+        if not 0 <= k < rows * (kc + kf):
+            raise ValueError("flash shot %d outside 0 to %d" % (k, rows * (kc + kf) - 1))
+        row, own = flash_shot(k, rows, kc)
+        per_row[row][own] = list(hits)
+    return per_row
+
+
+def flash_beats(row_results, zones):
+    """Beats of a flash line in pixel order, from each row's results."""
+    beats = []
+    for row, results in enumerate(row_results):
+        for c, res in enumerate(results):
+            for z in range(zones):
+                beats.append(pack_beat(c, z, res["echoes"][z], row))
+    return beats
 
 
 # Whole line
 
 CFG_NAMES = ("num_ch", "spads", "win_max", "zones", "kc", "kf", "period", "n",
              "window", "holdoff", "blank", "boxcar", "cfar_k", "min_sep")
+CFG_OPTIONAL = {"row": 0}
 
 
 def _clamp(value, low, high):
@@ -418,7 +456,26 @@ def clamp_config(cfg):
 
 
 def read_events(path):
-    cfg = {}
+    """Read one line's event file.
+
+    One item a line, ``#`` starts a comment, numbers are decimal unless
+    marked hex:
+
+    cfg NAME VALUE   every name of CFG_NAMES once, the active settings
+    cfg row R        optional, 0 to 3, default 0: the row of the pixels,
+                     written into the ROW field of every beat
+    ch C MASK T0 CAL every channel 0 to num_ch - 1, MASK in hex, CAL signed
+    walk I VALUE     every entry 0 to 31
+    shot K           starts shot K, 0 to kc + kf - 1, coarse shots first
+    hit C S T        SPAD S of channel C fired T fine bins after the laser
+                     pulse of the current shot, so its gate bin is T - T0
+
+    A flash line is modelled one row at a time. The file of row R holds
+    ``cfg row R``, the T0, mask and CAL of row R's pixels, and row R's own
+    kc + kf shots (see flash_shot), each hit timed from that shot's pulse,
+    so the shot's own dither is already taken out.
+    """
+    cfg = dict(CFG_OPTIONAL)
     channels = {}
     walk = {}
     shots = {}
@@ -436,7 +493,7 @@ def read_events(path):
                         raise ValueError("hit before the first shot")
                     shots[current].append((int(line[1]), int(line[2]), int(line[3])))
                 elif kind == "cfg" and len(line) == 3:
-                    if line[1] not in CFG_NAMES:
+                    if line[1] not in CFG_NAMES and line[1] not in CFG_OPTIONAL:
                         raise ValueError("unknown setting")
                     cfg[line[1]] = int(line[2], 10)
                 elif kind == "ch" and len(line) == 5:
@@ -455,6 +512,8 @@ def read_events(path):
     if missing:
         raise ValueError("%s: missing cfg %s" % (path, " ".join(missing)))
     cfg = clamp_config(cfg)
+    if not 0 <= cfg["row"] < MAX_ROWS:
+        raise ValueError("%s: row must be 0 to %d" % (path, MAX_ROWS - 1))
     if cfg["zones"] not in AMB_RECIP:
         raise ValueError("%s: zones must be 1 to 3" % path)
     for c in range(cfg["num_ch"]):
@@ -528,6 +587,19 @@ def simulate_line(cfg, channels, walk, shots):
 
 
 def run_line(event_file_path, out_path):
+    """Expected results of one line, one item a line, in this order:
+
+    zone C VALID_BITS BASE...        zone set, valid bits in hex, a base per slot
+    chist C W WORD                   coarse word W, bin 8W + k in bits 8k+7:8k, hex
+    guard C Z SUM                    guard sum of zone slot Z
+    fhist C Z I COUNT                nonzero fine bins of valid zones
+    beat BEAT                        record beats in stream order, 64-bit hex
+    singles C N / accepts C N        passed hits and accepts over the line
+    range_float C Z VALUE            double-precision range, or nan
+
+    C is the channel. With ``cfg row R`` only the ROW field of the beats
+    changes, so the rest describes the pixels of row R.
+    """
     cfg, channels, walk, shots = read_events(event_file_path)
     results = simulate_line(cfg, channels, walk, shots)
     zones = cfg["zones"]
@@ -554,7 +626,7 @@ def run_line(event_file_path, out_path):
                 out.append("fhist %d %d %d %d" % (c, z, i, res["h"][z][i]))
     for c, res in enumerate(results):
         for z in range(zones):
-            out.append("beat %016x" % pack_beat(c, z, res["echoes"][z]))
+            out.append("beat %016x" % pack_beat(c, z, res["echoes"][z], cfg["row"]))
     for c, res in enumerate(results):
         out.append("singles %d %d" % (c, res["singles"]))
         out.append("accepts %d %d" % (c, res["accepts"]))
