@@ -8,7 +8,7 @@ from dataclasses import dataclass
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import clm_model  # noqa: E402
 
-# Counter widths
+# Counter widths of a build with one row
 SINGLES_BITS = 42
 ACCEPTS_BITS = 35
 NORET_BITS = 16
@@ -23,6 +23,19 @@ WIDTHS = {"singles": SINGLES_BITS, "accepts": ACCEPTS_BITS, "noret": NORET_BITS,
 ALARM_KINDS = ("noret", "sat")
 
 
+def row_bits(rows):
+    """ROW_BITS of a build: log2(ROWS) rounded up."""
+    if not 1 <= rows <= clm_model.MAX_ROWS:
+        raise ValueError("rows must be 1 to %d" % clm_model.MAX_ROWS)
+    return (rows - 1).bit_length()
+
+
+def widths(rows):
+    """Counter and snapshot widths of a build with this many rows."""
+    extra = row_bits(rows)
+    return {kind: bits + extra for kind, bits in WIDTHS.items()}
+
+
 @dataclass
 class LineStats:
     """Per-channel counts of one line, as the period counters take them."""
@@ -33,8 +46,9 @@ class LineStats:
     ambient: list
 
 
-def read_line_results(path, num_ch, zones):
-    """Counts of one line from the line model's expected results."""
+def read_row_results(path, num_ch, zones, row=None):
+    """Counts and beats of one row from the line model's expected results.
+    With row given, every beat must carry it."""
     singles = [None] * num_ch
     accepts = [None] * num_ch
     words = [[None] * clm_model.WORDS for _ in range(num_ch)]
@@ -66,6 +80,8 @@ def read_line_results(path, num_ch, zones):
 
     if len(beats) != num_ch * zones:
         raise ValueError("%s: %d beats, expected %d" % (path, len(beats), num_ch * zones))
+    if row is None:
+        row = (beats[0] >> clm_model.ROW_SHIFT) & 0x3
     noret = []
     sat = []
     ambient = []
@@ -78,10 +94,12 @@ def read_line_results(path, num_ch, zones):
         saturated = 0
         for z in range(zones):
             beat = beats[c * zones + z]
+            beat_row = (beat >> clm_model.ROW_SHIFT) & 0x3
             chan = (beat >> clm_model.CHAN_SHIFT) & 0x1F
             echo = (beat >> clm_model.ECHO_SHIFT) & 0x3
-            if chan != c or echo != z:
-                raise ValueError("%s: beat %d is channel %d echo %d" % (path, c * zones + z, chan, echo))
+            if beat_row != row or chan != c or echo != z:
+                raise ValueError("%s: beat %d is row %d channel %d echo %d, expected row %d" %
+                                 (path, c * zones + z, beat_row, chan, echo, row))
             valid += (beat >> clm_model.VALID_SHIFT) & 1
             saturated += (beat >> clm_model.SAT_SHIFT) & 1
         noret.append(1 if valid == 0 else 0)
@@ -89,6 +107,21 @@ def read_line_results(path, num_ch, zones):
         bins = [(word >> (8 * k)) & 0xFF for word in words[c] for k in range(clm_model.WORD_BINS)]
         ambient.append(clm_model.ambient_a8(bins, zones) & ((1 << AMBIENT_BITS) - 1))
     return LineStats(singles, accepts, noret, sat, ambient)
+
+
+def read_line_results(paths, num_ch, zones):
+    """Counts of one line from the line model's expected results: one file
+    in line mode, or one file per row of a flash line in row order, whose
+    beats then make the line's record stream in pixel order. A channel's
+    counts add up over the rows, so NORET counts its pixels without a valid
+    echo, and its ambient is that of the last row's zone decision."""
+    if isinstance(paths, str):
+        paths = [paths]
+    if not 1 <= len(paths) <= clm_model.MAX_ROWS:
+        raise ValueError("a line needs 1 to %d result files, got %d" % (clm_model.MAX_ROWS, len(paths)))
+    rows = [read_row_results(path, num_ch, zones, row) for row, path in enumerate(paths)]
+    return LineStats(*[[sum(getattr(r, kind)[c] for r in rows) for c in range(num_ch)] for kind in KINDS],
+                     ambient=rows[-1].ambient)
 
 
 def merge_bytes(old, data, strobe, bits):
@@ -107,8 +140,10 @@ def strobe_mask(strobe):
 class Statistics:
     """Register-visible state of the statistics of every channel."""
 
-    def __init__(self, num_ch):
+    def __init__(self, num_ch, rows=1):
         self.num_ch = num_ch
+        self.rows = rows
+        self.widths = widths(rows)
         self.reset()
 
     def reset(self):
@@ -145,7 +180,7 @@ class Statistics:
         for c in range(self.num_ch):
             for kind in KINDS:
                 before = self.counts[kind][c]
-                after = (before + getattr(stats, kind)[c]) & ((1 << WIDTHS[kind]) - 1)
+                after = (before + getattr(stats, kind)[c]) & ((1 << self.widths[kind]) - 1)
                 self.counts[kind][c] = after
                 if kind not in ALARM_KINDS:
                     continue
@@ -176,7 +211,22 @@ def _number(text):
 
 
 def read_events(path):
-    cfg = {}
+    """Read a statistics event file, one item a line, ``#`` a comment:
+
+    cfg num_ch N, cfg zones Z   required
+    cfg rows R                  optional, the build's ROWS, 1 to 4, default 1;
+                                sets the counter widths
+    reset                       a reset
+    period DATA STROBE          write of STAT_PERIOD
+    thr C DATA STROBE           write of CH_ALARM[C]
+    clear noret|sat DATA STROBE write of ALARM_NORET or ALARM_SAT
+    line PATH...                a line written into the FIFO: one result file
+                                of the line model in line mode, or ROWS of
+                                them for a flash line, in row order
+
+    DATA and STROBE are decimal, or hex with a 0x prefix.
+    """
+    cfg = {"rows": 1}
     events = []
     with open(path) as f:
         for number, raw in enumerate(f, 1):
@@ -186,7 +236,7 @@ def read_events(path):
             where = "%s:%d" % (path, number)
             kind = line[0]
             try:
-                if kind == "cfg" and len(line) == 3 and line[1] in ("num_ch", "zones"):
+                if kind == "cfg" and len(line) == 3 and line[1] in ("num_ch", "zones", "rows"):
                     cfg[line[1]] = int(line[2])
                 elif kind == "reset" and len(line) == 1:
                     events.append(("reset",))
@@ -196,8 +246,8 @@ def read_events(path):
                     events.append(("thr", int(line[1]), _number(line[2]), _number(line[3])))
                 elif kind == "clear" and len(line) == 4 and line[1] in ALARM_KINDS:
                     events.append(("clear", line[1], _number(line[2]), _number(line[3])))
-                elif kind == "line" and len(line) == 2:
-                    events.append(("line", line[1]))
+                elif kind == "line" and len(line) >= 2:
+                    events.append(("line", line[1:]))
                 else:
                     raise ValueError("unknown line")
             except ValueError as exc:
@@ -207,9 +257,13 @@ def read_events(path):
             raise ValueError("%s: missing cfg %s" % (path, name))
     if not 1 <= cfg["num_ch"] <= 32 or cfg["zones"] not in clm_model.AMB_RECIP:
         raise ValueError("%s: num_ch must be 1 to 32 and zones 1 to 3" % path)
+    if not 1 <= cfg["rows"] <= clm_model.MAX_ROWS:
+        raise ValueError("%s: rows must be 1 to %d" % (path, clm_model.MAX_ROWS))
     for event in events:
         if event[0] == "thr" and not 0 <= event[1] < cfg["num_ch"]:
             raise ValueError("%s: thr of channel %d" % (path, event[1]))
+        if event[0] == "line" and len(event[1]) not in (1, cfg["rows"]):
+            raise ValueError("%s: a line of %d rows in a build of %d" % (path, len(event[1]), cfg["rows"]))
     return cfg, events
 
 
@@ -229,7 +283,7 @@ def state_lines(index, stats, end, irq, recross):
 def run_events(event_path, out_path):
     """State after the reset and after every event, in the order given."""
     cfg, events = read_events(event_path)
-    stats = Statistics(cfg["num_ch"])
+    stats = Statistics(cfg["num_ch"], cfg["rows"])
     out = state_lines(0, stats, 0, 0, 0)
     for index, event in enumerate(events, 1):
         end = irq = recross = False
@@ -252,8 +306,10 @@ def run_events(event_path, out_path):
 
 
 def run_ambient(line_paths, num_ch, zones, out_path):
-    """Ambient of every channel's zone decision of each line, in line order."""
-    lines = [read_line_results(path, num_ch, zones) for path in line_paths]
+    """Ambient of every channel's zone decision of each result file, in the
+    order given. Each row of a flash line has a zone decision of its own, so
+    its result files are given one by one, in row order."""
+    lines = [read_row_results(path, num_ch, zones) for path in line_paths]
     with open(out_path, "w") as f:
         for line in lines:
             f.write("".join("ambient %d %d\n" % (c, a) for c, a in enumerate(line.ambient)))
