@@ -413,12 +413,31 @@ def lfsr_first_values():
 
 @check
 def beat_fields():
+    # ROW 63:62, CHAN 61:57, ECHO 56:55, VALID 54, SAT 53, RANGE 52:31,
+    # INTEN 30:14, WIDTH 13:7, CONF 6:0
     echo = m.Echo(valid=True, sat=True, range=-1, intensity=0x1ABCD, width=64, conf=0x7F)
-    assert m.pack_beat(5, 1, echo) == 0x2BBFFFFFD5E6C07F
+    assert m.pack_beat(5, 1, echo) == 0x0AFFFFFFEAF3607F
+    assert m.pack_beat(5, 1, echo, 3) == 0xCAFFFFFFEAF3607F
     echo = m.Echo(valid=False, sat=True, range=123, intensity=5, width=3, conf=9)
-    assert m.pack_beat(2, 0, echo) == 0x1080000000000000
+    assert m.pack_beat(2, 0, echo) == 0x0420000000000000
+    assert m.pack_beat(2, 0, echo, 1) == 0x4420000000000000
     echo = m.Echo(valid=True, range=1, intensity=1, width=1, conf=1)
-    assert m.pack_beat(31, 2, echo) == (31 << 59) | (2 << 57) | (1 << 56) | (1 << 32) | (1 << 15) | (1 << 8) | 1
+    assert m.pack_beat(31, 2, echo, 2) == ((2 << 62) | (31 << 57) | (2 << 55) | (1 << 54) | (1 << 31) |
+                                           (1 << 14) | (1 << 7) | 1)
+    # a confidence of 128 would spill into WIDTH without the 7-bit field
+    echo = m.Echo(valid=True, range=0, intensity=0, width=5, conf=0x80)
+    assert m.pack_beat(0, 0, echo) == (1 << 54) | (5 << 7)
+
+
+@check
+def confidence_fits_seven_bits():
+    # the largest s[p]: a bin saturated with all 255 live shots and no
+    # ambient gives LN[255] + LN2 = 25536, and 25536 >> 8 = 99
+    h = histogram({62: 255})
+    echo = m.range_zone(h, 255, 8, 0, 0, True, ZERO_WALK, 0)
+    assert echo.valid and echo.sat and echo.peak == 30 and echo.amb == 0
+    assert echo.r[30] == m.LN[255] + m.LN2 == 25536
+    assert echo.conf == 99
 
 
 # Whole line
@@ -487,7 +506,7 @@ def small_line():
     # h = 1, r = 2839 as well, so p = 33 (lower bin); amb = 0;
     # den = 5678, num = 2839, off = 2839 * 256 // 5678 = 128
     # width 2, conf 2839 >> 8 = 11, range (805 << 8) + 128 = 206208
-    beat = (1 << 56) | (206208 << 32) | (5678 << 15) | (2 << 8) | 11
+    beat = (1 << 54) | (206208 << 31) | (5678 << 14) | (2 << 7) | 11
     assert [line for line in lines if line.startswith("beat")] == ["beat %016x" % beat]
     # passed hits: two in every shot except shot 4, where SPAD 3 is masked;
     # the hit at 50 lies before the gate
@@ -495,6 +514,78 @@ def small_line():
     assert "accepts 0 5" in lines
     value = float([line for line in lines if line.startswith("range_float")][0].split()[3])
     assert abs(value - 805.5) < 1e-9
+
+
+def run_model(tmp, text, name="line"):
+    events = os.path.join(tmp, name + ".txt")
+    expected = os.path.join(tmp, name + ".exp")
+    with open(events, "w") as f:
+        f.write(text)
+    assert m.main(["clm_model.py", events, expected]) == 0
+    return open(expected).read().split("\n")
+
+
+@check
+def row_field_of_flash_row():
+    # cfg row puts the row in every beat and changes nothing else
+    walk = "\n".join("walk %d 0" % i for i in range(32))
+    with tempfile.TemporaryDirectory() as tmp:
+        plain = run_model(tmp, LINE_EVENTS.format(walk=walk), "plain")
+        row0 = run_model(tmp, "cfg row 0\n" + LINE_EVENTS.format(walk=walk), "row0")
+        row2 = run_model(tmp, LINE_EVENTS.format(walk=walk) + "cfg row 2\n", "row2")
+    assert row0 == plain
+    assert len(row2) == len(plain)
+    for a, b in zip(plain, row2):
+        if a.startswith("beat"):
+            assert int(b.split()[1], 16) == int(a.split()[1], 16) | (2 << 62)
+        else:
+            assert a == b
+    assert sum(1 for line in row2 if line.startswith("beat")) == 1
+
+
+@check
+def flash_shot_order():
+    # four rows, KC 2, KF 3: row 1 takes line shots 1 and 5 (coarse) and
+    # 9, 13 and 17 (fine), which are its own shots 0 to 4
+    assert [m.flash_shot(k, 4, 2) for k in (1, 5, 9, 13, 17)] == [(1, j) for j in range(5)]
+    assert [m.flash_shot(k, 4, 2)[0] for k in range(20)] == [0, 1, 2, 3] * 5
+    assert m.flash_shot(7, 4, 2) == (3, 1) and m.flash_shot(8, 4, 2) == (0, 2)
+    assert m.flash_shot(19, 4, 2) == (3, 4)
+    # two rows, KC 1, KF 1: coarse 0, 1 then fine 2, 3
+    assert [m.flash_shot(k, 2, 1) for k in range(4)] == [(0, 0), (1, 0), (0, 1), (1, 1)]
+    per_row = m.split_flash_shots({0: [(0, 0, 5)], 3: [(1, 2, 7)], 6: []}, 2, 2, 2)
+    assert per_row == [{0: [(0, 0, 5)], 3: []}, {1: [(1, 2, 7)]}]
+    try:
+        m.split_flash_shots({8: []}, 2, 2, 2)
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("shot past the line accepted")
+
+
+@check
+def flash_line_of_two_rows():
+    # the small line's hits on row 1 of a two-row flash line, with row 0's
+    # pixel dark
+    walk = [0] * 32
+    with tempfile.TemporaryDirectory() as tmp:
+        path = os.path.join(tmp, "line.txt")
+        with open(path, "w") as f:
+            f.write(LINE_EVENTS.format(walk="\n".join("walk %d 0" % i for i in range(32))))
+        base_cfg, channels, _, shots = m.read_events(path)
+    kc, kf = base_cfg["kc"], base_cfg["kf"]
+    flash = {}
+    for k, hits in shots.items():
+        line_shot = 2 * k + 1 if k < kc else 2 * kc + 2 * (k - kc) + 1
+        flash[line_shot] = hits
+    per_row = m.split_flash_shots(flash, 2, kc, kf)
+    assert per_row[0] == {} and per_row[1] == shots
+    pixels = [{0: (7, 0, 0)}, channels]
+    results = [m.simulate_line(base_cfg, pixels[row], walk, per_row[row]) for row in range(2)]
+    beats = m.flash_beats(results, 1)
+    expected = (1 << 62) | (1 << 54) | (206208 << 31) | (5678 << 14) | (2 << 7) | 11
+    assert beats == [0, expected]
+    assert results[0][0]["singles"] == 0 and results[1][0]["singles"] == 11
 
 
 @check
@@ -508,12 +599,17 @@ def bad_event_file_fails():
         with open(events, "w") as f:
             f.write("cfg num_ch 1\n")
         assert m.main(["clm_model.py", events, os.path.join(tmp, "out")]) == 1
+        walk = "\n".join("walk %d 0" % i for i in range(32))
+        with open(events, "w") as f:
+            f.write("cfg row 4\n" + LINE_EVENTS.format(walk=walk))
+        assert m.main(["clm_model.py", events, os.path.join(tmp, "out")]) == 1
+        assert "row must be 0 to 3" in err.getvalue()
 
 
 # Statistics
 
 
-def write_line_results(path, channels, zones, chist=None):
+def write_line_results(path, channels, zones, chist=None, row=0):
     """Line results as the line model writes them, from per-channel
     (singles, accepts, [(valid, sat) per echo]) and optional coarse bins."""
     out = []
@@ -528,7 +624,7 @@ def write_line_results(path, channels, zones, chist=None):
         assert len(echoes) == zones
         for z, (valid, sat) in enumerate(echoes):
             echo = m.Echo(valid=valid, sat=sat, range=100, intensity=5, width=2, conf=1)
-            out.append("beat %016x" % m.pack_beat(c, z, echo))
+            out.append("beat %016x" % m.pack_beat(c, z, echo, row))
     for c, (singles, accepts, _) in enumerate(channels):
         out.append("singles %d %d" % (c, singles))
         out.append("accepts %d %d" % (c, accepts))
@@ -536,11 +632,13 @@ def write_line_results(path, channels, zones, chist=None):
         f.write("\n".join(out) + "\n")
 
 
-def run_stat(tmp, num_ch, zones, events):
+def run_stat(tmp, num_ch, zones, events, rows=None):
     path = os.path.join(tmp, "stat.evt")
     out = os.path.join(tmp, "stat.exp")
     with open(path, "w") as f:
         f.write("cfg num_ch %d\ncfg zones %d\n" % (num_ch, zones))
+        if rows is not None:
+            f.write("cfg rows %d\n" % rows)
         f.write("\n".join(events) + "\n")
     assert s.main(["clm_stat_model.py", path, out]) == 0
     states = {}
@@ -694,7 +792,7 @@ def stat_bad_files_fail():
         with open(events, "w") as f:
             f.write("cfg num_ch 2\ncfg zones 1\nperiod 1 0xf\nline %s\n" % path)
         assert s.main(["clm_stat_model.py", events, out]) == 1
-        assert "is channel 1 echo 0" in err.getvalue()
+        assert "is row 0 channel 1 echo 0" in err.getvalue()
         with open(events, "w") as f:
             f.write("cfg num_ch 2\ncfg zones 1\nthr 2 1 0xf\n")
         assert s.main(["clm_stat_model.py", events, out]) == 1
@@ -713,6 +811,101 @@ def stat_counter_widths_hold_a_full_period():
     assert 65535 * 3 < 1 << s.SAT_BITS
     grid = np.ones((16, m.GATE_BINS), dtype=bool)
     assert len(m.coinc(grid, 1, 8, 8)) == m.COARSE_BINS
+
+
+@check
+def stat_flash_line_by_hand():
+    # four rows of two channels and two zones, STAT_PERIOD 1
+    rows = [
+        [(10, 3, [LIVE, NONE]), (7, 0, [NONE, NONE])],
+        [(20, 4, [LIVE_SAT, LIVE]), (1, 1, [DEAD_SAT, NONE])],
+        [(5, 5, [NONE, NONE]), (2, 2, [LIVE, LIVE])],
+        [(0, 0, [NONE, DEAD_SAT]), (3, 1, [NONE, NONE])],
+    ]
+    flat = [1] * m.COARSE_BINS
+    empty = [0] * m.COARSE_BINS
+    with tempfile.TemporaryDirectory() as tmp:
+        paths = []
+        for r, channels in enumerate(rows):
+            path = os.path.join(tmp, "row%d.exp" % r)
+            # row 0 channel 1 and row 3 channel 0 see a flat ambient
+            chist = [flat if r == 3 else empty, flat if r == 0 else empty]
+            write_line_results(path, channels, 2, chist, r)
+            paths.append(path)
+        line = s.read_line_results(paths, 2, 2)
+        # channel 0: rows 2 and 3 have no valid echo, SAT in rows 1 and 3;
+        # channel 1: rows 0, 1 and 3 have none, SAT in row 1
+        assert line.singles == [35, 13] and line.accepts == [12, 4]
+        assert line.noret == [2, 3] and line.sat == [2, 1]
+        # the ambient is the last row's decision: flat ones give 255
+        assert line.ambient == [255, 0]
+        events = ["period 1 0xf", "thr 0 3 0xf", "thr 1 0x30003 0xf", "line " + " ".join(paths)]
+        states = run_stat(tmp, 2, 2, events, rows=4)
+        assert states[4]["end"] == 1 and states[4]["periods"] == 1
+        assert states[4]["snap"] == {0: (35, 12, 2, 2), 1: (13, 4, 3, 1)}
+        # NORET 3 of channel 1 meets its threshold of 3, channel 0's 2 does not
+        assert states[4]["alarm_noret"] == 2 and states[4]["alarm_sat"] == 0
+
+        # rows out of order, fewer or more rows than the build has, a flash
+        # row file given as a line-mode line
+        with contextlib.redirect_stderr(io.StringIO()) as err:
+            bad = os.path.join(tmp, "bad.evt")
+            out = os.path.join(tmp, "bad.exp")
+            for text, message in (
+                    ("cfg rows 4\nline %s\n" % " ".join([paths[1], paths[0]] + paths[2:]), "expected row 0"),
+                    ("cfg rows 4\nline %s\n" % " ".join(paths[:3]), "a line of 3 rows"),
+                    ("cfg rows 2\nline %s\n" % " ".join(paths), "a line of 4 rows"),
+                    ("cfg rows 4\nline %s\n" % paths[2], "expected row 0"),
+                    ("cfg rows 5\n", "rows must be 1 to 4")):
+                with open(bad, "w") as f:
+                    f.write("cfg num_ch 2\ncfg zones 2\nperiod 1 0xf\n" + text)
+                assert s.main(["clm_stat_model.py", bad, out]) == 1
+                assert message in err.getvalue(), message
+
+        # the ambient of each row's decision, one file at a time
+        amb = os.path.join(tmp, "amb.txt")
+        assert s.main(["clm_stat_model.py", "--ambient", "2", "2", amb] + paths) == 0
+        assert open(amb).read().split("\n")[:8] == [
+            "ambient 0 0", "ambient 1 255", "ambient 0 0", "ambient 1 0",
+            "ambient 0 0", "ambient 1 0", "ambient 0 255", "ambient 1 0"]
+
+
+@check
+def stat_counter_limits_with_rows():
+    # ROW_BITS is 0, 1, 2, 2 for one to four rows
+    base = {"singles": 42, "accepts": 35, "noret": 16, "sat": 18}
+    for rows, extra in ((1, 0), (2, 1), (3, 2), (4, 2)):
+        assert s.widths(rows) == {kind: bits + extra for kind, bits in base.items()}
+    # a period of 65535 flash lines of four rows at 510 shots per pixel,
+    # every SPAD in every gate bin, one accept a cycle, every echo
+    # saturated in three zones, and no valid echo anywhere: each count
+    # needs the two added bits and fits in them
+    four = s.widths(4)
+    full = {"singles": 65535 * 510 * 4 * 16 * m.GATE_BINS, "accepts": 65535 * 510 * 4 * m.COARSE_BINS,
+            "noret": 65535 * 4, "sat": 65535 * 4 * 3}
+    for kind, count in full.items():
+        assert 1 << base[kind] <= count < 1 << four[kind], kind
+    # one flash line at KC = KF = 255 in full sunlight (FM-2)
+    grid = np.ones((16, m.GATE_BINS), dtype=bool)
+    line_singles = 4 * 510 * int(grid.sum())
+    line_accepts = 4 * 510 * len(m.coinc(grid, 1, 8, 8))
+    assert line_singles == 200540160 and line_accepts == 1566720
+    # the counters wrap at the wider widths, and only there
+    stats = s.Statistics(1, rows=4)
+    stats.write_period(3, 0xF)
+    stats.line(s.LineStats([(1 << 42) - 1], [(1 << 35) - 1], [(1 << 16) - 1], [(1 << 18) - 1], [0]))
+    stats.line(s.LineStats([2], [2], [2], [2], [0]))
+    assert stats.counts["singles"] == [(1 << 42) + 1] and stats.counts["accepts"] == [(1 << 35) + 1]
+    assert stats.counts["noret"] == [(1 << 16) + 1] and stats.counts["sat"] == [(1 << 18) + 1]
+    top = s.LineStats([(1 << 44) - (1 << 42) - 1], [(1 << 37) - (1 << 35) - 1], [(1 << 18) - (1 << 16) - 1],
+                      [(1 << 20) - (1 << 18) - 1], [0])
+    assert stats.line(top)[0]
+    assert stats.snapshot == {"singles": [0], "accepts": [0], "noret": [0], "sat": [0]}
+    one_row = s.Statistics(1)
+    one_row.write_period(2, 0xF)
+    one_row.line(s.LineStats([(1 << 42) - 1], [0], [0], [0], [0]))
+    assert one_row.line(s.LineStats([2], [0], [0], [0], [0]))[0]
+    assert one_row.snapshot["singles"] == [1]
 
 
 @check
