@@ -146,8 +146,9 @@ Because the dither cancels between the laser pulse and the gate, a target at
 Line schedule
 ~~~~~~~~~~~~~
 
-Ranging runs in lines. A line is ``KC`` coarse shots followed by ``KF`` fine
-shots in consecutive slots. A line starts at a slot only when all of the
+Ranging runs in lines. In line mode a line is ``KC`` coarse shots followed
+by ``KF`` fine shots in consecutive slots, and a flash line is given below
+(Flash lines). A line starts at a slot only when all of the
 following hold, and otherwise the slot passes without a shot:
 
 * ``CTRL.EN`` is set, and the programmed line count has not been reached.
@@ -233,7 +234,8 @@ Channel processing
 
 All channels work the same way in their own gate time, from the active
 settings of the line. In flash mode this section applies to each pixel, with
-its row's shots and its own settings (Flash lines).
+its row's shots and its own settings (Flash lines). The ``SINGLES`` and
+``ACCEPTS`` counters stay per channel and count the pixels of every row.
 
 Front end
 ~~~~~~~~~
@@ -634,8 +636,8 @@ UPDATE       0       \-           Write 1 to request an apply, reads 1 while pen
 CNT_CLR      0       \-           Write 1 to clear SINGLES and ACCEPTS, reads 0
 BUSY         0       \-           A line is running or a started line has records left
 LINES        0       \-           Lines whose last beat was accepted, wrapping
-KC           8       1 to 255     Coarse shots per line
-KF           32      1 to 255     Fine shots per line
+KC           8       1 to 255     Coarse shots of each pixel per line
+KF           32      1 to 255     Fine shots of each pixel per line
 P            960     960 to 65535 Shot period in cycles
 LINE_COUNT   0       any          Lines per run, 0 runs without end
 SEED         0xACE1  1 to 65535   LFSR seed
