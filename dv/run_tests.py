@@ -17,7 +17,7 @@ from pathlib import Path
 
 BUILDS = [
     "default", "ch1", "ch4", "ch32", "spads4", "spads12", "win8", "zones1",
-    "zones3"
+    "zones3", "rows1"
 ]
 
 # Any of these in a log fails the run, whatever the exit code
