@@ -1,11 +1,15 @@
-// Sequencer testbench with a slot-level model of the line schedule
+// Sequencer testbench with a cycle-level model of the line schedule and the row select
 module tb_clm_seq;
   import clm_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 300000;
+  localparam int unsigned WATCHDOG_CYCLES = 1200000;
   localparam int FIRST_SLOT = 961;
   localparam int WRITE_DELAY = 40;
   localparam int CREDIT_DELAY = 60;
+
+  // Front ends stay busy from the cycle after the fire to the end of the
+  // gate and the beats still in their pipeline
+  localparam int GATE_TAIL = 770;
 
   logic clk = 1'b0;
   logic rst_pin;
@@ -24,13 +28,16 @@ module tb_clm_seq;
   cfg_t              cfg;
   logic              enable;
   logic              pending;
+  logic              mode_change;
   logic              apply;
   logic              enable_clr;
   logic              credit;
   logic              line_written;
+  logic              gates_idle;
   shot_t             shot;
   logic              laser_fire;
   logic  [SUB_W-1:0] laser_phase;
+  logic  [ROW_W-1:0] row;
   logic              busy;
   logic              done;
 
@@ -41,13 +48,16 @@ module tb_clm_seq;
       .i_cfg         (cfg),
       .i_enable      (enable),
       .i_upd_pending (pending),
+      .i_mode_change (mode_change),
       .o_apply       (apply),
       .o_enable_clr  (enable_clr),
       .i_credit      (credit),
       .i_line_written(line_written),
+      .i_gates_idle  (gates_idle),
       .o_shot        (shot),
       .o_laser_fire  (laser_fire),
       .o_laser_phase (laser_phase),
+      .o_row         (row),
       .o_busy        (busy),
       .o_done        (done)
   );
@@ -71,6 +81,11 @@ module tb_clm_seq;
   // Stimulus knobs, driven with nonblocking assignments
   bit   hold_credits = 0;
   cfg_t next_cfg;
+  int   t0_of_row        [ROWS];
+  int   idle_noise = 0;
+
+  // The register block flags a staged MODE that differs from the active one
+  assign mode_change = (ROWS > 1) && (next_cfg.flash != cfg.flash);
 
   // Model state
   typedef struct {
@@ -80,9 +95,16 @@ module tb_clm_seq;
     bit final_shot;
   } fire_t;
 
+  typedef struct {
+    int first;
+    int last;
+  } window_t;
+
   fire_t expected_fires[$];
+  window_t busy_windows[$];
   int next_slot = FIRST_SLOT;
   bit in_line = 0;
+  bit line_flash = 0;
   int shot_index = 0;
   bit parity = 0;
   int free_credits = 2 * NUM_CH;
@@ -92,8 +114,12 @@ module tb_clm_seq;
   bit enable_last = 0;
   bit apply_last = 0;
   logic [15:0] lfsr = 16'hACE1;
+  int model_row = 0;
+  int row_since = -1000000;
+  int last_fire = -1000000;
   int fires_seen = 0;
   int lines_seen = 0;
+  int flash_lines_seen = 0;
   int applies_seen = 0;
   int clears_seen = 0;
   int dones_seen = 0;
@@ -101,64 +127,151 @@ module tb_clm_seq;
   int write_due[$];
   int credit_due[$];
 
+  // Scenario counts, so each check is known to have been reached
+  int row_changes = 0;
+  int held_cycles = 0;
+  int held_slots = 0;
+  int held_starts = 0;
+  int held_zero = 0;
+  int mode_waits = 0;
+  bit holding = 0;
+
+  function automatic bit flash_mode();
+    return (ROWS > 1) && cfg.flash;
+  endfunction
+
+  function automatic int line_records(bit flash);
+    return flash ? int'(PIXELS) : int'(NUM_CH);
+  endfunction
+
+  // Front ends idle in cycle c
+  function automatic bit model_idle(int c);
+    foreach (busy_windows[i]) begin
+      if (c >= busy_windows[i].first && c <= busy_windows[i].last) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Row, phase and flags of shot k of a line, counted over all its shots
+  function automatic fire_t line_shot(int k, bit flash);
+    fire_t f;
+    int rows;
+    int kc;
+    int kf;
+    int j;
+    int phase_shots;
+    rows = flash ? ROWS : 1;
+    kc = int'(cfg.kc);
+    kf = int'(cfg.kf);
+    f.phase.flash = flash;
+    f.phase.coarse = k < rows * kc;
+    j = f.phase.coarse ? k : k - rows * kc;
+    phase_shots = f.phase.coarse ? kc : kf;
+    f.phase.row = ROW_W'(j % rows);
+    f.phase.first = j < rows;
+    f.phase.last = j >= rows * (phase_shots - 1);
+    f.phase.parity = parity;
+    f.final_shot = (k == rows * (kc + kf) - 1);
+    return f;
+  endfunction
+
   always @(posedge clk) begin
     int c;
     c = cyc;
     if (released && c >= 0) begin
+      bit in_flight;
+      int target;
       if (enable && !enable_last) run_lines = 0;
+      while (busy_windows.size() > 0 && busy_windows[0].last < c) void'(busy_windows.pop_front());
 
-      // Slot decision, taken on the inputs of the cycle before the slot
-      if (c == next_slot - 1) begin
-        bit go;
-        bit start;
-        go = 0;
-        start = 0;
-        if (in_line) begin
-          go = 1;
-        end else if (enable && (cfg.line_count == 0 || run_lines < cfg.line_count)
-                     && !pending && !apply_last && free_credits >= int'(NUM_CH)) begin
-          go = 1;
-          start = 1;
-          run_lines++;
-          final_line = (cfg.line_count != 0) && (run_lines == cfg.line_count);
-          free_credits -= NUM_CH;
-          open_lines++;
-          in_line = 1;
-          shot_index = 0;
-        end
-        if (go) begin
-          fire_t f;
-          int d;
-          d = cfg.dither_en ? int'(lfsr[7:0]) : 0;
-          f.cycle = next_slot + d / 8;
-          f.sub = d % 8;
-          f.phase.coarse = shot_index < cfg.kc;
-          f.phase.first = shot_index == 0 || shot_index == cfg.kc;
-          f.phase.last = shot_index == cfg.kc - 1 || shot_index == cfg.kc + cfg.kf - 1;
-          f.phase.parity = parity;
-          f.final_shot = (shot_index == cfg.kc + cfg.kf - 1);
-          if (f.final_shot && final_line) clear_due = f.cycle + 1;
-          expected_fires.push_back(f);
-          lfsr = (lfsr >> 1) ^ (lfsr[0] ? LFSR_TAPS : 16'h0);
-          shot_index++;
-          if (shot_index == cfg.kc + cfg.kf) begin
-            in_line = 0;
-            parity  = !parity;
+      // Row pin, then the row for the next cycle: it moves to the row of the
+      // next shot to fire only while no shot is on its way and every front
+      // end is idle
+      if (row !== ROW_W'(model_row))
+        fail($sformatf("cycle %0d: o_row %0d, expected %0d", c, row, model_row));
+      in_flight = (c <= last_fire);
+      target = 0;
+      if (in_flight) target = model_row;
+      else if (in_line) target = int'(line_shot(shot_index, line_flash).phase.row);
+      if (target != model_row && !in_flight && gates_idle) begin
+        model_row = target;
+        row_since = c + 1;
+        row_changes++;
+      end
+
+      // Slot decision, taken on the inputs of the cycle before the slot. A
+      // shot whose row has not been shown for ROW_SETTLE cycles at the slot
+      // holds the timer until it has.
+      if (c >= next_slot - 1) begin
+        bit start_ok;
+        bit wanted;
+        int shot_row;
+        start_ok = !in_line && enable && (cfg.line_count == 0 || run_lines < cfg.line_count)
+            && !pending && !apply_last && free_credits >= line_records(flash_mode());
+        wanted = in_line || start_ok;
+        shot_row = in_line ? int'(line_shot(shot_index, line_flash).phase.row) : 0;
+        if (wanted && (shot_row != model_row || c + 1 - row_since < int'(cfg.row_settle))) begin
+          held_cycles++;
+          if (!holding) begin
+            held_slots++;
+            if (!in_line) held_starts++;
+            if (cfg.row_settle == 0) held_zero++;
           end
+          holding = 1;
+        end else begin
+          holding = 0;
+          if (wanted) begin
+            fire_t f;
+            window_t w;
+            int d;
+            if (start_ok) begin
+              run_lines++;
+              final_line = (cfg.line_count != 0) && (run_lines == cfg.line_count);
+              line_flash = flash_mode();
+              free_credits -= line_records(line_flash);
+              open_lines++;
+              in_line = 1;
+              shot_index = 0;
+            end
+            d = cfg.dither_en ? int'(lfsr[7:0]) : 0;
+            f = line_shot(shot_index, line_flash);
+            f.cycle = c + 1 + d / 8;
+            f.sub = d % 8;
+            if (f.final_shot && final_line) clear_due = f.cycle + 1;
+            expected_fires.push_back(f);
+            last_fire = f.cycle;
+            w.first = f.cycle + 1;
+            w.last = f.cycle + ((f.sub + t0_of_row[f.phase.row]) >> 3) + GATE_TAIL +
+                $urandom_range(idle_noise);
+            busy_windows.push_back(w);
+            lfsr = (lfsr >> 1) ^ (lfsr[0] ? LFSR_TAPS : 16'h0);
+            shot_index++;
+            if (f.final_shot) begin
+              in_line = 0;
+              parity  = !parity;
+            end
+          end
+          next_slot = c + 1 + int'(cfg.period);
         end
-        next_slot += cfg.period;
       end
       if (apply_last) lfsr = cfg.seed;
 
-      // Apply at once between lines once every started line is written
-      if (apply !== (pending && !in_line && open_lines == 0)) begin
-        fail($sformatf("cycle %0d: o_apply %0b", c, apply));
-      end
-      apply_last = apply;
-      if (apply) begin
-        applies_seen++;
-        pending <= 1'b0;
-        cfg <= next_cfg;
+      // Apply at once between lines once every started line is written, and
+      // for a mode change once every record has left
+      begin
+        bit all_back;
+        bit expect_apply;
+        all_back = free_credits == 2 * line_records(flash_mode());
+        expect_apply = pending && !in_line && open_lines == 0 && (!mode_change || all_back);
+        if (pending && !in_line && open_lines == 0 && mode_change && !all_back) mode_waits++;
+        if (apply !== expect_apply) fail($sformatf("cycle %0d: o_apply %0b", c, apply));
+        apply_last = apply;
+        if (apply) begin
+          applies_seen++;
+          if (mode_change) free_credits = 2 * line_records(!flash_mode());
+          pending <= 1'b0;
+          cfg <= next_cfg;
+        end
       end
 
       // Fires in order and in time
@@ -183,8 +296,11 @@ module tb_clm_seq;
           end
           if (f.final_shot) begin
             lines_seen++;
+            if (f.phase.flash) flash_lines_seen++;
             write_due.push_back(c + WRITE_DELAY);
-            for (int i = 0; i < int'(NUM_CH); i++) credit_due.push_back(c + CREDIT_DELAY + 2 * i);
+            for (int i = 0; i < line_records(f.phase.flash); i++) begin
+              credit_due.push_back(c + CREDIT_DELAY + 2 * i);
+            end
           end
         end
       end
@@ -211,6 +327,7 @@ module tb_clm_seq;
         void'(credit_due.pop_front());
         credit <= 1'b1;
       end
+      gates_idle <= model_idle(c + 1);
       enable_last = enable;
     end
   end
@@ -227,9 +344,27 @@ module tb_clm_seq;
     wait_cycles(4);
   endtask
 
+  // Staged settings applied through the update request
+  task automatic request_update();
+    int applies_then = applies_seen;
+    @(posedge clk);
+    pending <= 1'b1;
+    wait (applies_seen == applies_then + 1);
+  endtask
+
+  task automatic draw_t0();
+    foreach (t0_of_row[r]) t0_of_row[r] = $urandom_range(1023);
+    t0_of_row[$urandom_range(ROWS-1)] = 1023;
+    $display("T0 of the rows: %p", t0_of_row);
+  endtask
+
   initial begin
     int seed;
     int lines_before;
+    int flash_before;
+    int applies_before;
+    int held_before;
+    int changes_before;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
@@ -240,14 +375,18 @@ module tb_clm_seq;
     cfg.line_count = '0;
     cfg.seed       = RST_SEED;
     cfg.dither_en  = 1'b1;
+    cfg.row_settle = RST_ROW_SETTLE;
     next_cfg       = cfg;
     enable         = 1'b1;
     pending        = 1'b0;
     credit         = 1'b0;
     line_written   = 1'b0;
+    gates_idle     = 1'b1;
     rst_pin        = 1'b0;
+    draw_t0();
 
     wait_cycles(5);
+    if (row !== '0) fail("o_row not 0 in reset");
     rst_pin  <= 1'b1;
     released <= 1'b1;
     cyc      <= 0;
@@ -294,6 +433,125 @@ module tb_clm_seq;
       fail($sformatf("counted run gave %0d lines", lines_seen - lines_before));
     if (busy !== 1'b0) fail("busy after the run");
     if (dones_seen < 2) fail($sformatf("%0d done pulses", dones_seen));
+
+    // Line mode never moves the row nor holds a shot
+    if (row_changes != 0 || held_cycles != 0) begin
+      fail($sformatf("line mode: %0d row changes, %0d held cycles", row_changes, held_cycles));
+    end
+
+    // Switch to flash mode with records still queued: the apply waits for
+    // every credit, then the lines step through the rows
+    next_cfg            = cfg;
+    next_cfg.line_count = '0;
+    next_cfg.dither_en  = 1'b1;
+    next_cfg.period     = RST_PERIOD;
+    @(posedge clk);
+    pending <= 1'b1;
+    wait (applies_seen == 3);
+    enable <= 1'b1;
+    wait (lines_seen >= lines_before + 5);
+    hold_credits <= 1'b1;
+    while (!(open_lines == 0 && !in_line && free_credits < 2 * line_records(0))) @(posedge clk);
+    applies_before = applies_seen;
+    next_cfg = cfg;
+    next_cfg.flash = 1'b1;
+    next_cfg.kc = 8'd1;
+    next_cfg.kf = 8'd2;
+    next_cfg.row_settle = 8'($urandom_range(8, 40));
+    idle_noise = 150;
+    @(posedge clk);
+    pending <= 1'b1;
+    wait_cycles(4 * int'(RST_PERIOD));
+    if (ROWS > 1 && applies_seen != applies_before) fail("mode change applied with credits out");
+    hold_credits <= 1'b0;
+    wait (applies_seen == applies_before + 1);
+    if (ROWS > 1 && mode_waits == 0) fail("no mode change waited for its credits");
+    lines_before = lines_seen;
+    flash_before = flash_lines_seen;
+    wait (lines_seen >= lines_before + 3);
+
+    // Withheld records stop flash lines after two lines of the mode
+    hold_credits <= 1'b1;
+    lines_before = lines_seen;
+    wait_cycles(8 * 3 * int'(ROWS) * int'(RST_PERIOD));
+    if (lines_seen > lines_before + 2) fail("flash lines ran without record credits");
+    if (lines_seen < lines_before + 1) fail("no flash line ran on the credits left");
+    hold_credits <= 1'b0;
+    wait (lines_seen >= lines_before + 4);
+
+    // No extra settle, and new T0 values
+    draw_t0();
+    next_cfg = cfg;
+    next_cfg.row_settle = 8'd0;
+    request_update();
+    lines_before = lines_seen;
+    wait (lines_seen >= lines_before + 3);
+    if (ROWS > 1 && flash_lines_seen < flash_before + 8) begin
+      fail($sformatf("%0d flash lines", flash_lines_seen - flash_before));
+    end
+
+    // Back to line mode, requested in mid-line with the longest settle. The
+    // apply follows the last record, and the first line-mode shot at the
+    // next slot waits for row 0 to settle.
+    while (!in_line) @(posedge clk);
+    applies_before = applies_seen;
+    held_before = held_starts;
+    lines_before = lines_seen;
+    next_cfg = cfg;
+    next_cfg.flash = 1'b0;
+    next_cfg.row_settle = 8'd255;
+    idle_noise = 0;
+    @(posedge clk);
+    pending <= 1'b1;
+    wait (applies_seen == applies_before + 1);
+    if (ROWS > 1 && lines_seen != lines_before + 1)
+      fail("mode change applied before the line ended");
+    lines_before = lines_seen;
+    wait (lines_seen >= lines_before + 3);
+    if (ROWS > 1 && held_starts == held_before) fail("first line-mode shot not held for row 0");
+
+    // Line mode again, so neither the row nor a shot waits
+    changes_before = row_changes;
+    held_before = held_cycles;
+    lines_before = lines_seen;
+    wait (lines_seen >= lines_before + 3);
+    if (row_changes != changes_before || held_cycles != held_before) fail("line mode held a shot");
+
+    if (ROWS > 1) begin
+      if (row_changes == 0 || held_slots == 0 || held_zero == 0) begin
+        fail($sformatf(
+             "flash mode: %0d row changes, %0d held slots, %0d with no settle",
+             row_changes,
+             held_slots,
+             held_zero
+             ));
+      end
+    end else if (row_changes != 0 || held_cycles != 0 || flash_lines_seen != 0) begin
+      fail($sformatf(
+           "build without flash mode: %0d row changes, %0d flash lines",
+           row_changes,
+           flash_lines_seen
+           ));
+    end
+    $display("%0d lines, %0d in flash mode, %0d row changes, %0d held slots (%0d line starts)",
+             lines_seen, flash_lines_seen, row_changes, held_slots, held_starts);
+    $display("%0d cycles held, %0d slots held with no settle, %0d cycles of a mode change waiting",
+             held_cycles, held_zero, mode_waits);
+
+    // Reset during a flash line: the row pin leaves its row in the first reset cycle
+    if (ROWS > 1) begin
+      next_cfg = cfg;
+      next_cfg.flash = 1'b1;
+      next_cfg.row_settle = 8'd4;
+      request_update();
+      while (row === '0) @(posedge clk);
+      released <= 1'b0;
+      @(posedge clk);
+      rst_pin <= 1'b0;
+      @(posedge clk);
+      @(negedge clk);
+      if (row !== '0) fail("o_row kept its row in the first reset cycle");
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -19,6 +19,7 @@ module tb_mutant_seq;
   shot_t             shot;
   logic              laser_fire;
   logic  [SUB_W-1:0] laser_phase;
+  logic  [ROW_W-1:0] row;
   logic              busy;
   logic              done;
 
@@ -29,13 +30,16 @@ module tb_mutant_seq;
       .i_cfg         (cfg),
       .i_enable      (enable),
       .i_upd_pending (1'b0),
+      .i_mode_change (1'b0),
       .o_apply       (apply),
       .o_enable_clr  (enable_clr),
       .i_credit      (credit),
       .i_line_written(line_written),
+      .i_gates_idle  (1'b1),
       .o_shot        (shot),
       .o_laser_fire  (laser_fire),
       .o_laser_phase (laser_phase),
+      .o_row         (row),
       .o_busy        (busy),
       .o_done        (done)
   );
@@ -70,6 +74,10 @@ module tb_mutant_seq;
     if (rst_n && shot.fire && !shot.phase.coarse && shot.phase.last) begin
       line_written <= 1'b1;
       owed         <= owed + NUM_CH;
+    end
+    if (rst_n && row !== '0) begin
+      errors++;
+      $error("cycle %0d: o_row %0d in line mode", cycle, row);
     end
     if (enable_clr) begin
       enable <= 1'b0;
