@@ -1,5 +1,7 @@
 // Clematis-dToF ranging processor. NUM_CH channel slices feed two shared
-// ranging lanes, and the records leave in channel order on the stream.
+// ranging lanes, and the records leave in pixel order on the stream. In
+// flash mode each shot serves the row driven on o_row, so the slices
+// measure ROWS rows of pixels in turn.
 module clm_top
   import clm_pkg::*;
 (
@@ -12,6 +14,7 @@ module clm_top
     // Laser driver
     output logic             o_laser_fire,
     output logic [SUB_W-1:0] o_laser_phase,
+    output logic [ROW_W-1:0] o_row,
 
     // APB4 registers
     input  logic                    i_psel,
@@ -69,6 +72,9 @@ module clm_top
   if (ZONES < 1 || ZONES > 3) begin : g_refuse_zones
     $error("clm_top: ZONES is %0d, and a build takes 1 to 3", ZONES);
   end
+  if (ROWS < 1 || ROWS > 4) begin : g_refuse_rows
+    $error("clm_top: ROWS is %0d, and a build takes 1 to 4", ROWS);
+  end
   if (NUM_CH * ZONES > 72) begin : g_refuse_load
     $error(
         "clm_top: NUM_CH x ZONES is %0d, above 72, so the last record would miss the 640-cycle bound",
@@ -96,65 +102,68 @@ module clm_top
   assign port_rst_n = i_rst_n & rst_n;
 
   // Configuration and control
-  cfg_t                                                       cfg;
-  walk_t                                                      walk;
-  ch_cfg_t     [       NUM_CH-1:0]                            ch_cfg;
-  logic                                                       cnt_clr;
-  logic                                                       upd_pending;
-  logic                                                       enable;
-  logic                                                       enable_clr;
-  logic                                                       apply;
-  logic                                                       busy;
-  logic                                                       run_done;
-  logic        [        IRQ_W-1:0]                            irq_event;
-  shot_t                                                      shot;
+  cfg_t                                                        cfg;
+  walk_t                                                       walk;
+  ch_cfg_t     [         ROWS-1:0][     NUM_CH-1:0]            pix_cfg;
+  logic                                                        mode_change;
+  logic                                                        cnt_clr;
+  logic                                                        upd_pending;
+  logic                                                        enable;
+  logic                                                        enable_clr;
+  logic                                                        apply;
+  logic                                                        busy;
+  logic                                                        run_done;
+  logic        [        IRQ_W-1:0]                             irq_event;
+  shot_t                                                       shot;
+  logic        [       NUM_CH-1:0]                             chan_idle;
+  logic                                                        gates_idle;
 
   // Channel side
-  logic        [       NUM_CH-1:0][          31:0]            singles;
-  logic        [       NUM_CH-1:0][          31:0]            accepts;
-  stat_cnt_t   [       NUM_CH-1:0]                            stat_cnt;
-  logic        [       NUM_CH-1:0]                            zone_load;
-  logic        [       NUM_CH-1:0][     AMB_W-1:0]            ambient;
-  logic        [       NUM_CH-1:0]                            fine_ready;
-  fine_info_t  [       NUM_CH-1:0]                            fine_info;
-  logic        [       NUM_CH-1:0]                            fine_done;
-  logic        [       NUM_CH-1:0][    ZONE_W-1:0]            rd_zone;
-  logic        [       NUM_CH-1:0][ZONE_IDX_W-1:0]            rd_idx_a;
-  logic        [       NUM_CH-1:0][ZONE_IDX_W-1:0]            rd_idx_b;
-  logic        [       NUM_CH-1:0][ LANE_BINS-1:0][BIN_W-1:0] rd_bins_a;
-  logic        [       NUM_CH-1:0][ LANE_BINS-1:0][BIN_W-1:0] rd_bins_b;
-  logic        [       NUM_CH-1:0]                            dma_gnt;
-  logic        [       NUM_CH-1:0]                            dma_valid;
-  logic        [       NUM_CH-1:0][    WORD_W-1:0]            dma_data;
-  logic        [       NUM_CH-1:0][           1:0]            bank_readable;
-  logic        [       NUM_CH-1:0][           1:0]            bank_lost;
+  logic        [       NUM_CH-1:0][           31:0]            singles;
+  logic        [       NUM_CH-1:0][           31:0]            accepts;
+  stat_cnt_t   [       NUM_CH-1:0]                             stat_cnt;
+  logic        [       NUM_CH-1:0]                             zone_load;
+  logic        [       NUM_CH-1:0][      AMB_W-1:0]            ambient;
+  logic        [       NUM_CH-1:0]                             fine_ready;
+  fine_info_t  [       NUM_CH-1:0]                             fine_info;
+  logic        [       NUM_CH-1:0]                             fine_done;
+  logic        [       NUM_CH-1:0][     ZONE_W-1:0]            rd_zone;
+  logic        [       NUM_CH-1:0][ ZONE_IDX_W-1:0]            rd_idx_a;
+  logic        [       NUM_CH-1:0][ ZONE_IDX_W-1:0]            rd_idx_b;
+  logic        [       NUM_CH-1:0][  LANE_BINS-1:0][BIN_W-1:0] rd_bins_a;
+  logic        [       NUM_CH-1:0][  LANE_BINS-1:0][BIN_W-1:0] rd_bins_b;
+  logic        [       NUM_CH-1:0]                             dma_gnt;
+  logic        [       NUM_CH-1:0]                             dma_valid;
+  logic        [       NUM_CH-1:0][     WORD_W-1:0]            dma_data;
+  logic        [       NUM_CH-1:0][            1:0]            bank_readable;
+  logic        [       NUM_CH-1:0][            1:0]            bank_lost;
 
   // Readout and statistics
-  dma_cfg_t                                                   dma_cfg;
-  logic                                                       dma_arm;
-  dma_status_t                                                dma_status;
-  logic                                                       dma_irq;
-  logic        [       NUM_CH-1:0]                            dma_req;
-  logic                                                       dma_bank;
-  logic        [       NUM_CH-1:0][ CH_ADDR_W-1:0]            dma_addr;
-  logic        [STAT_PERIOD_W-1:0]                            stat_period;
-  logic                                                       stat_restart;
-  stat_thr_t   [       NUM_CH-1:0]                            stat_thr;
-  logic        [       NUM_CH-1:0]                            alarm_clr_noret;
-  logic        [       NUM_CH-1:0]                            alarm_clr_sat;
-  stat_snap_t  [       NUM_CH-1:0]                            stat_snap;
-  logic        [       NUM_CH-1:0][     AMB_W-1:0]            stat_ambient;
-  logic        [       NUM_CH-1:0]                            alarm_noret;
-  logic        [       NUM_CH-1:0]                            alarm_sat;
-  logic        [ STAT_COUNT_W-1:0]                            stat_periods;
-  logic                                                       stat_irq;
+  dma_cfg_t                                                    dma_cfg;
+  logic                                                        dma_arm;
+  dma_status_t                                                 dma_status;
+  logic                                                        dma_irq;
+  logic        [       NUM_CH-1:0]                             dma_req;
+  logic                                                        dma_bank;
+  logic        [       NUM_CH-1:0][BANK_ADDR_W-1:0]            dma_addr;
+  logic        [STAT_PERIOD_W-1:0]                             stat_period;
+  logic                                                        stat_restart;
+  stat_thr_t   [       NUM_CH-1:0]                             stat_thr;
+  logic        [       NUM_CH-1:0]                             alarm_clr_noret;
+  logic        [       NUM_CH-1:0]                             alarm_clr_sat;
+  stat_snap_t  [       NUM_CH-1:0]                             stat_snap;
+  logic        [       NUM_CH-1:0][      AMB_W-1:0]            stat_ambient;
+  logic        [       NUM_CH-1:0]                             alarm_noret;
+  logic        [       NUM_CH-1:0]                             alarm_sat;
+  logic        [ STAT_COUNT_W-1:0]                             stat_periods;
+  logic                                                        stat_irq;
 
   // Record side
-  logic        [        LANES-1:0]                            res_valid;
-  lane_res_t   [        LANES-1:0]                            res;
-  logic                                                       credit;
-  logic                                                       line_written;
-  logic                                                       line_sent;
+  logic        [        LANES-1:0]                             res_valid;
+  lane_res_t   [        LANES-1:0]                             res;
+  logic                                                        credit;
+  logic                                                        line_written;
+  logic                                                        line_sent;
 
   clm_regs u_regs (
       .i_clk            (i_clk),
@@ -171,6 +180,7 @@ module clm_top
       .o_pslverr        (o_pslverr),
       .i_apply          (apply),
       .o_upd_pending    (upd_pending),
+      .o_mode_change    (mode_change),
       .o_enable         (enable),
       .i_enable_clr     (enable_clr),
       .i_busy           (busy),
@@ -178,7 +188,7 @@ module clm_top
       .o_irq            (o_irq),
       .o_cfg            (cfg),
       .o_walk           (walk),
-      .o_ch_cfg         (ch_cfg),
+      .o_pix_cfg        (pix_cfg),
       .o_cnt_clr        (cnt_clr),
       .i_singles        (singles),
       .i_accepts        (accepts),
@@ -204,29 +214,42 @@ module clm_top
       .i_cfg         (cfg),
       .i_enable      (enable),
       .i_upd_pending (upd_pending),
+      .i_mode_change (mode_change),
       .o_apply       (apply),
       .o_enable_clr  (enable_clr),
       .i_credit      (credit),
       .i_line_written(line_written),
+      .i_gates_idle  (gates_idle),
       .o_shot        (shot),
       .o_laser_fire  (o_laser_fire),
       .o_laser_phase (o_laser_phase),
+      .o_row         (o_row),
       .o_busy        (busy),
       .o_done        (run_done)
   );
 
+  // The row may change only while every front end is idle
+  assign gates_idle = &chan_idle;
+
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_chan
+    ch_cfg_t [ROWS-1:0] chan_pix_cfg;
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      assign chan_pix_cfg[row] = pix_cfg[row][ch];
+    end
+
     clm_chan u_chan (
         .i_clk          (i_clk),
         .i_rst_n        (rst_n),
         .i_shot         (shot),
         .i_cfg          (cfg),
-        .i_ch_cfg       (ch_cfg[ch]),
+        .i_pix_cfg      (chan_pix_cfg),
         .i_hit          (i_spad_hit[ch]),
         .i_cnt_clr      (cnt_clr),
         .o_singles      (singles[ch]),
         .o_accepts      (accepts[ch]),
         .o_stat_cnt     (stat_cnt[ch]),
+        .o_idle         (chan_idle[ch]),
         .o_zone_load    (zone_load[ch]),
         .o_ambient      (ambient[ch]),
         .o_ready        (fine_ready[ch]),
@@ -253,7 +276,7 @@ module clm_top
       .i_rst_n    (rst_n),
       .i_cfg      (cfg),
       .i_walk     (walk),
-      .i_ch_cfg   (ch_cfg),
+      .i_pix_cfg  (pix_cfg),
       .i_ready    (fine_ready),
       .i_info     (fine_info),
       .o_done     (fine_done),
@@ -270,6 +293,7 @@ module clm_top
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
       .i_port_rst_n  (port_rst_n),
+      .i_cfg         (cfg),
       .i_res_valid   (res_valid),
       .i_res         (res),
       .o_credit      (credit),
