@@ -8,6 +8,7 @@
 #define CLM_STATUS            0x00Cu
 #define CLM_IRQ_STATUS        0x010u
 #define CLM_IRQ_ENABLE        0x014u
+#define CLM_PIX_ROW           0x018u
 #define CLM_LINE              0x020u
 #define CLM_PERIOD            0x024u
 #define CLM_LINE_COUNT        0x028u
@@ -15,6 +16,7 @@
 #define CLM_COINC             0x030u
 #define CLM_BLANK             0x034u
 #define CLM_PEAK              0x038u
+#define CLM_FLASH             0x03Cu
 #define CLM_STAT_PERIOD       0x040u
 #define CLM_STAT_STATUS       0x044u
 #define CLM_ALARM_NORET       0x048u
@@ -53,6 +55,8 @@
 #define CLM_BUILD_SPADS_SHIFT     8
 #define CLM_BUILD_WIN_MAX_SHIFT   16
 #define CLM_BUILD_ZONES_SHIFT     24
+#define CLM_BUILD_ROWS_SHIFT      28
+#define CLM_BUILD_ROWS_MASK       0x7u
 
 /* CTRL */
 #define CLM_CTRL_EN               (1u << 0)
@@ -70,6 +74,9 @@
 #define CLM_IRQ_DONE              (1u << 1)
 #define CLM_IRQ_DMA               (1u << 2)
 #define CLM_IRQ_STAT              (1u << 3)
+
+/* PIX_ROW, the row of CH_MASK, CH_T0 and CH_CAL */
+#define CLM_PIX_ROW_MASK          0x3u
 
 /* STAT_STATUS and CH_ALARM */
 #define CLM_STAT_STATUS_PERIODS_MASK  0xFFFFu
@@ -106,18 +113,25 @@
 #define CLM_PEAK_CFAR_K_SHIFT     8
 #define CLM_PEAK_MIN_SEP_SHIFT    16
 
+/* FLASH */
+#define CLM_FLASH_MODE            (1u << 0)
+#define CLM_FLASH_ROW_SETTLE_SHIFT  8
+#define CLM_FLASH_ROW_SETTLE_MASK   0xFFu
+
 /* Record beat */
-#define CLM_REC_CHAN_SHIFT        59
-#define CLM_REC_ECHO_SHIFT        57
-#define CLM_REC_VALID_SHIFT       56
-#define CLM_REC_SAT_SHIFT         55
-#define CLM_REC_RANGE_SHIFT       32
+#define CLM_REC_ROW_SHIFT         62
+#define CLM_REC_ROW_BITS          2
+#define CLM_REC_CHAN_SHIFT        57
+#define CLM_REC_ECHO_SHIFT        55
+#define CLM_REC_VALID_SHIFT       54
+#define CLM_REC_SAT_SHIFT         53
+#define CLM_REC_RANGE_SHIFT       31
 #define CLM_REC_RANGE_BITS        22
-#define CLM_REC_INTEN_SHIFT       15
+#define CLM_REC_INTEN_SHIFT       14
 #define CLM_REC_INTEN_BITS        17
-#define CLM_REC_WIDTH_SHIFT       8
+#define CLM_REC_WIDTH_SHIFT       7
 #define CLM_REC_WIDTH_BITS        7
 #define CLM_REC_CONF_SHIFT        0
-#define CLM_REC_CONF_BITS         8
+#define CLM_REC_CONF_BITS         7
 
 #endif

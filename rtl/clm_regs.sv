@@ -1,50 +1,52 @@
 // APB4 register file. Staged settings keep a staging copy for software and
 // an active copy for the units, and an apply from the sequencer clamps every
-// staging field to its legal range and copies it over. The readout and
-// statistics settings take effect at once, and their status is read straight
-// from those units. Accesses complete without wait states, so reads are
-// decoded in the access phase.
+// staging field to its legal range and copies it over. The per-pixel
+// settings are reached through the channel block at the row in PIX_ROW. The
+// readout and statistics settings take effect at once, and their status is
+// read straight from those units. Accesses complete without wait states, so
+// reads are decoded in the access phase.
 module clm_regs
   import clm_pkg::*;
 (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  logic                                       i_port_rst_n,
-    input  logic                                       i_psel,
-    input  logic                                       i_penable,
-    input  logic                                       i_pwrite,
-    input  logic        [   APB_ADDR_W-1:0]            i_paddr,
-    input  logic        [   APB_DATA_W-1:0]            i_pwdata,
-    input  logic        [ APB_DATA_W/8-1:0]            i_pstrb,
-    output logic        [   APB_DATA_W-1:0]            o_prdata,
-    output logic                                       o_pready,
-    output logic                                       o_pslverr,
-    input  logic                                       i_apply,
-    output logic                                       o_upd_pending,
-    output logic                                       o_enable,
-    input  logic                                       i_enable_clr,
-    input  logic                                       i_busy,
-    input  logic        [        IRQ_W-1:0]            i_irq_event,
-    output logic                                       o_irq,
-    output cfg_t                                       o_cfg,
-    output walk_t                                      o_walk,
-    output ch_cfg_t     [       NUM_CH-1:0]            o_ch_cfg,
-    output logic                                       o_cnt_clr,
-    input  logic        [       NUM_CH-1:0][     31:0] i_singles,
-    input  logic        [       NUM_CH-1:0][     31:0] i_accepts,
-    output dma_cfg_t                                   o_dma_cfg,
-    output logic                                       o_dma_arm,
-    input  dma_status_t                                i_dma_status,
-    output logic        [STAT_PERIOD_W-1:0]            o_stat_period,
-    output logic                                       o_stat_restart,
-    output stat_thr_t   [       NUM_CH-1:0]            o_stat_thr,
-    output logic        [       NUM_CH-1:0]            o_alarm_clr_noret,
-    output logic        [       NUM_CH-1:0]            o_alarm_clr_sat,
-    input  stat_snap_t  [       NUM_CH-1:0]            i_stat_snap,
-    input  logic        [       NUM_CH-1:0][AMB_W-1:0] i_stat_ambient,
-    input  logic        [       NUM_CH-1:0]            i_alarm_noret,
-    input  logic        [       NUM_CH-1:0]            i_alarm_sat,
-    input  logic        [ STAT_COUNT_W-1:0]            i_stat_periods
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_port_rst_n,
+    input  logic                                        i_psel,
+    input  logic                                        i_penable,
+    input  logic                                        i_pwrite,
+    input  logic        [   APB_ADDR_W-1:0]             i_paddr,
+    input  logic        [   APB_DATA_W-1:0]             i_pwdata,
+    input  logic        [ APB_DATA_W/8-1:0]             i_pstrb,
+    output logic        [   APB_DATA_W-1:0]             o_prdata,
+    output logic                                        o_pready,
+    output logic                                        o_pslverr,
+    input  logic                                        i_apply,
+    output logic                                        o_upd_pending,
+    output logic                                        o_mode_change,
+    output logic                                        o_enable,
+    input  logic                                        i_enable_clr,
+    input  logic                                        i_busy,
+    input  logic        [        IRQ_W-1:0]             i_irq_event,
+    output logic                                        o_irq,
+    output cfg_t                                        o_cfg,
+    output walk_t                                       o_walk,
+    output ch_cfg_t     [         ROWS-1:0][NUM_CH-1:0] o_pix_cfg,
+    output logic                                        o_cnt_clr,
+    input  logic        [       NUM_CH-1:0][      31:0] i_singles,
+    input  logic        [       NUM_CH-1:0][      31:0] i_accepts,
+    output dma_cfg_t                                    o_dma_cfg,
+    output logic                                        o_dma_arm,
+    input  dma_status_t                                 i_dma_status,
+    output logic        [STAT_PERIOD_W-1:0]             o_stat_period,
+    output logic                                        o_stat_restart,
+    output stat_thr_t   [       NUM_CH-1:0]             o_stat_thr,
+    output logic        [       NUM_CH-1:0]             o_alarm_clr_noret,
+    output logic        [       NUM_CH-1:0]             o_alarm_clr_sat,
+    input  stat_snap_t  [       NUM_CH-1:0]             i_stat_snap,
+    input  logic        [       NUM_CH-1:0][ AMB_W-1:0] i_stat_ambient,
+    input  logic        [       NUM_CH-1:0]             i_alarm_noret,
+    input  logic        [       NUM_CH-1:0]             i_alarm_sat,
+    input  logic        [ STAT_COUNT_W-1:0]             i_stat_periods
 );
 
   typedef logic [APB_DATA_W-1:0] word_t;
@@ -57,6 +59,7 @@ module clm_regs
   localparam word_t COINC_BITS = 32'h003F_3F1F;
   localparam word_t BLANK_BITS = 32'h0000_1FFF;
   localparam word_t PEAK_BITS = 32'h003F_FF07;
+  localparam word_t FLASH_BITS = (ROWS > 1) ? 32'h0000_FF01 : 32'h0000_FF00;
   localparam word_t IRQ_BITS = word_t'((1 << IRQ_W) - 1);
 
   localparam logic [FINE_W-1:0] BLANK_MAX = FINE_W'(GATE_BINS - 1);
@@ -67,12 +70,14 @@ module clm_regs
   // The address holds a 5-bit channel index whatever the build
   localparam int unsigned CH_SLOTS = 32;
 
-  localparam word_t BUILD_VALUE = {4'd0, 4'(ZONES), 8'(WIN_MAX), 8'(SPADS), 8'(NUM_CH)};
+  localparam word_t BUILD_VALUE = {1'b0, 3'(ROWS), 4'(ZONES), 8'(WIN_MAX), 8'(SPADS), 8'(NUM_CH)};
+  localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(ROWS - 1);
 
   localparam word_t RST_LINE = {16'd0, RST_KF, RST_KC};
   localparam word_t RST_DITHER = {15'd0, 1'b0, RST_SEED};
   localparam word_t RST_COINC = {10'd0, RST_HOLDOFF, 2'd0, RST_WINDOW, 3'd0, RST_COINC_N};
   localparam word_t RST_PEAK = {10'd0, RST_MIN_SEP, RST_CFAR_K, 5'd0, RST_BOXCAR};
+  localparam word_t RST_FLASH = {16'd0, RST_ROW_SETTLE, 8'd0};
 
   function automatic logic [15:0] limit(logic [15:0] value, logic [15:0] low, logic [15:0] high);
     if (value < low) begin
@@ -133,6 +138,11 @@ module clm_regs
     return result;
   endfunction
 
+  // Every MODE and ROW_SETTLE value is legal
+  function automatic word_t clamp_flash(word_t value);
+    return value & FLASH_BITS;
+  endfunction
+
   // Access decode
   logic pready_r;
   logic access;
@@ -170,9 +180,9 @@ module clm_regs
 
   always_comb begin
     unique case (i_paddr)
-      REG_ID, REG_BUILD, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_LINE,
-          REG_PERIOD, REG_LINE_COUNT, REG_DITHER, REG_COINC, REG_BLANK, REG_PEAK,
-          REG_STAT_PERIOD, REG_STAT_STATUS, REG_ALARM_NORET, REG_ALARM_SAT, REG_DMA_BASE,
+      REG_ID, REG_BUILD, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_PIX_ROW,
+          REG_LINE, REG_PERIOD, REG_LINE_COUNT, REG_DITHER, REG_COINC, REG_BLANK, REG_PEAK,
+          REG_FLASH, REG_STAT_PERIOD, REG_STAT_STATUS, REG_ALARM_NORET, REG_ALARM_SAT, REG_DMA_BASE,
           REG_DMA_MASK, REG_DMA_CTRL, REG_DMA_STATUS, REG_DMA_ADDR:
       mapped = 1'b1;
       default: mapped = walk_sel || ch_mapped || st_mapped;
@@ -260,12 +270,14 @@ module clm_regs
   word_t stg_coinc_r;
   word_t stg_blank_r;
   word_t stg_peak_r;
+  word_t stg_flash_r;
   word_t act_line;
   word_t act_period;
   word_t act_dither;
   word_t act_coinc;
   word_t act_blank;
   word_t act_peak;
+  word_t act_flash;
 
   assign act_line   = clamp_line(stg_line_r);
   assign act_period = clamp_period(stg_period_r);
@@ -273,6 +285,7 @@ module clm_regs
   assign act_coinc  = clamp_coinc(stg_coinc_r);
   assign act_blank  = clamp_blank(stg_blank_r);
   assign act_peak   = clamp_peak(stg_peak_r);
+  assign act_flash  = clamp_flash(stg_flash_r);
 
   function automatic word_t staged(word_t current, word_t clamped, logic apply, logic wr,
                                    word_t data, logic [APB_DATA_W/8-1:0] strb, word_t bits);
@@ -293,6 +306,7 @@ module clm_regs
       stg_coinc_r      <= RST_COINC;
       stg_blank_r      <= '0;
       stg_peak_r       <= RST_PEAK;
+      stg_flash_r      <= RST_FLASH;
     end else begin
       stg_line_r <= staged(
           stg_line_r,
@@ -371,6 +385,17 @@ module clm_regs
           i_pstrb,
           PEAK_BITS
       );
+      stg_flash_r <= staged(
+          stg_flash_r,
+          act_flash,
+          i_apply,
+          write && hit(
+              i_paddr, REG_FLASH
+          ),
+          i_pwdata,
+          i_pstrb,
+          FLASH_BITS
+      );
     end
   end
 
@@ -391,6 +416,8 @@ module clm_regs
       cfg_r.boxcar     <= RST_BOXCAR;
       cfg_r.cfar_k     <= RST_CFAR_K;
       cfg_r.min_sep    <= RST_MIN_SEP;
+      cfg_r.flash      <= 1'b0;
+      cfg_r.row_settle <= RST_ROW_SETTLE;
     end else if (i_apply) begin
       cfg_r.kc         <= act_line[7:0];
       cfg_r.kf         <= act_line[15:8];
@@ -405,10 +432,15 @@ module clm_regs
       cfg_r.boxcar     <= act_peak[2:0];
       cfg_r.cfar_k     <= act_peak[15:8];
       cfg_r.min_sep    <= act_peak[21:16];
+      cfg_r.flash      <= act_flash[0];
+      cfg_r.row_settle <= act_flash[15:8];
     end
   end
 
   assign o_cfg = cfg_r;
+
+  // MODE is masked to zero in staging when ROWS is 1, so no change shows
+  assign o_mode_change = (stg_flash_r[0] != cfg_r.flash);
 
   // Walk table, every value legal
   walk_t stg_walk_r;
@@ -432,9 +464,62 @@ module clm_regs
 
   assign o_walk = walk_r;
 
-  // Channel settings, every value legal
-  ch_cfg_t   [NUM_CH-1:0] stg_ch_r;
-  ch_cfg_t   [NUM_CH-1:0] ch_r;
+  // Row of the per-pixel settings in the channel block, acting at once
+  logic [ROW_W-1:0] pix_row_r;
+  logic [ROW_W-1:0] pix_row_data;
+
+  assign pix_row_data = ROW_W'(merge(word_t'(pix_row_r), i_pwdata, i_pstrb));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pix_row_r <= '0;
+    end else if (write && hit(i_paddr, REG_PIX_ROW)) begin
+      pix_row_r <= (32'(pix_row_data) >= ROWS) ? LAST_ROW : pix_row_data;
+    end
+  end
+
+  // Pixel settings, every value legal
+  ch_cfg_t [ROWS-1:0][NUM_CH-1:0] stg_pix_r;
+  ch_cfg_t [ROWS-1:0][NUM_CH-1:0] pix_r;
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_row
+    for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_pix
+      logic pix_write;
+
+      assign pix_write = write && ch_sel && (ch_idx == 5'(ch)) && (pix_row_r == ROW_W'(row));
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          stg_pix_r[row][ch].mask <= '1;
+          stg_pix_r[row][ch].t0   <= '0;
+          stg_pix_r[row][ch].cal  <= '0;
+          pix_r[row][ch].mask     <= '1;
+          pix_r[row][ch].t0       <= '0;
+          pix_r[row][ch].cal      <= '0;
+        end else begin
+          if (pix_write && ch_word == REG_CH_MASK) begin
+            stg_pix_r[row][ch].mask <=
+                SPADS'(merge(word_t'(stg_pix_r[row][ch].mask), i_pwdata, i_pstrb));
+          end
+          if (pix_write && ch_word == REG_CH_T0) begin
+            stg_pix_r[row][ch].t0 <=
+                T0_W'(merge(word_t'(stg_pix_r[row][ch].t0), i_pwdata, i_pstrb));
+          end
+          if (pix_write && ch_word == REG_CH_CAL) begin
+            stg_pix_r[row][ch].cal <=
+                CAL_W'(merge(word_t'(stg_pix_r[row][ch].cal), i_pwdata, i_pstrb));
+          end
+          if (i_apply) begin
+            pix_r[row][ch] <= stg_pix_r[row][ch];
+          end
+        end
+      end
+    end
+  end
+
+  assign o_pix_cfg = pix_r;
+
+  // Alarm thresholds, per channel whatever the row
   stat_thr_t [NUM_CH-1:0] thr_r;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_ch
@@ -444,34 +529,13 @@ module clm_regs
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        stg_ch_r[ch].mask <= '1;
-        stg_ch_r[ch].t0   <= '0;
-        stg_ch_r[ch].cal  <= '0;
-        ch_r[ch].mask     <= '1;
-        ch_r[ch].t0       <= '0;
-        ch_r[ch].cal      <= '0;
-        thr_r[ch]         <= '0;
-      end else begin
-        if (ch_write && ch_word == REG_CH_MASK) begin
-          stg_ch_r[ch].mask <= SPADS'(merge(word_t'(stg_ch_r[ch].mask), i_pwdata, i_pstrb));
-        end
-        if (ch_write && ch_word == REG_CH_T0) begin
-          stg_ch_r[ch].t0 <= T0_W'(merge(word_t'(stg_ch_r[ch].t0), i_pwdata, i_pstrb));
-        end
-        if (ch_write && ch_word == REG_CH_CAL) begin
-          stg_ch_r[ch].cal <= CAL_W'(merge(word_t'(stg_ch_r[ch].cal), i_pwdata, i_pstrb));
-        end
-        if (ch_write && ch_word == REG_CH_ALARM) begin
-          thr_r[ch] <= stat_thr_t'(merge(word_t'(thr_r[ch]), i_pwdata, i_pstrb));
-        end
-        if (i_apply) begin
-          ch_r[ch] <= stg_ch_r[ch];
-        end
+        thr_r[ch] <= '0;
+      end else if (ch_write && ch_word == REG_CH_ALARM) begin
+        thr_r[ch] <= stat_thr_t'(merge(word_t'(thr_r[ch]), i_pwdata, i_pstrb));
       end
     end
   end
 
-  assign o_ch_cfg   = ch_r;
   assign o_stat_thr = thr_r;
 
   // Histogram readout
@@ -533,6 +597,7 @@ module clm_regs
     logic [AMB_W-1:0] ambient;
   } ch_view_t;
 
+  ch_cfg_t [NUM_CH-1:0] stg_row;
   ch_view_t [CH_SLOTS-1:0] views;
   ch_view_t view;
   word_t ch_rdata;
@@ -540,10 +605,20 @@ module clm_regs
   word_t dma_status_rdata;
   word_t rdata;
 
+  // Staging of the pixels in the PIX_ROW row
+  always_comb begin
+    stg_row = stg_pix_r[0];
+    for (int row = 1; row < ROWS; row++) begin
+      if (pix_row_r == ROW_W'(row)) begin
+        stg_row = stg_pix_r[row];
+      end
+    end
+  end
+
   for (genvar slot = 0; slot < CH_SLOTS; slot++) begin : g_view
     if (slot < NUM_CH) begin : g_used
       assign views[slot] = '{
-              stg: stg_ch_r[slot],
+              stg: stg_row[slot],
               thr: thr_r[slot],
               singles: i_singles[slot],
               accepts: i_accepts[slot],
@@ -592,6 +667,7 @@ module clm_regs
       REG_STATUS:      rdata = {lines_r, 14'd0, pending_r, i_busy};
       REG_IRQ_STATUS:  rdata = word_t'(irq_status_r);
       REG_IRQ_ENABLE:  rdata = word_t'(irq_enable_r);
+      REG_PIX_ROW:     rdata = word_t'(pix_row_r);
       REG_LINE:        rdata = stg_line_r;
       REG_PERIOD:      rdata = stg_period_r;
       REG_LINE_COUNT:  rdata = stg_line_count_r;
@@ -599,6 +675,7 @@ module clm_regs
       REG_COINC:       rdata = stg_coinc_r;
       REG_BLANK:       rdata = stg_blank_r;
       REG_PEAK:        rdata = stg_peak_r;
+      REG_FLASH:       rdata = stg_flash_r;
       REG_STAT_PERIOD: rdata = word_t'(stat_period_r);
       REG_STAT_STATUS: rdata = word_t'(i_stat_periods);
       REG_ALARM_NORET: rdata = word_t'(i_alarm_noret);
@@ -645,5 +722,15 @@ module clm_regs
       i_apply |=> cfg_r.kc != '0 && cfg_r.kf != '0 && cfg_r.period >= 16'(PERIOD_MIN) && cfg_r.seed != '0
       && cfg_r.holdoff >= 6'(HOLDOFF_MIN) && cfg_r.holdoff <= 6'(HOLDOFF_MAX)
       && cfg_r.boxcar != '0 && cfg_r.boxcar <= 3'd4 && cfg_r.blank <= BLANK_MAX);
+  a_pix_row_range :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) 32'(pix_row_r) < ROWS);
+  a_line_only :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      ROWS > 1 || (!cfg_r.flash && !stg_flash_r[0] && !o_mode_change));
+  a_mode_change :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      i_apply && o_mode_change |=> cfg_r.flash != $past(
+      cfg_r.flash
+  ));
 
 endmodule

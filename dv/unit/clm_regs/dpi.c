@@ -11,6 +11,7 @@ int clm_off_ctrl(void) { return CLM_CTRL; }
 int clm_off_status(void) { return CLM_STATUS; }
 int clm_off_irq_status(void) { return CLM_IRQ_STATUS; }
 int clm_off_irq_enable(void) { return CLM_IRQ_ENABLE; }
+int clm_off_pix_row(void) { return CLM_PIX_ROW; }
 int clm_off_line(void) { return CLM_LINE; }
 int clm_off_period(void) { return CLM_PERIOD; }
 int clm_off_line_count(void) { return CLM_LINE_COUNT; }
@@ -18,6 +19,7 @@ int clm_off_dither(void) { return CLM_DITHER; }
 int clm_off_coinc(void) { return CLM_COINC; }
 int clm_off_blank(void) { return CLM_BLANK; }
 int clm_off_peak(void) { return CLM_PEAK; }
+int clm_off_flash(void) { return CLM_FLASH; }
 int clm_off_stat_period(void) { return CLM_STAT_PERIOD; }
 int clm_off_stat_status(void) { return CLM_STAT_STATUS; }
 int clm_off_alarm_noret(void) { return CLM_ALARM_NORET; }
@@ -49,6 +51,10 @@ int clm_build_num_ch_shift(void) { return CLM_BUILD_NUM_CH_SHIFT; }
 int clm_build_spads_shift(void) { return CLM_BUILD_SPADS_SHIFT; }
 int clm_build_win_max_shift(void) { return CLM_BUILD_WIN_MAX_SHIFT; }
 int clm_build_zones_shift(void) { return CLM_BUILD_ZONES_SHIFT; }
+int clm_build_rows_shift(void) { return CLM_BUILD_ROWS_SHIFT; }
+unsigned clm_pix_row_mask(void) { return CLM_PIX_ROW_MASK; }
+unsigned clm_flash_mode(void) { return CLM_FLASH_MODE; }
+int clm_flash_row_settle_shift(void) { return CLM_FLASH_ROW_SETTLE_SHIFT; }
 
 unsigned clm_ctrl_en(void) { return CLM_CTRL_EN; }
 unsigned clm_ctrl_update(void) { return CLM_CTRL_UPDATE; }

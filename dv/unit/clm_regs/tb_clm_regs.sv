@@ -8,6 +8,7 @@ module tb_clm_regs;
   import "DPI-C" function int clm_off_status();
   import "DPI-C" function int clm_off_irq_status();
   import "DPI-C" function int clm_off_irq_enable();
+  import "DPI-C" function int clm_off_pix_row();
   import "DPI-C" function int clm_off_line();
   import "DPI-C" function int clm_off_period();
   import "DPI-C" function int clm_off_line_count();
@@ -15,6 +16,7 @@ module tb_clm_regs;
   import "DPI-C" function int clm_off_coinc();
   import "DPI-C" function int clm_off_blank();
   import "DPI-C" function int clm_off_peak();
+  import "DPI-C" function int clm_off_flash();
   import "DPI-C" function int clm_off_stat_period();
   import "DPI-C" function int clm_off_stat_status();
   import "DPI-C" function int clm_off_alarm_noret();
@@ -45,6 +47,10 @@ module tb_clm_regs;
   import "DPI-C" function int clm_build_spads_shift();
   import "DPI-C" function int clm_build_win_max_shift();
   import "DPI-C" function int clm_build_zones_shift();
+  import "DPI-C" function int clm_build_rows_shift();
+  import "DPI-C" function int unsigned clm_pix_row_mask();
+  import "DPI-C" function int unsigned clm_flash_mode();
+  import "DPI-C" function int clm_flash_row_settle_shift();
   import "DPI-C" function int unsigned clm_ctrl_en();
   import "DPI-C" function int unsigned clm_ctrl_update();
   import "DPI-C" function int unsigned clm_ctrl_cnt_clr();
@@ -74,8 +80,8 @@ module tb_clm_regs;
   import "DPI-C" function int clm_peak_cfar_k_shift();
   import "DPI-C" function int clm_peak_min_sep_shift();
 
-  localparam int unsigned WATCHDOG_CYCLES = 200000;
-  localparam int unsigned MAX_FIELDS = 160;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned MAX_FIELDS = 48 + 3 * ROWS * NUM_CH;
   localparam int unsigned MAX_PLAINS = 40;
   localparam int unsigned HISTORY = 8;
 
@@ -95,41 +101,42 @@ module tb_clm_regs;
   );
 
   // DUT
-  logic                                       psel;
-  logic                                       penable;
-  logic                                       pwrite;
-  logic        [   APB_ADDR_W-1:0]            paddr;
-  logic        [   APB_DATA_W-1:0]            pwdata;
-  logic        [ APB_DATA_W/8-1:0]            pstrb;
-  logic        [   APB_DATA_W-1:0]            prdata;
-  logic                                       pready;
-  logic                                       pslverr;
-  logic                                       apply;
-  logic                                       upd_pending;
-  logic                                       enable;
-  logic                                       enable_clr;
-  logic                                       busy;
-  logic        [        IRQ_W-1:0]            irq_event;
-  logic                                       irq;
-  cfg_t                                       cfg;
-  walk_t                                      walk;
-  ch_cfg_t     [       NUM_CH-1:0]            ch_cfg;
-  logic                                       cnt_clr;
-  logic        [       NUM_CH-1:0][     31:0] singles;
-  logic        [       NUM_CH-1:0][     31:0] accepts;
-  dma_cfg_t                                   dma_cfg;
-  logic                                       dma_arm;
-  dma_status_t                                dma_status;
-  logic        [STAT_PERIOD_W-1:0]            stat_period;
-  logic                                       stat_restart;
-  stat_thr_t   [       NUM_CH-1:0]            stat_thr;
-  logic        [       NUM_CH-1:0]            alarm_clr_noret;
-  logic        [       NUM_CH-1:0]            alarm_clr_sat;
-  stat_snap_t  [       NUM_CH-1:0]            stat_snap;
-  logic        [       NUM_CH-1:0][AMB_W-1:0] stat_ambient;
-  logic        [       NUM_CH-1:0]            alarm_noret;
-  logic        [       NUM_CH-1:0]            alarm_sat;
-  logic        [ STAT_COUNT_W-1:0]            stat_periods;
+  logic                                        psel;
+  logic                                        penable;
+  logic                                        pwrite;
+  logic        [   APB_ADDR_W-1:0]             paddr;
+  logic        [   APB_DATA_W-1:0]             pwdata;
+  logic        [ APB_DATA_W/8-1:0]             pstrb;
+  logic        [   APB_DATA_W-1:0]             prdata;
+  logic                                        pready;
+  logic                                        pslverr;
+  logic                                        apply;
+  logic                                        upd_pending;
+  logic                                        mode_change;
+  logic                                        enable;
+  logic                                        enable_clr;
+  logic                                        busy;
+  logic        [        IRQ_W-1:0]             irq_event;
+  logic                                        irq;
+  cfg_t                                        cfg;
+  walk_t                                       walk;
+  ch_cfg_t     [         ROWS-1:0][NUM_CH-1:0] pix_cfg;
+  logic                                        cnt_clr;
+  logic        [       NUM_CH-1:0][      31:0] singles;
+  logic        [       NUM_CH-1:0][      31:0] accepts;
+  dma_cfg_t                                    dma_cfg;
+  logic                                        dma_arm;
+  dma_status_t                                 dma_status;
+  logic        [STAT_PERIOD_W-1:0]             stat_period;
+  logic                                        stat_restart;
+  stat_thr_t   [       NUM_CH-1:0]             stat_thr;
+  logic        [       NUM_CH-1:0]             alarm_clr_noret;
+  logic        [       NUM_CH-1:0]             alarm_clr_sat;
+  stat_snap_t  [       NUM_CH-1:0]             stat_snap;
+  logic        [       NUM_CH-1:0][ AMB_W-1:0] stat_ambient;
+  logic        [       NUM_CH-1:0]             alarm_noret;
+  logic        [       NUM_CH-1:0]             alarm_sat;
+  logic        [ STAT_COUNT_W-1:0]             stat_periods;
 
   clm_regs u_dut (
       .i_clk            (clk),
@@ -146,6 +153,7 @@ module tb_clm_regs;
       .o_pslverr        (pslverr),
       .i_apply          (apply),
       .o_upd_pending    (upd_pending),
+      .o_mode_change    (mode_change),
       .o_enable         (enable),
       .i_enable_clr     (enable_clr),
       .i_busy           (busy),
@@ -153,7 +161,7 @@ module tb_clm_regs;
       .o_irq            (irq),
       .o_cfg            (cfg),
       .o_walk           (walk),
-      .o_ch_cfg         (ch_cfg),
+      .o_pix_cfg        (pix_cfg),
       .o_cnt_clr        (cnt_clr),
       .i_singles        (singles),
       .i_accepts        (accepts),
@@ -270,8 +278,11 @@ module tb_clm_regs;
   end
 
   // Field model, written from the register tables of the interface
+  // A per-pixel field has its row, and the channel block shows the fields of
+  // the row in PIX_ROW. Global fields have row -1.
   typedef struct {
     string name;
+    int row;
     int offset;
     int shift;
     int width;
@@ -286,11 +297,19 @@ module tb_clm_regs;
   int num_fields = 0;
   int first_walk;
   int first_ch;
+  int mode_field = -1;
+  int settle_field = -1;
+  int model_pix_row = 0;
 
   function automatic void add_field(string name, int offset, int shift, int width, longint low,
-                                    longint high, longint reset);
-    fields[num_fields] = '{name, offset, shift, width, low, high, reset, reset, reset};
+                                    longint high, longint reset, int row = -1);
+    fields[num_fields] = '{name, row, offset, shift, width, low, high, reset, reset, reset};
     num_fields++;
+  endfunction
+
+  // Field seen at an offset with the current PIX_ROW
+  function automatic bit field_here(int i, int offset);
+    return fields[i].offset == offset && (fields[i].row < 0 || fields[i].row == model_pix_row);
   endfunction
 
   function automatic int shift_of(int unsigned mask);
@@ -314,16 +333,26 @@ module tb_clm_regs;
     add_field("BOXCAR", clm_off_peak(), clm_peak_boxcar_shift(), 3, 1, 4, 2);
     add_field("CFAR_K", clm_off_peak(), clm_peak_cfar_k_shift(), 8, 0, 255, 'h30);
     add_field("MIN_SEP", clm_off_peak(), clm_peak_min_sep_shift(), 6, 8, 63, 16);
+    // MODE reads 0 and ignores writes without flash mode, as an undefined bit
+    if (ROWS > 1) begin
+      mode_field = num_fields;
+      add_field("MODE", clm_off_flash(), shift_of(clm_flash_mode()), 1, 0, 1, 0);
+    end
+    settle_field = num_fields;
+    add_field("ROW_SETTLE", clm_off_flash(), clm_flash_row_settle_shift(), 8, 0, 255, 16);
     first_walk = num_fields;
     for (int entry = 0; entry < clm_walk_entries(); entry++) begin
       add_field($sformatf("WALK[%0d]", entry), clm_off_walk(entry), 0, 16, 0, 65535, 0);
     end
     first_ch = num_fields;
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      add_field($sformatf("CH_MASK[%0d]", ch), clm_off_ch_mask(ch), 0, SPADS, 0,
-                (longint'(1) << SPADS) - 1, (longint'(1) << SPADS) - 1);
-      add_field($sformatf("CH_T0[%0d]", ch), clm_off_ch_t0(ch), 0, 10, 0, 1023, 0);
-      add_field($sformatf("CH_CAL[%0d]", ch), clm_off_ch_cal(ch), 0, 16, 0, 65535, 0);
+    for (int row = 0; row < ROWS; row++) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        add_field($sformatf("CH_MASK[%0d][%0d]", row, ch), clm_off_ch_mask(ch), 0, SPADS, 0,
+                  (longint'(1) << SPADS) - 1, (longint'(1) << SPADS) - 1, row);
+        add_field($sformatf("CH_T0[%0d][%0d]", row, ch), clm_off_ch_t0(ch), 0, 10, 0, 1023, 0, row);
+        add_field($sformatf("CH_CAL[%0d][%0d]", row, ch), clm_off_ch_cal(ch), 0, 16, 0, 65535, 0,
+                  row);
+      end
     end
   endfunction
 
@@ -458,6 +487,7 @@ module tb_clm_regs;
     model_lines = 0;
     model_irq_status = '0;
     model_irq_enable = '0;
+    model_pix_row = 0;
     for (int i = 0; i < num_plains; i++) plains[i].value = '0;
   endfunction
 
@@ -475,7 +505,7 @@ module tb_clm_regs;
   function automatic bit [31:0] staged_word(int offset);
     bit [31:0] word = '0;
     for (int i = 0; i < num_fields; i++) begin
-      if (fields[i].offset == offset) begin
+      if (field_here(i, offset)) begin
         word |= 32'(fields[i].staged << fields[i].shift);
       end
     end
@@ -498,7 +528,7 @@ module tb_clm_regs;
       if (strb[lane]) word[8*lane+:8] = data[8*lane+:8];
     end
     for (int i = 0; i < num_fields; i++) begin
-      if (fields[i].offset == offset) begin
+      if (field_here(i, offset)) begin
         fields[i].staged = (longint'(word) >> fields[i].shift) & field_mask(i);
       end
     end
@@ -531,7 +561,7 @@ module tb_clm_regs;
   function automatic bit is_mapped(int offset);
     if (offset == clm_off_id() || offset == clm_off_build() || offset == clm_off_ctrl()
         || offset == clm_off_status() || offset == clm_off_irq_status()
-        || offset == clm_off_irq_enable() || is_staged(
+        || offset == clm_off_irq_enable() || offset == clm_off_pix_row() || is_staged(
             offset
         )) begin
       return 1;
@@ -555,7 +585,8 @@ module tb_clm_regs;
     if (offset == clm_off_id()) return clm_id_value();
     if (offset == clm_off_build()) begin
       return (32'(NUM_CH) << clm_build_num_ch_shift()) | (32'(SPADS) << clm_build_spads_shift())
-          | (32'(WIN_MAX) << clm_build_win_max_shift()) | (32'(ZONES) << clm_build_zones_shift());
+          | (32'(WIN_MAX) << clm_build_win_max_shift()) | (32'(ZONES) << clm_build_zones_shift())
+          | (32'(ROWS) << clm_build_rows_shift());
     end
     if (offset == clm_off_ctrl()) begin
       return (model_en ? clm_ctrl_en() : 0) | (model_pending ? clm_ctrl_update() : 0);
@@ -566,6 +597,7 @@ module tb_clm_regs;
     end
     if (offset == clm_off_irq_status()) return 32'(model_irq_status);
     if (offset == clm_off_irq_enable()) return 32'(model_irq_enable);
+    if (offset == clm_off_pix_row()) return 32'(model_pix_row);
     if (find_plain(offset) >= 0) return plains[find_plain(offset)].value;
     if (offset == clm_off_stat_status()) return 32'(stat_periods) & clm_stat_status_periods_mask();
     if (offset == clm_off_alarm_noret()) return 32'(alarm_noret);
@@ -584,29 +616,39 @@ module tb_clm_regs;
   // Active copy as seen at the DUT outputs
   function automatic longint dut_active(int i);
     if (i >= first_ch) begin
-      int ch = (i - first_ch) / 3;
+      int row = fields[i].row;
+      int ch = ((i - first_ch) / 3) % NUM_CH;
       case ((i - first_ch) % 3)
-        0: return longint'(ch_cfg[ch].mask);
-        1: return longint'(ch_cfg[ch].t0);
-        default: return longint'(ch_cfg[ch].cal);
+        0: return longint'(pix_cfg[row][ch].mask);
+        1: return longint'(pix_cfg[row][ch].t0);
+        default: return longint'(pix_cfg[row][ch].cal);
       endcase
     end
     if (i >= first_walk) return longint'(walk[i-first_walk]);
-    case (i)
-      0: return longint'(cfg.kc);
-      1: return longint'(cfg.kf);
-      2: return longint'(cfg.period);
-      3: return longint'(cfg.line_count);
-      4: return longint'(cfg.seed);
-      5: return longint'(cfg.dither_en);
-      6: return longint'(cfg.coinc_n);
-      7: return longint'(cfg.window);
-      8: return longint'(cfg.holdoff);
-      9: return longint'(cfg.blank);
-      10: return longint'(cfg.boxcar);
-      11: return longint'(cfg.cfar_k);
-      default: return longint'(cfg.min_sep);
+    case (fields[i].name)
+      "KC": return longint'(cfg.kc);
+      "KF": return longint'(cfg.kf);
+      "P": return longint'(cfg.period);
+      "LINE_COUNT": return longint'(cfg.line_count);
+      "SEED": return longint'(cfg.seed);
+      "DITHER_EN": return longint'(cfg.dither_en);
+      "N": return longint'(cfg.coinc_n);
+      "WINDOW": return longint'(cfg.window);
+      "HOLDOFF": return longint'(cfg.holdoff);
+      "BLANK": return longint'(cfg.blank);
+      "BOXCAR": return longint'(cfg.boxcar);
+      "CFAR_K": return longint'(cfg.cfar_k);
+      "MIN_SEP": return longint'(cfg.min_sep);
+      "MODE": return longint'(cfg.flash);
+      "ROW_SETTLE": return longint'(cfg.row_settle);
+      default: return -1;
     endcase
+  endfunction
+
+  // Staged MODE against the active one, never set without flash mode
+  function automatic bit model_mode_change();
+    if (mode_field < 0) return 0;
+    return fields[mode_field].staged != fields[mode_field].active;
   endfunction
 
   task automatic check_active(string where);
@@ -622,6 +664,10 @@ module tb_clm_regs;
              fields[i].active
              ));
       end
+    end
+    if (mode_field < 0 && cfg.flash !== 1'b0) fail($sformatf("%s: flash mode active", where));
+    if (mode_change !== model_mode_change()) begin
+      fail($sformatf("%s: o_mode_change %0b", where, mode_change));
     end
     if (enable !== model_en) fail($sformatf("%s: o_enable %0b", where, enable));
     if (upd_pending !== model_pending) fail($sformatf("%s: o_upd_pending %0b", where, upd_pending));
@@ -677,6 +723,9 @@ module tb_clm_regs;
         if (strb[lane]) plains[i].value[8*lane+:8] = data[8*lane+:8];
       end
       plains[i].value &= plains[i].bits;
+    end else if (offset == clm_off_pix_row() && strb[0]) begin
+      model_pix_row = int'(data & clm_pix_row_mask());
+      if (model_pix_row >= int'(ROWS)) model_pix_row = ROWS - 1;
     end else if (offset == clm_off_ctrl() && strb[0]) begin
       model_en = (data & clm_ctrl_en()) != 0;
       if ((data & clm_ctrl_update()) != 0) model_pending = 1;
@@ -711,6 +760,24 @@ module tb_clm_regs;
     end
   endtask
 
+  // Points the channel block at the row of field i
+  task automatic select_row_of(int i);
+    if (fields[i].row >= 0 && fields[i].row != model_pix_row) begin
+      reg_write(clm_off_pix_row(), fields[i].row);
+    end
+  endtask
+
+  // Every row's pixel fields, then PIX_ROW as it was
+  task automatic check_pixels();
+    int row_before = model_pix_row;
+    for (int i = first_ch; i < num_fields; i++) begin
+      select_row_of(i);
+      reg_check(fields[i].offset);
+    end
+    reg_write(clm_off_pix_row(), row_before);
+    reg_check(clm_off_pix_row());
+  endtask
+
   task automatic check_all(string where);
     int offsets[$];
     offsets = '{
@@ -720,6 +787,7 @@ module tb_clm_regs;
         clm_off_status(),
         clm_off_irq_status(),
         clm_off_irq_enable(),
+        clm_off_pix_row(),
         clm_off_stat_status(),
         clm_off_alarm_noret(),
         clm_off_alarm_sat(),
@@ -727,7 +795,7 @@ module tb_clm_regs;
         clm_off_dma_status(),
         clm_off_dma_addr()
     };
-    for (int i = 0; i < num_fields; i++) begin
+    for (int i = 0; i < first_ch; i++) begin
       if (i == 0 || fields[i].offset != fields[i-1].offset) offsets.push_back(fields[i].offset);
     end
     for (int i = 0; i < num_plains; i++) offsets.push_back(plains[i].offset);
@@ -743,6 +811,7 @@ module tb_clm_regs;
       offsets.push_back(clm_off_st_ambient(ch));
     end
     foreach (offsets[i]) reg_check(offsets[i]);
+    check_pixels();
     check_active(where);
     check_outputs(where);
   endtask
@@ -847,6 +916,7 @@ module tb_clm_regs;
   task automatic test_write_read();
     for (int i = 0; i < num_fields; i++) begin
       if (i == 0 || fields[i].offset != fields[i-1].offset) begin
+        select_row_of(i);
         reg_write(fields[i].offset, $urandom());
         reg_check(fields[i].offset);
       end
@@ -860,6 +930,7 @@ module tb_clm_regs;
     for (int round = 0; round < 3; round++) begin
       for (int i = 0; i < num_fields; i++) begin
         if (i == 0 || fields[i].offset != fields[i-1].offset) begin
+          select_row_of(i);
           reg_write(fields[i].offset, $urandom(), 4'($urandom()));
         end
       end
@@ -1453,6 +1524,114 @@ module tb_clm_regs;
     check_all("reset in mid-access");
   endtask
 
+  // Per-pixel window: each row of every channel's block holds its own values
+  task automatic test_pixels();
+    bit [31:0] rdata;
+    bit err;
+    int offset = clm_off_pix_row();
+
+    // A row at or above ROWS stores the last row, bits above the field are dropped
+    for (int value = 0; value < 4; value++) begin
+      reg_write(offset, 32'(value) | ($urandom() & ~clm_pix_row_mask()));
+      reg_check(offset);
+      if (model_pix_row != ((value < int'(ROWS)) ? value : ROWS - 1)) begin
+        fail($sformatf("model PIX_ROW %0d after writing %0d", model_pix_row, value));
+      end
+    end
+    reg_write(offset, 0);
+    reg_write(offset, 32'hFFFF_FFFF, 4'b1110);
+    reg_check(offset);
+    if (model_pix_row != 0) fail("PIX_ROW changed without its byte lane");
+
+    // Distinct values in every pixel, written row by row and read back from all
+    for (int i = first_ch; i < num_fields; i++) begin
+      select_row_of(i);
+      reg_write(fields[i].offset, $urandom());
+    end
+    check_all("pixel staging");
+
+    // Alarm thresholds and counters are per channel, whatever the row
+    for (int row = 0; row < ROWS; row++) begin
+      reg_write(offset, row);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        reg_check(clm_off_ch_alarm(ch));
+        reg_check(clm_off_ch_singles(ch));
+        reg_check(clm_off_ch_accepts(ch));
+      end
+    end
+    reg_write(clm_off_ch_alarm(NUM_CH - 1), $urandom());
+    for (int row = 0; row < ROWS; row++) begin
+      reg_write(offset, row);
+      reg_check(clm_off_ch_alarm(NUM_CH - 1));
+    end
+
+    // One apply takes every pixel, with PIX_ROW at the last row
+    reg_write(offset, ROWS - 1);
+    update_and_apply();
+    check_all("pixels applied");
+
+    // A write in one row leaves the same pixel of the other rows alone
+    for (int row = 0; row < ROWS; row++) begin
+      int ch = $urandom_range(NUM_CH - 1);
+      reg_write(offset, row);
+      reg_write(clm_off_ch_t0(ch), $urandom());
+      reg_write(clm_off_ch_mask(ch), $urandom(), 4'b0001);
+      apb_transfer(0, clm_off_ch_t0(ch), '0, '0, rdata, err);
+      if (err || rdata !== expected_read(clm_off_ch_t0(ch))) begin
+        fail($sformatf("CH_T0[%0d] at row %0d read 0x%08h", ch, row, rdata));
+      end
+    end
+    check_all("one pixel per row");
+    update_and_apply();
+    check_all("one pixel per row applied");
+  endtask
+
+  // FLASH register and the mode-change flag
+  task automatic test_flash();
+    bit [31:0] rdata;
+    bit err;
+    int offset = clm_off_flash();
+    bit [31:0] flash_on;
+    bit [31:0] flash_off;
+
+    flash_on  = clm_flash_mode() | (32'($urandom_range(255)) << clm_flash_row_settle_shift());
+    flash_off = 32'($urandom_range(255)) << clm_flash_row_settle_shift();
+
+    // Staged, so only the flag changes before the apply
+    reg_write(offset, flash_on | 32'hFFFF_0000);
+    @(negedge clk);
+    check_active("MODE written");
+    reg_check(offset);
+    if (ROWS > 1 && mode_change !== 1'b1) fail("no mode change with MODE written to 1");
+    if (ROWS == 1 && mode_change !== 1'b0) fail("mode change without flash mode");
+    update_and_apply();
+    if (ROWS > 1 && cfg.flash !== 1'b1) fail("flash mode not applied");
+    if (cfg.row_settle !== 8'(flash_on >> clm_flash_row_settle_shift())) begin
+      fail($sformatf("ROW_SETTLE %0d applied", cfg.row_settle));
+    end
+    check_all("flash mode applied");
+
+    // Back to line mode, written byte by byte
+    reg_write(offset, flash_off, 4'b0010);
+    reg_write(offset, 32'h0000_00FE, 4'b0001);
+    @(negedge clk);
+    check_active("MODE cleared");
+    reg_check(offset);
+
+    // Written again in the apply cycle, the active copy takes the value before the write
+    apb_transfer(1, offset, flash_on, 4'b0001, rdata, err, 1'b1);
+    model_apply();
+    model_write_staged(offset, flash_on, 4'b0001);
+    @(negedge clk);
+    check_active("MODE written in the apply cycle");
+    reg_check(offset);
+    update_and_apply();
+    reg_write(offset, flash_off);
+    update_and_apply();
+    if (cfg.flash !== 1'b0) fail("line mode not applied");
+    check_all("line mode applied");
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1501,6 +1680,8 @@ module tb_clm_regs;
     test_apply_meets();
     test_reset_mid_access();
     test_new_after_reset();
+    test_pixels();
+    test_flash();
 
     repeat (4) @(posedge clk);
     if (errors == 0) begin
