@@ -3,9 +3,9 @@
 // We register the raw hits and keep one more cycle of them, so every aligned
 // gate cycle can be cut out of two consecutive input cycles with a shift by
 // the sub-bin part of D + T0. A shot loads a wait counter with the cycle part
-// of that offset, and the gate then runs for 768 beats with the SPAD mask
-// and the blanking limit applied. Output beats trail the hits by a fixed
-// three cycles.
+// of that offset and latches the SPAD mask of its row's pixel, and the gate
+// then runs for 768 beats with that mask and the blanking limit applied.
+// Output beats trail the hits by a fixed three cycles.
 module clm_fe
   import clm_pkg::*;
 (
@@ -13,9 +13,10 @@ module clm_fe
     input  logic                         i_rst_n,
     input  shot_t                        i_shot,
     input  cfg_t                         i_cfg,
-    input  ch_cfg_t                      i_ch_cfg,
+    input  ch_cfg_t [ ROWS-1:0]          i_pix_cfg,
     input  logic    [SPADS-1:0][SUB-1:0] i_hit,
-    output gate_t                        o_gate
+    output gate_t                        o_gate,
+    output logic                         o_idle
 );
 
   localparam int unsigned OFFSET_W = T0_W + 1;
@@ -30,6 +31,18 @@ module clm_fe
   always_ff @(posedge i_clk) begin
     hit_r      <= i_hit;
     hit_prev_r <= hit_r;
+  end
+
+  // Pixel of the shot's row
+  ch_cfg_t pix;
+
+  always_comb begin
+    pix = i_pix_cfg[0];
+    for (int r = 1; r < ROWS; r++) begin
+      if (i_shot.phase.row == ROW_W'(r)) begin
+        pix = i_pix_cfg[r];
+      end
+    end
   end
 
   // Gate timing
@@ -49,7 +62,7 @@ module clm_fe
   logic                  start;
   logic                  stop;
 
-  assign offset = OFFSET_W'(i_shot.sub) + OFFSET_W'(i_ch_cfg.t0);
+  assign offset = OFFSET_W'(i_shot.sub) + OFFSET_W'(pix.t0);
 
   // Beat 0 is cut while hit_r holds cycle F + (offset >> 3) + 1, so active_r
   // must rise (offset >> 3) + 1 cycles after the shot is registered.
@@ -105,6 +118,21 @@ module clm_fe
     end
   end
 
+  // The mask is taken with the shot, so the beats never select a pixel
+  logic [SPADS-1:0] mask_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_shot.fire) begin
+      mask_r <= pix.mask;
+    end
+  end
+
+  assign o_idle = !pending_r && !active_r;
+
+  // Calibration belongs to the lanes
+  logic unused_cal;
+  assign unused_cal = ^pix.cal;
+
   // Blanking mask of the current beat
   logic [COARSE_W-1:0] blank_cycle;
   logic [   SUB_W-1:0] blank_sub;
@@ -134,7 +162,7 @@ module clm_fe
       logic [  SUB-1:0] shifted;
       pair    = {hit_r[s], hit_prev_r[s]};
       shifted = SUB'(pair >> shift_r);
-      aligned[s] = shifted[SUB-1:0] & keep & {SUB{i_ch_cfg.mask[s] & active_r}};
+      aligned[s] = shifted[SUB-1:0] & keep & {SUB{mask_r[s] & active_r}};
     end
   end
 
@@ -186,6 +214,11 @@ module clm_fe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_gate.valid |-> (o_gate.hits == '0) && !o_gate.first && !o_gate.last)
   else $error("clm_fe: hits outside the gate");
+
+  a_row_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_shot.fire |-> (32'(i_shot.phase.row) < ROWS) && (i_shot.phase.flash || (i_shot.phase.row == '0)))
+  else $error("clm_fe: shot for row %0d", i_shot.phase.row);
 
   a_blank_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,4 +1,4 @@
-// Front end unit testbench, gate beats against the range gate rule
+// Front end unit testbench, gate beats against the range gate rule, per pixel row
 module tb_clm_fe;
   import clm_pkg::*;
 
@@ -7,42 +7,47 @@ module tb_clm_fe;
 
   typedef logic [SPADS-1:0][SUB-1:0] hits_t;
 
-  logic    clk = 1'b0;
-  logic    rst_n;
-  shot_t   shot;
-  cfg_t    cfg;
-  ch_cfg_t ch_cfg;
-  hits_t   hit;
-  gate_t   gate;
+  logic               clk = 1'b0;
+  logic               rst_n;
+  shot_t              shot;
+  cfg_t               cfg;
+  ch_cfg_t [ROWS-1:0] pix_cfg;
+  hits_t              hit;
+  gate_t              gate;
+  logic               idle;
 
   always #1 clk = ~clk;
 
   clm_fe u_dut (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_shot  (shot),
-      .i_cfg   (cfg),
-      .i_ch_cfg(ch_cfg),
-      .i_hit   (hit),
-      .o_gate  (gate)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_shot   (shot),
+      .i_cfg    (cfg),
+      .i_pix_cfg(pix_cfg),
+      .i_hit    (hit),
+      .o_gate   (gate),
+      .o_idle   (idle)
   );
 
   // Every driven hit, by cycle
-  hits_t  hit_log           [int];
-  int     cycle = 0;
-  int     errors = 0;
-  int     beats_checked = 0;
-  int     hits_checked = 0;
+  hits_t              hit_log           [int];
+  int                 cycle = 0;
+  int                 errors = 0;
+  int                 beats_checked = 0;
+  int                 hits_checked = 0;
 
   // Shots in flight
-  int     shot_fire         [$];
-  int     shot_offset       [$];
-  phase_t shot_phase        [$];
-  int     shots_sent = 0;
-  int     shots_done = 0;
-  int     latency = -1;
-  int     beat_index = 0;
-  logic   in_gate = 1'b0;
+  int                 shot_fire         [$];
+  int                 shot_offset       [$];
+  logic   [SPADS-1:0] shot_mask         [$];
+  phase_t             shot_phase        [$];
+  bit                 scramble = 1'b0;
+  int                 idle_checked = 0;
+  int                 shots_sent = 0;
+  int                 shots_done = 0;
+  int                 latency = -1;
+  int                 beat_index = 0;
+  logic               in_gate = 1'b0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -67,6 +72,7 @@ module tb_clm_fe;
     hits_t next_hits;
     shot_t next_shot;
     @(posedge clk);
+    check_idle();
     check_beat();
     cycle++;
     next_hits       = random_hits();
@@ -79,11 +85,29 @@ module tb_clm_fe;
     shot <= next_shot;
     if (fire) begin
       shot_fire.push_back(cycle);
-      shot_offset.push_back(int'(sub) + int'(ch_cfg.t0));
+      shot_offset.push_back(int'(sub) + int'(pix_cfg[phase.row].t0));
+      shot_mask.push_back(pix_cfg[phase.row].mask);
       shot_phase.push_back(phase);
       shots_sent++;
+    end else if (scramble && shot_fire.size() != 0) begin
+      // Settings of every row change inside the gate, which the latched
+      // T0 and mask of the shot must not see
+      for (int r = 0; r < ROWS; r++) begin
+        pix_cfg[r].t0   <= T0_W'($urandom());
+        pix_cfg[r].mask <= SPADS'($urandom());
+      end
     end
   endtask
+
+  // Idle only with no shot waiting and no beat left, the last beat included
+  function automatic void check_idle();
+    bit busy;
+    busy = (shot_fire.size() != 0) && (shot_fire[0] != cycle) && !(gate.valid && gate.last);
+    if (idle !== !busy) begin
+      fail($sformatf("idle %b with %0d shots in flight", idle, shot_fire.size()));
+    end
+    idle_checked++;
+  endfunction
 
   // Compare the beat seen in the current cycle with the gate rule
   function automatic void check_beat();
@@ -96,6 +120,7 @@ module tb_clm_fe;
         in_gate = 1'b0;
         void'(shot_fire.pop_front());
         void'(shot_offset.pop_front());
+        void'(shot_mask.pop_front());
         void'(shot_phase.pop_front());
         shots_done++;
       end
@@ -136,7 +161,7 @@ module tb_clm_fe;
         bin = first_bin + k;
         gate_bin = SUB * beat_index + k;
         source = hit_log.exists(bin >> SUB_W) ? hit_log[bin>>SUB_W] : '0;
-        expect_hits[s][k] = source[s][bin&(SUB-1)] && ch_cfg.mask[s] && (gate_bin >= int'(cfg.blank));
+        expect_hits[s][k] = source[s][bin&(SUB-1)] && shot_mask[0][s] && (gate_bin >= int'(cfg.blank));
       end
     end
     hits_checked += $countones(expect_hits);
@@ -166,6 +191,7 @@ module tb_clm_fe;
       in_gate = 1'b0;
       void'(shot_fire.pop_front());
       void'(shot_offset.pop_front());
+      void'(shot_mask.pop_front());
       void'(shot_phase.pop_front());
       shots_done++;
     end else begin
@@ -177,15 +203,56 @@ module tb_clm_fe;
   task automatic run_shot(input int t0, input int sub, input int blank,
                           input logic [SPADS-1:0] mask, input int spacing);
     phase_t phase;
-    ch_cfg.t0   <= T0_W'(t0);
-    ch_cfg.mask <= mask;
-    cfg.blank   <= FINE_W'(blank);
+    pix_cfg[0].t0   <= T0_W'(t0);
+    pix_cfg[0].mask <= mask;
+    cfg.blank       <= FINE_W'(blank);
     phase = phase_t'($urandom());
+    phase.flash = 1'b0;
+    phase.row = '0;
     step(1'b0, '0, '0);
     step(1'b1, SUB_W'(sub), phase);
     for (int i = 1; i < spacing; i++) begin
       step(1'b0, '0, '0);
     end
+  endtask
+
+  // Flash shot of one row, every row with settings of its own
+  task automatic run_row_shot(input int row, input int sub, input int blank, input int spacing);
+    phase_t phase;
+    for (int r = 0; r < ROWS; r++) begin
+      pix_cfg[r].t0   <= T0_W'($urandom());
+      pix_cfg[r].mask <= SPADS'($urandom());
+    end
+    cfg.blank <= FINE_W'(blank);
+    phase = phase_t'($urandom());
+    phase.flash = 1'b1;
+    phase.row = ROW_W'(row);
+    step(1'b0, '0, '0);
+    step(1'b1, SUB_W'(sub), phase);
+    for (int i = 1; i < spacing; i++) begin
+      step(1'b0, '0, '0);
+    end
+  endtask
+
+  // Row r at the largest T0 and latest sub-phase, then row r + 1 at T0 0 one
+  // spacing later, so the two gates come closest
+  task automatic run_row_pair(input int row);
+    phase_t phase;
+    pix_cfg[row].t0     <= T0_W'(1023);
+    pix_cfg[row+1].t0   <= '0;
+    pix_cfg[row].mask   <= SPADS'($urandom());
+    pix_cfg[row+1].mask <= SPADS'($urandom());
+    cfg.blank           <= '0;
+    phase = phase_t'($urandom());
+    phase.flash = 1'b1;
+    phase.row = ROW_W'(row);
+    step(1'b0, '0, '0);
+    step(1'b1, SUB_W'(SUB - 1), phase);
+    for (int i = 1; i < SHOT_SPACING_MIN; i++) begin
+      step(1'b0, '0, '0);
+    end
+    phase.row = ROW_W'(row + 1);
+    step(1'b1, '0, phase);
   endtask
 
   task automatic drain();
@@ -200,12 +267,12 @@ module tb_clm_fe;
     logic [SPADS-1:0] all_on;
 
     t0_list = '{0, 7, 8, 1023};
-    all_on = '1;
-    rst_n  = 1'b0;
-    shot   = '0;
-    cfg    = '0;
-    ch_cfg = '0;
-    hit    = '0;
+    all_on  = '1;
+    rst_n   = 1'b0;
+    shot    = '0;
+    cfg     = '0;
+    pix_cfg = '0;
+    hit     = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) step(1'b0, '0, '0);
@@ -243,6 +310,26 @@ module tb_clm_fe;
       drain();
     end
 
+    // Flash rows in order with settings that change inside each gate, then
+    // the closest pair of gates of every two neighbouring rows
+    if (ROWS > 1) begin
+      density_shift = 2;
+      scramble = 1'b1;
+      for (int k = 0; k < 4 * ROWS; k++) begin
+        run_row_shot(k % ROWS, $urandom_range(7), $urandom_range(GATE_BINS - 1),
+                     SHOT_SPACING_MIN + $urandom_range(40));
+      end
+      drain();
+      scramble = 1'b0;
+      for (int r = 0; r + 1 < ROWS; r++) begin
+        run_row_pair(r);
+        drain();
+      end
+    end
+
+    if (idle_checked == 0) begin
+      fail("idle flag never checked");
+    end
     if (shots_done != shots_sent || beats_checked != shots_sent * GATE_CYCLES) begin
       fail(
           $sformatf(
