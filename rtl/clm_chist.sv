@@ -1,36 +1,47 @@
 // Coarse histogram of one channel in two single-port banks, one per line parity
 //
-// Each coarse shot streams through the bank of its parity as a read-modify-write
-// of one 64-bit word per eight gate cycles: the word is read in the fourth cycle
-// of its bins, the eight increments are gathered while its bins pass, and the sum
-// is written two cycles after the last bin. The first coarse shot of a line skips
-// the read, which clears the bank lazily. Outside those two accumulator slots
-// the bank port serves the histogram readout.
+// Each coarse shot streams through its row's region of the bank of its parity
+// as a read-modify-write of one 64-bit word per eight gate cycles: the word is
+// read in the fourth cycle of its bins, the eight increments are gathered while
+// its bins pass, and the sum is written two cycles after the last bin. The
+// first coarse shot of each row skips the read, which clears that region
+// lazily. Outside those two accumulator slots the bank port serves the
+// histogram readout, which addresses a bank by {row, word}.
 module clm_chist
   import clm_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  event_t                 i_event,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  event_t                   i_event,
     // final-shot word tap
-    output logic                   o_tap_valid,
-    output logic   [CH_ADDR_W-1:0] o_tap_addr,
-    output logic   [   WORD_W-1:0] o_tap_data,
+    output logic                     o_tap_valid,
+    output logic   [  CH_ADDR_W-1:0] o_tap_addr,
+    output logic   [      ROW_W-1:0] o_tap_row,
+    output logic   [     WORD_W-1:0] o_tap_data,
     // histogram readout port
-    input  logic                   i_dma_req,
-    input  logic                   i_dma_bank,
-    input  logic   [CH_ADDR_W-1:0] i_dma_addr,
-    output logic                   o_dma_gnt,
-    output logic                   o_dma_valid,
-    output logic   [   WORD_W-1:0] o_dma_data,
-    output logic   [          1:0] o_bank_readable,
-    output logic   [          1:0] o_bank_lost
+    input  logic                     i_dma_req,
+    input  logic                     i_dma_bank,
+    input  logic   [BANK_ADDR_W-1:0] i_dma_addr,
+    output logic                     o_dma_gnt,
+    output logic                     o_dma_valid,
+    output logic   [     WORD_W-1:0] o_dma_data,
+    output logic   [            1:0] o_bank_readable,
+    output logic   [            1:0] o_bank_lost
 );
 
   localparam int unsigned BANKS = 2;
   localparam logic [SUB_W-1:0] READ_SLOT = SUB_W'(3);
   localparam logic [SUB_W-1:0] LAST_SLOT = SUB_W'(WORD_BINS - 1);
   localparam logic [CH_ADDR_W-1:0] LAST_WORD = CH_ADDR_W'(CH_WORDS - 1);
+  localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(ROWS - 1);
+  // Each row region takes a whole 128-word macro, and a bank of one row stays at 96 words
+  localparam int unsigned BANK_DEPTH = (ROWS > 1) ? ROWS * 128 : CH_WORDS;
+  localparam int unsigned ROW_STRIDE = (ROWS > 1) ? 128 : 0;
+
+  function automatic logic [BANK_ADDR_W-1:0] bank_addr(logic [ROW_W-1:0] row,
+                                                       logic [CH_ADDR_W-1:0] w);
+    return BANK_ADDR_W'(32'(w) + 32'(row) * ROW_STRIDE);
+  endfunction
 
   // Input stage
   event_t event_r;
@@ -101,6 +112,8 @@ module clm_chist
   logic [WORD_BINS-1:0] sum_mask_r;
   logic                 sum_bank_r;
   logic                 sum_last_r;
+  logic [    ROW_W-1:0] sum_row_r;
+  logic                 sum_final_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -112,10 +125,12 @@ module clm_chist
 
   always_ff @(posedge i_clk) begin
     if (acc_beat && (slot == LAST_SLOT)) begin
-      sum_addr_r <= word;
-      sum_mask_r <= mask_nxt;
-      sum_bank_r <= event_r.phase.parity;
-      sum_last_r <= event_r.phase.last;
+      sum_addr_r  <= word;
+      sum_mask_r  <= mask_nxt;
+      sum_bank_r  <= event_r.phase.parity;
+      sum_last_r  <= event_r.phase.last;
+      sum_row_r   <= event_r.phase.row;
+      sum_final_r <= !event_r.phase.flash || (event_r.phase.row == LAST_ROW);
     end
   end
 
@@ -125,6 +140,8 @@ module clm_chist
   logic [   WORD_W-1:0] wr_data_r;
   logic                 wr_bank_r;
   logic                 wr_last_r;
+  logic [    ROW_W-1:0] wr_row_r;
+  logic                 wr_final_r;
   logic [   WORD_W-1:0] sum_data;
 
   always_comb begin
@@ -143,10 +160,12 @@ module clm_chist
 
   always_ff @(posedge i_clk) begin
     if (sum_valid_r) begin
-      wr_addr_r <= sum_addr_r;
-      wr_data_r <= sum_data;
-      wr_bank_r <= sum_bank_r;
-      wr_last_r <= sum_last_r;
+      wr_addr_r  <= sum_addr_r;
+      wr_data_r  <= sum_data;
+      wr_bank_r  <= sum_bank_r;
+      wr_last_r  <= sum_last_r;
+      wr_row_r   <= sum_row_r;
+      wr_final_r <= sum_final_r;
     end
   end
 
@@ -155,6 +174,7 @@ module clm_chist
 
   assign o_tap_valid = wr_valid_r && wr_last_r;
   assign o_tap_addr  = wr_addr_r;
+  assign o_tap_row   = wr_row_r;
   assign o_tap_data  = wr_data_r;
   assign tap_last    = o_tap_valid && (wr_addr_r == LAST_WORD);
 
@@ -163,7 +183,7 @@ module clm_chist
   logic [BANKS-1:0] dma_use;
   logic [BANKS-1:0] ram_en;
   logic [BANKS-1:0] ram_we;
-  logic [BANKS-1:0][CH_ADDR_W-1:0] ram_addr;
+  logic [BANKS-1:0][BANK_ADDR_W-1:0] ram_addr;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
@@ -179,9 +199,9 @@ module clm_chist
       ram_en[b]  = i_rst_n && (acc_use[b] || dma_use[b]);
       ram_we[b]  = wr_valid_r && (wr_bank_r == 1'(b));
       if (ram_we[b]) begin
-        ram_addr[b] = wr_addr_r;
+        ram_addr[b] = bank_addr(wr_row_r, wr_addr_r);
       end else if (acc_rd && (event_r.phase.parity == 1'(b))) begin
-        ram_addr[b] = word;
+        ram_addr[b] = bank_addr(event_r.phase.row, word);
       end else begin
         ram_addr[b] = i_dma_addr;
       end
@@ -190,8 +210,9 @@ module clm_chist
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     clm_ram_1rw #(
-        .DEPTH(CH_WORDS),
-        .WIDTH(WORD_W)
+        .DEPTH (BANK_DEPTH),
+        .WIDTH (WORD_W),
+        .ADDR_W(BANK_ADDR_W)
     ) u_ram (
         .i_clk  (i_clk),
         .i_en   (ram_en[b]),
@@ -229,16 +250,17 @@ module clm_chist
   assign o_dma_data  = dma_data_r;
 
   // Readable banks
-  // A bank opens for the readout once the zone decision has taken its last
-  // tap word, and closes at the first coarse gate of the next line of its
-  // parity.
+  // A bank opens for the readout once the zone decision has taken the last
+  // tap word of its last row, and closes at the first coarse gate of the
+  // next line of its parity, which is always a row 0 gate.
   logic [BANKS-1:0] readable_r;
   logic [BANKS-1:0] lost_r;
   logic [BANKS-1:0] reclaim;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      reclaim[b] = acc_beat && event_r.first && event_r.phase.first && (event_r.phase.parity == 1'(b));
+      reclaim[b] = acc_beat && event_r.first && event_r.phase.first && (event_r.phase.row == '0)
+          && (event_r.phase.parity == 1'(b));
     end
   end
 
@@ -251,7 +273,7 @@ module clm_chist
         lost_r[b] <= reclaim[b] && readable_r[b];
         if (reclaim[b]) begin
           readable_r[b] <= 1'b0;
-        end else if (tap_last && (wr_bank_r == 1'(b))) begin
+        end else if (tap_last && wr_final_r && (wr_bank_r == 1'(b))) begin
           readable_r[b] <= 1'b1;
         end
       end
