@@ -5,7 +5,9 @@
 // peak test and the greedy selection (clm_peak_sel) run in a single pass
 // while the last coarse shot streams in, and the bank is never read back. The
 // ambient path (clm_peak_amb) runs beside it, and the picks that clear its
-// threshold are sorted into range order.
+// threshold are sorted into range order. In flash mode each row's last coarse
+// shot is a tap of its own, and its decision must end before the next row's
+// tap begins, so the rows share this one decision path.
 module clm_peak
   import clm_pkg::*;
   import clm_peak_pkg::*;
@@ -15,8 +17,10 @@ module clm_peak
     input  cfg_t                      i_cfg,
     input  logic                      i_tap_valid,
     input  logic      [CH_ADDR_W-1:0] i_tap_addr,
+    input  logic      [    ROW_W-1:0] i_tap_row,
     input  logic      [   WORD_W-1:0] i_tap_data,
     output logic                      o_zone_load,
+    output logic      [    ROW_W-1:0] o_zone_row,
     output zone_set_t                 o_zones,
     output logic      [    AMB_W-1:0] o_ambient
 );
@@ -266,6 +270,8 @@ module clm_peak
   logic                              load_r;
   zone_set_t                         zones_r;
   logic      [ AMB_W-1:0]            ambient_r;
+  logic      [ ROW_W-1:0]            tap_row_r;
+  logic      [ ROW_W-1:0]            zone_row_r;
 
   always_comb begin
     sort_valid_nxt = sort_valid_r;
@@ -313,12 +319,23 @@ module clm_peak
     end
   end
 
+  // Row of the decision, taken with the last tap word
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      zones_r   <= '0;
-      ambient_r <= '0;
+      tap_row_r <= '0;
+    end else if (i_tap_valid && (i_tap_addr == LAST_WORD)) begin
+      tap_row_r <= i_tap_row;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zones_r    <= '0;
+      ambient_r  <= '0;
+      zone_row_r <= '0;
     end else if (sort_busy_r && (sort_pass_r == SORT_W'(ZONES - 1))) begin
-      ambient_r <= amb;
+      ambient_r  <= amb;
+      zone_row_r <= tap_row_r;
       for (int z = 0; z < ZONES; z++) begin
         zones_r.valid[z] <= sort_valid_nxt[z];
         zones_r.base[z]  <= sort_valid_nxt[z]
@@ -328,12 +345,24 @@ module clm_peak
   end
 
   assign o_zone_load = load_r;
+  assign o_zone_row  = zone_row_r;
   assign o_zones     = zones_r;
   assign o_ambient   = ambient_r;
 
   // Checks
   logic [7:0] budget_r;
-  logic       budget_run_r;
+  logic       decision_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decision_open_r <= 1'b0;
+    end else if (i_tap_valid && (i_tap_addr == LAST_WORD)) begin
+      decision_open_r <= 1'b1;
+    end else if (load_r) begin
+      decision_open_r <= 1'b0;
+    end
+  end
+  logic budget_run_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -357,6 +386,20 @@ module clm_peak
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     budget_run_r |-> (budget_r < 8'(DECISION_BUDGET - TAP_LATENCY)))
   else $error("clm_peak: zone decision over budget");
+
+  // A restart clears the decision path, so a row's zone set must be loaded
+  // before the first tap word of the next row arrives
+  a_load_before_next_tap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |-> !decision_open_r || load_r)
+  else
+    $error("clm_peak: tap of row %0d began before the zone load of row %0d", i_tap_row, tap_row_r);
+
+  a_tap_row_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tap_valid && (i_tap_addr != '0) |-> (i_tap_row == $past(
+      i_tap_row, 8
+  )))
+  else $error("clm_peak: tap row changed inside a shot");
 
   a_tap_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tap_valid |-> !pend_valid_r || ser_load)

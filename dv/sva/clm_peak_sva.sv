@@ -1,4 +1,4 @@
-// Zone decision within its budget after the last tap word
+// Zone decision within its budget after the last tap word, for the tap's row
 module clm_peak_sva
   import clm_pkg::*;
 (
@@ -6,7 +6,9 @@ module clm_peak_sva
     input logic                 i_rst_n,
     input logic                 i_tap_valid,
     input logic [CH_ADDR_W-1:0] i_tap_addr,
-    input logic                 i_zone_load
+    input logic [    ROW_W-1:0] i_tap_row,
+    input logic                 i_zone_load,
+    input logic [    ROW_W-1:0] i_zone_row
 );
 
   localparam int unsigned BUDGET = 160;
@@ -14,8 +16,9 @@ module clm_peak_sva
   localparam int unsigned BOUND = BUDGET - TAP_AFTER_GATE;
   localparam logic [CH_ADDR_W-1:0] LAST_WORD = CH_ADDR_W'(CH_WORDS - 1);
 
-  logic tap_last;
-  logic open_r;
+  logic             tap_last;
+  logic             open_r;
+  logic [ROW_W-1:0] row_r;
 
   assign tap_last = i_tap_valid && (i_tap_addr == LAST_WORD);
 
@@ -24,6 +27,7 @@ module clm_peak_sva
       open_r <= 1'b0;
     end else if (tap_last) begin
       open_r <= 1'b1;
+      row_r  <= i_tap_row;
     end else if (i_zone_load) begin
       open_r <= 1'b0;
     end
@@ -32,6 +36,16 @@ module clm_peak_sva
   a_decision_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_last |-> ##[1:BOUND] i_zone_load)
   else $error("clm_peak: zone set not loaded within %0d cycles of the last tap word", BOUND);
+
+  a_load_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_zone_load |-> (i_zone_row == row_r))
+  else $error("clm_peak: zone set of row %0d loaded for row %0d", row_r, i_zone_row);
+
+  a_next_row_after_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tap_valid && (i_tap_addr == '0) |-> !open_r || i_zone_load)
+  else
+    $error("clm_peak: first tap word of row %0d before the zone load of row %0d", i_tap_row, row_r);
 
   a_load_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_zone_load |-> open_r)
@@ -44,5 +58,7 @@ bind clm_peak clm_peak_sva u_peak_sva (
     .i_rst_n    (i_rst_n),
     .i_tap_valid(i_tap_valid),
     .i_tap_addr (i_tap_addr),
-    .i_zone_load(o_zone_load)
+    .i_tap_row  (i_tap_row),
+    .i_zone_load(o_zone_load),
+    .i_zone_row (o_zone_row)
 );
