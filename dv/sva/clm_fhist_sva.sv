@@ -1,4 +1,4 @@
-// One increment per accept in the fine histogram, every bin
+// One increment per accept in the fine histogram, every bin of every buffer
 module clm_fhist_sva
   import clm_pkg::*;
 (
@@ -6,6 +6,7 @@ module clm_fhist_sva
     input logic                                   i_rst_n,
     input event_t                                 i_event,
     input logic                                   i_zone_load,
+    input logic       [     ROW_W-1:0]            i_zone_row,
     input zone_set_t                              i_zones,
     input fine_info_t                             i_info,
     input logic       [    ZONE_W-1:0]            i_rd_zone,
@@ -16,15 +17,34 @@ module clm_fhist_sva
 );
 
   localparam int unsigned READ_W = ZONE_IDX_W + 1;
+  localparam int unsigned BUFS = (ROWS > 2) ? ROWS : 2;
 
-  // Zone set of the line being counted
-  zone_set_t zones_r;
+  // Zone set of each row, and the buffer and zone set of this beat
+  zone_set_t zones_r   [ROWS];
+  zone_set_t zones_now;
+  int        buffer;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      zones_r <= '0;
-    end else if (i_zone_load) begin
-      zones_r <= i_zones;
+      for (int r = 0; r < ROWS; r++) begin
+        zones_r[r] <= '0;
+      end
+    end else if (i_zone_load && (32'(i_zone_row) < ROWS)) begin
+      zones_r[i_zone_row] <= i_zones;
+    end
+  end
+
+  function automatic int info_buffer(fine_info_t info);
+    return (ROWS > 1 && info.flash) ? int'(info.row) : int'(info.parity);
+  endfunction
+
+  always_comb begin
+    if (ROWS > 1 && i_event.phase.flash) begin
+      buffer    = int'(i_event.phase.row);
+      zones_now = zones_r[i_event.phase.row];
+    end else begin
+      buffer    = int'(i_event.phase.parity);
+      zones_now = zones_r[0];
     end
   end
 
@@ -38,8 +58,8 @@ module clm_fhist_sva
   always_comb begin
     for (int z = 0; z < ZONES; z++) begin
       int offset;
-      offset = int'({i_event.coarse, i_event.sub}) - int'($signed(zones_r.base[z]));
-      hit[z] = fine_beat && i_event.hit && zones_r.valid[z] && (offset >= 0)
+      offset = int'({i_event.coarse, i_event.sub}) - int'($signed(zones_now.base[z]));
+      hit[z] = fine_beat && i_event.hit && zones_now.valid[z] && (offset >= 0)
           && (offset < ZONE_BINS);
       hit_bin[z] = ZONE_IDX_W'(offset);
     end
@@ -48,11 +68,11 @@ module clm_fhist_sva
   // Shadow counts, two cycles behind the events as the unit is
   logic                             valid_r;
   logic                             clear_r;
-  logic                             parity_r;
+  int                               buffer_r;
   logic [ZONES-1:0]                 hit_r;
   logic [ZONES-1:0][ZONE_IDX_W-1:0] hit_bin_r;
-  logic [BIN_W-1:0]                 count_r   [2] [ZONES][ZONE_BINS];
-  logic                             count_ok_r[2];
+  logic [BIN_W-1:0]                 count_r   [BUFS] [ZONES][ZONE_BINS];
+  logic                             count_ok_r[BUFS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -64,7 +84,7 @@ module clm_fhist_sva
       clear_r <= fine_beat && i_event.first && i_event.phase.first;
       hit_r   <= hit;
     end
-    parity_r  <= i_event.phase.parity;
+    buffer_r  <= buffer;
     hit_bin_r <= hit_bin;
   end
 
@@ -80,19 +100,20 @@ module clm_fhist_sva
 
   always_ff @(posedge i_clk) begin
     if (unknown) begin
-      count_ok_r[0] <= 1'b0;
-      count_ok_r[1] <= 1'b0;
+      for (int p = 0; p < BUFS; p++) begin
+        count_ok_r[p] <= 1'b0;
+      end
     end else if (valid_r && clear_r) begin
-      count_ok_r[parity_r] <= 1'b1;
+      count_ok_r[buffer_r] <= 1'b1;
     end
     if (valid_r) begin
       for (int z = 0; z < ZONES; z++) begin
         if (clear_r) begin
           for (int b = 0; b < ZONE_BINS; b++) begin
-            count_r[parity_r][z][b] <= BIN_W'(hit_r[z] && (hit_bin_r[z] == ZONE_IDX_W'(b)));
+            count_r[buffer_r][z][b] <= BIN_W'(hit_r[z] && (hit_bin_r[z] == ZONE_IDX_W'(b)));
           end
         end else if (hit_r[z]) begin
-          count_r[parity_r][z][hit_bin_r[z]] <= count_r[parity_r][z][hit_bin_r[z]] + 1'b1;
+          count_r[buffer_r][z][hit_bin_r[z]] <= count_r[buffer_r][z][hit_bin_r[z]] + 1'b1;
         end
       end
     end
@@ -108,16 +129,20 @@ module clm_fhist_sva
   logic [LANE_BINS-1:0][BIN_W-1:0] expect_a_r;
   logic [LANE_BINS-1:0][BIN_W-1:0] expect_b_r;
 
+  int                              shown;
+
+  assign shown = info_buffer(i_info);
+
   always_comb begin
     for (int j = 0; j < LANE_BINS; j++) begin
       logic [READ_W-1:0] idx_a;
       logic [READ_W-1:0] idx_b;
       idx_a = {1'b0, i_rd_idx_a} + READ_W'(j);
       idx_b = {1'b0, i_rd_idx_b} + READ_W'(j);
-      check_a[j] = count_ok_r[i_info.parity] && (32'(i_rd_zone) < ZONES) && (32'(idx_a) < ZONE_BINS);
-      check_b[j] = count_ok_r[i_info.parity] && (32'(i_rd_zone) < ZONES) && (32'(idx_b) < ZONE_BINS);
-      expect_a[j] = check_a[j] ? count_r[i_info.parity][i_rd_zone][idx_a[ZONE_IDX_W-1:0]] : '0;
-      expect_b[j] = check_b[j] ? count_r[i_info.parity][i_rd_zone][idx_b[ZONE_IDX_W-1:0]] : '0;
+      check_a[j] = count_ok_r[shown] && (32'(i_rd_zone) < ZONES) && (32'(idx_a) < ZONE_BINS);
+      check_b[j] = count_ok_r[shown] && (32'(i_rd_zone) < ZONES) && (32'(idx_b) < ZONE_BINS);
+      expect_a[j] = check_a[j] ? count_r[shown][i_rd_zone][idx_a[ZONE_IDX_W-1:0]] : '0;
+      expect_b[j] = check_b[j] ? count_r[shown][i_rd_zone][idx_b[ZONE_IDX_W-1:0]] : '0;
     end
   end
 
@@ -153,6 +178,7 @@ bind clm_fhist clm_fhist_sva u_fhist_sva (
     .i_rst_n    (i_rst_n),
     .i_event    (i_event),
     .i_zone_load(i_zone_load),
+    .i_zone_row (i_zone_row),
     .i_zones    (i_zones),
     .i_info     (o_info),
     .i_rd_zone  (i_rd_zone),

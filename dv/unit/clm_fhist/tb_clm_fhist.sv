@@ -1,4 +1,4 @@
-// Fine histogram: overlapping zones, guard sums, clear per line, read ports
+// Fine histogram: overlapping zones, guard sums, clear per line or row, hand-over order, read ports
 module tb_clm_fhist;
   import clm_pkg::*;
 
@@ -6,6 +6,7 @@ module tb_clm_fhist;
   localparam int unsigned LINES = 4;
   localparam int unsigned SHOTS = 4;
   localparam int unsigned GAP = 20;
+  localparam int unsigned BUFS = (ROWS > 2) ? ROWS : 2;
 
   logic                                   clk;
   logic                                   rst_n;
@@ -13,6 +14,7 @@ module tb_clm_fhist;
   cfg_t                                   cfg;
   event_t                                 ev;
   logic                                   zone_load;
+  logic       [     ROW_W-1:0]            zone_row;
   zone_set_t                              zones;
   logic                                   ready;
   fine_info_t                             info;
@@ -29,6 +31,7 @@ module tb_clm_fhist;
       .i_cfg      (cfg),
       .i_event    (ev),
       .i_zone_load(zone_load),
+      .i_zone_row (zone_row),
       .i_zones    (zones),
       .o_ready    (ready),
       .o_info     (info),
@@ -48,12 +51,13 @@ module tb_clm_fhist;
     if (cycle > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
   end
 
-  // Expected histograms, indexed by line parity
-  int        exp_h    [2] [ZONES] [ZONE_BINS];
-  int        exp_guard[2] [ZONES];
-  zone_set_t exp_zones[2];
+  // Expected histograms, indexed by buffer: the line parity, or the row in flash mode
+  int        exp_h        [BUFS] [ZONES] [ZONE_BINS];
+  int        exp_guard    [BUFS] [ZONES];
+  zone_set_t exp_zones    [BUFS];
   int        errors;
   int        reads;
+  int        rows_checked;
 
   task automatic count_accept(int parity, int g);
     int off;
@@ -93,7 +97,8 @@ module tb_clm_fhist;
     return 0;
   endfunction
 
-  task automatic run_gate(bit coarse, bit first, bit last, bit parity, int count_parity);
+  task automatic run_gate(bit coarse, bit first, bit last, bit parity, int count_parity,
+                          bit flash = 1'b0, int row = 0, int gap = GAP);
     int next_ok;
     int g;
     next_ok = 0;
@@ -107,8 +112,14 @@ module tb_clm_fhist;
       ev.phase.first <= first;
       ev.phase.last <= last;
       ev.phase.parity <= parity;
+      ev.phase.flash <= flash;
+      ev.phase.row <= ROW_W'(row);
       g = beat * SUB + $urandom_range(SUB - 1);
-      if (g >= next_ok && ($urandom_range(99) < (in_any(exp_zones[parity], g) ? 60 : 3))) begin
+      if (g >= next_ok && ($urandom_range(
+              99
+          ) < (in_any(
+              exp_zones[flash?row : parity], g
+          ) ? 60 : 3))) begin
         ev.hit <= 1'b1;
         ev.sub <= SUB_W'(g % SUB);
         next_ok = g + int'(cfg.holdoff);
@@ -117,10 +128,10 @@ module tb_clm_fhist;
       @(posedge clk);
     end
     ev <= '0;
-    repeat (GAP) @(posedge clk);
+    repeat (gap) @(posedge clk);
   endtask
 
-  task automatic check_buffer(int parity);
+  task automatic check_buffer(int parity, bit flash = 1'b0, int row = 0, int line_parity = 0);
     logic [LANE_BINS-1:0][BIN_W-1:0] want_a;
     logic [LANE_BINS-1:0][BIN_W-1:0] want_b;
     int idx_b;
@@ -129,8 +140,10 @@ module tb_clm_fhist;
       errors++;
       return;
     end
-    if (info.parity != 1'(parity) || info.zones != exp_zones[parity]) begin
-      $error("info parity %0d or zone set wrong", info.parity);
+    if (info.parity != 1'(flash ? line_parity : parity) || info.zones != exp_zones[parity]
+        || info.flash != flash || info.row != ROW_W'(row)) begin
+      $error("info flash %b row %0d parity %0d or zone set wrong, expected buffer %0d", info.flash,
+             info.row, info.parity, parity);
       errors++;
     end
     for (int z = 0; z < ZONES; z++) begin
@@ -185,6 +198,7 @@ module tb_clm_fhist;
     // The coarse gate is not counted
     run_gate(1'b1, 1'b0, 1'b0, 1'(parity), -1);
     zones <= exp_zones[parity];
+    zone_row <= '0;
     zone_load <= 1'b1;
     @(posedge clk);
     zone_load <= 1'b0;
@@ -192,9 +206,70 @@ module tb_clm_fhist;
     repeat (GAP) @(posedge clk);
   endtask
 
+  // Coarse phase of a flash line, each row's zone set loaded after its last
+  // coarse gate, rows in order
+  task automatic start_flash_line(int parity);
+    for (int r = 0; r < ROWS; r++) begin
+      exp_zones[r] = random_zones();
+      for (int z = 0; z < ZONES; z++) begin
+        exp_guard[r][z] = 0;
+        for (int i = 0; i < ZONE_BINS; i++) exp_h[r][z][i] = 0;
+      end
+    end
+    for (int r = 0; r < ROWS; r++) begin
+      run_gate(1'b1, 1'b1, 1'b1, 1'(parity), -1, 1'b1, r);
+      zones <= exp_zones[r];
+      zone_row <= ROW_W'(r);
+      zone_load <= 1'b1;
+      @(posedge clk);
+      zone_load <= 1'b0;
+      zones <= random_zones();
+      zone_row <= ROW_W'($urandom());
+    end
+    repeat (GAP) @(posedge clk);
+  endtask
+
+  // Fine phase of a flash line: shot k serves row k mod ROWS, with the
+  // closest spacing between gates
+  task automatic flash_fine(int parity, int shots);
+    for (int k = 0; k < shots * ROWS; k++) begin
+      run_gate(1'b0, k < ROWS, k >= ROWS * (shots - 1), 1'(parity), k % ROWS, 1'b1, k % ROWS, 32);
+    end
+  endtask
+
+  // Every row is ready before the first release, so they wait in order
+  task automatic check_rows(int parity);
+    for (int r = 0; r < ROWS; r++) begin
+      check_buffer(r, 1'b1, r, parity);
+      done <= 1'b1;
+      @(posedge clk);
+      done <= 1'b0;
+      @(posedge clk);
+      if (r + 1 < ROWS) begin
+        // Ready stays low for a cycle after each release
+        if (ready) begin
+          $error("ready did not fall after the release of row %0d", r);
+          errors++;
+        end
+        @(posedge clk);
+        if (!ready) begin
+          $error("row %0d not presented after the release of row %0d", r + 1, r);
+          errors++;
+        end
+      end
+      if (r + 1 == ROWS && ready) begin
+        $error("ready still high after the release of the last row");
+        errors++;
+      end
+      rows_checked++;
+    end
+  endtask
+
   initial begin
     errors = 0;
     reads = 0;
+    rows_checked = 0;
+    zone_row = '0;
     cycle = 0;
     rst_n = 1'b0;
     cfg = '0;
@@ -223,6 +298,26 @@ module tb_clm_fhist;
     end
     check_buffer((LINES - 1) % 2);
     release_buffer();
+
+    // Flash lines, then a line-mode line on buffers that flash rows used
+    if (ROWS > 1) begin
+      for (int line = 0; line < 3; line++) begin
+        cfg.holdoff = 6'($urandom_range(HOLDOFF_MAX, HOLDOFF_MIN));
+        start_flash_line(line % 2);
+        flash_fine(line % 2, 1 + line);
+        check_rows(line % 2);
+      end
+      start_line(1);
+      for (int shot = 0; shot < SHOTS; shot++) begin
+        run_gate(1'b0, shot == 0, shot == SHOTS - 1, 1'b1, 1);
+      end
+      check_buffer(1);
+      release_buffer();
+      if (rows_checked != 3 * ROWS) begin
+        $error("%0d row buffers checked", rows_checked);
+        errors++;
+      end
+    end
 
     $display("%0d reads checked", reads);
     if (errors == 0) $display("TEST PASSED");
