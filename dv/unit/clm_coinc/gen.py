@@ -20,6 +20,7 @@ BUILDS = {
     "win8": (16, 8),
     "zones1": (16, 32),
     "zones3": (16, 32),
+    "rows1": (16, 32),
 }
 
 GATE_BINS = 6144
