@@ -1,4 +1,5 @@
-// Ranging, two lanes: lane 0 takes the even channels and lane 1 the odd ones
+// Ranging, two lanes: lane 0 takes the even channels and lane 1 the odd ones,
+// each with the calibration of every row of its channels
 module clm_rng
   import clm_pkg::*;
 (
@@ -6,7 +7,7 @@ module clm_rng
     input  logic                                               i_rst_n,
     input  cfg_t                                               i_cfg,
     input  walk_t                                              i_walk,
-    input  ch_cfg_t    [NUM_CH-1:0]                            i_ch_cfg,
+    input  ch_cfg_t    [  ROWS-1:0][    NUM_CH-1:0]            i_pix_cfg,
     input  logic       [NUM_CH-1:0]                            i_ready,
     input  fine_info_t [NUM_CH-1:0]                            i_info,
     output logic       [NUM_CH-1:0]                            o_done,
@@ -19,6 +20,18 @@ module clm_rng
     output lane_res_t  [ LANES-1:0]                            o_res
 );
 
+  // Pixel settings of the front ends
+  logic unused_ok;
+
+  always_comb begin
+    unused_ok = 1'b0;
+    for (int r = 0; r < ROWS; r++) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        unused_ok = unused_ok ^ (^{i_pix_cfg[r][c].mask, i_pix_cfg[r][c].t0});
+      end
+    end
+  end
+
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     localparam int unsigned NCH = (NUM_CH + LANES - 1 - l) / LANES;
 
@@ -26,7 +39,7 @@ module clm_rng
       assign o_res_valid[l] = 1'b0;
       assign o_res[l]       = '0;
     end else begin : g_used
-      logic       [       NCH-1:0][    CAL_W-1:0]            cal;
+      logic       [       NCH-1:0][     ROWS-1:0][CAL_W-1:0] cal;
       logic       [       NCH-1:0]                           ready;
       fine_info_t [       NCH-1:0]                           info;
       logic       [       NCH-1:0]                           done;
@@ -37,7 +50,9 @@ module clm_rng
       logic       [ZONE_IDX_W-1:0]                           rd_idx_b;
 
       for (genvar c = 0; c < NCH; c++) begin : g_ch
-        assign cal[c]                = i_ch_cfg[LANES*c+l].cal;
+        for (genvar r = 0; r < ROWS; r++) begin : g_row
+          assign cal[c][r] = i_pix_cfg[r][LANES*c+l].cal;
+        end
         assign ready[c]              = i_ready[LANES*c+l];
         assign info[c]               = i_info[LANES*c+l];
         assign bins_a[c]             = i_rd_bins_a[LANES*c+l];

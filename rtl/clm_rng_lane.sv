@@ -15,7 +15,7 @@ module clm_rng_lane
     input  logic                                                  i_rst_n,
     input  cfg_t                                                  i_cfg,
     input  walk_t                                                 i_walk,
-    input  logic       [       NCH-1:0][    CAL_W-1:0]            i_cal,
+    input  logic       [       NCH-1:0][     ROWS-1:0][CAL_W-1:0] i_cal,
     input  logic       [       NCH-1:0]                           i_ready,
     input  fine_info_t [       NCH-1:0]                           i_info,
     output logic       [       NCH-1:0]                           o_done,

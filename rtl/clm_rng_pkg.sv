@@ -20,6 +20,8 @@ package clm_rng_pkg;
   // One zone as stage A hands it to stage B
   typedef struct packed {
     logic                  inv;
+    logic                  flash;
+    logic [ROW_W-1:0]      row;
     logic [LCH_W-1:0]      lch;
     logic [ZONE_W-1:0]     z;
     logic                  half;

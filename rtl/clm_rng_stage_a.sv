@@ -50,6 +50,8 @@ module clm_rng_stage_a
     logic [LCH_W-1:0]      lch;
     logic [ZONE_W-1:0]     z;
     logic                  half;
+    logic                  flash;
+    logic [ROW_W-1:0]      row;
     logic                  parity;
     logic [BIN_W-1:0]      guard;
     logic [BASE_W-1:0]     base;
@@ -79,6 +81,9 @@ module clm_rng_stage_a
   logic                                                  half_r;
   logic                                                  half_nxt;
   logic       [       NCH-1:0]                           served_r;
+  logic       [       NCH-1:0][      ROW_W:0]            served_id_r;
+  logic       [     SLOTS-1:0][      ROW_W:0]            served_id_all;
+  logic       [     SLOTS-1:0]                           blocked;
   logic       [           1:0]                           pend_r;
   logic       [   QUEUE_W-1:0]                           inflight_r;
   logic                                                  start;
@@ -149,11 +154,21 @@ module clm_rng_stage_a
   assign bins_a_all = $bits(bins_a_all)'(i_rd_bins_a);
   assign bins_b_all = $bits(bins_b_all)'(i_rd_bins_b);
   assign served_all = SLOTS'(served_r);
+  assign served_id_all = $bits(served_id_all)'(served_id_r);
   assign zone_valid = ZONE_SLOTS'(info_r.zones.valid);
   assign zone_base = $bits(zone_base)'(info_r.zones.base);
   assign zone_guard = $bits(zone_guard)'(info_r.guard_sum);
 
   // Scheduler
+  // A channel can present the buffer of its next row while it still holds
+  // the ready flag of the one just served, so a channel counts as served
+  // only while it shows the same row and parity.
+  always_comb begin
+    for (int c = 0; c < SLOTS; c++) begin
+      blocked[c] = served_all[c] && (served_id_all[c] == {info_all[c].row, info_all[c].parity});
+    end
+  end
+
   assign next_ptr = (ptr_r == LCH_W'(NCH - 1)) ? '0 : ptr_r + LCH_W'(1);
   assign half_free[0] = !pend_r[0] && !i_held[0];
   assign half_free[1] = !pend_r[1] && !i_held[1];
@@ -163,7 +178,7 @@ module clm_rng_stage_a
   assign zone_end = issue && (!zone_valid[zone_r] || (beat_r == BEAT_IDX_W'(BEATS - 1)));
   assign chan_end = zone_end && (zone_r == ZONE_W'(ZONES - 1));
   assign start = (!run_r || chan_end) && ready_all[run_r ? next_ptr : ptr_r] &&
-      !served_all[run_r ? next_ptr : ptr_r];
+      !blocked[run_r ? next_ptr : ptr_r];
 
   always_comb begin
     ptr_nxt  = ptr_r;
@@ -193,13 +208,14 @@ module clm_rng_stage_a
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ptr_r    <= '0;
-      run_r    <= 1'b0;
-      zone_r   <= '0;
-      beat_r   <= '0;
-      half_r   <= 1'b0;
-      served_r <= '0;
-      info_r   <= '0;
+      ptr_r       <= '0;
+      run_r       <= 1'b0;
+      zone_r      <= '0;
+      beat_r      <= '0;
+      half_r      <= 1'b0;
+      served_r    <= '0;
+      served_id_r <= '0;
+      info_r      <= '0;
     end else begin
       ptr_r  <= ptr_nxt;
       run_r  <= run_nxt;
@@ -212,8 +228,9 @@ module clm_rng_stage_a
         end
       end
       if (start) begin
-        served_r[ptr_nxt] <= 1'b1;
-        info_r            <= info_all[ptr_nxt];
+        served_r[ptr_nxt]    <= 1'b1;
+        served_id_r[ptr_nxt] <= {info_all[ptr_nxt].row, info_all[ptr_nxt].parity};
+        info_r               <= info_all[ptr_nxt];
       end
     end
   end
@@ -248,6 +265,8 @@ module clm_rng_stage_a
     tok_nxt.lch       = ptr_r;
     tok_nxt.z         = zone_r;
     tok_nxt.half      = half_r;
+    tok_nxt.flash     = info_r.flash;
+    tok_nxt.row       = info_r.row;
     tok_nxt.parity    = info_r.parity;
     tok_nxt.guard     = zone_guard[zone_r];
     tok_nxt.base      = zone_base[zone_r];
@@ -483,6 +502,8 @@ module clm_rng_stage_a
     o_summary.lch     = tok_r[6].lch;
     o_summary.z       = tok_r[6].z;
     o_summary.half    = tok_r[6].half;
+    o_summary.flash   = tok_r[6].flash;
+    o_summary.row     = tok_r[6].row;
     o_summary.parity  = tok_r[6].parity;
     o_summary.base    = tok_r[6].base;
     o_summary.grp_ok  = grp_ok_r;

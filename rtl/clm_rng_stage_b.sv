@@ -12,26 +12,27 @@ module clm_rng_stage_b
     parameter int unsigned LANE = 0,
     parameter int unsigned NCH  = 1
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  walk_t                                 i_walk,
-    input  logic      [       NCH-1:0][CAL_W-1:0] i_cal,
-    input  logic                                  i_rate_we,
-    input  logic                                  i_rate_half,
-    input  logic      [BEAT_IDX_W-1:0]            i_rate_beat,
-    input  logic      [ LANE_BINS-1:0][  R_W-1:0] i_rates,
-    input  logic                                  i_push,
-    input  summary_t                              i_summary,
-    output logic      [           1:0]            o_held,
-    output logic                                  o_taken,
-    output logic                                  o_taken_half,
-    output logic                                  o_res_valid,
-    output lane_res_t                             o_res
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  walk_t                                           i_walk,
+    input  logic      [       NCH-1:0][ROWS-1:0][CAL_W-1:0] i_cal,
+    input  logic                                            i_rate_we,
+    input  logic                                            i_rate_half,
+    input  logic      [BEAT_IDX_W-1:0]                      i_rate_beat,
+    input  logic      [ LANE_BINS-1:0][ R_W-1:0]            i_rates,
+    input  logic                                            i_push,
+    input  summary_t                                        i_summary,
+    output logic      [           1:0]                      o_held,
+    output logic                                            o_taken,
+    output logic                                            o_taken_half,
+    output logic                                            o_res_valid,
+    output lane_res_t                                       o_res
 );
 
   localparam int unsigned FIFO_W = $clog2(CREDITS);
   localparam int unsigned FIFO_SLOTS = 2 ** FIFO_W;
   localparam int unsigned SLOTS = 2 ** LCH_W;
+  localparam int unsigned ROW_SLOTS = 2 ** ROW_W;
   localparam int unsigned DEN_W = INTENSITY_W;
   localparam int unsigned NUM_W = 19;
   localparam int unsigned DIV_W = DEN_W + 10;
@@ -49,51 +50,51 @@ module clm_rng_stage_b
   localparam int unsigned B_STEPS = 16;
 
   // Zone buffer
-  logic        [                1:0][DATA_BINS-1:0][R_W-1:0] zbuf_r;
+  logic        [                1:0][DATA_BINS-1:0][  R_W-1:0] zbuf_r;
 
   // Summary queue
-  summary_t    [        CREDITS-1:0]                         fifo_r;
-  summary_t    [     FIFO_SLOTS-1:0]                         fifo_all;
-  summary_t                                                  fifo_head;
-  logic        [         FIFO_W-1:0]                         fifo_wr_r;
-  logic        [         FIFO_W-1:0]                         fifo_rd_r;
-  logic        [        QUEUE_W-1:0]                         fifo_cnt_r;
-  logic                                                      pop;
+  summary_t    [        CREDITS-1:0]                           fifo_r;
+  summary_t    [     FIFO_SLOTS-1:0]                           fifo_all;
+  summary_t                                                    fifo_head;
+  logic        [         FIFO_W-1:0]                           fifo_wr_r;
+  logic        [         FIFO_W-1:0]                           fifo_rd_r;
+  logic        [        QUEUE_W-1:0]                           fifo_cnt_r;
+  logic                                                        pop;
 
   // Ranging steps
-  logic        [          SLOTS-1:0][    CAL_W-1:0]          cal_all;
-  logic                                                      b_busy_r;
-  logic        [$clog2(B_STEPS)-1:0]                         b_step_r;
-  summary_t                                                  b_sum_r;
-  logic                                                      b_end;
-  logic                                                      b_reading;
-  logic        [            R_W-1:0]                         amb_r;
-  logic        [                4:0][      R_W-1:0]          win_r;
-  logic        [                4:0][      R_W-1:0]          s_r;
-  logic        [          DEN_W-1:0]                         den_r;
-  logic signed [          NUM_W-1:0]                         num_r;
-  logic        [            R_W-1:0]                         sp_r;
-  logic        [            R_W+1:0]                         thr_r;
-  logic        [                7:0]                         wflags_r;
-  logic        [        WIDTH_W-1:0]                         width_r;
-  logic        [          DIV_W-1:0]                         rem_r;
-  logic        [          DIV_W-1:0]                         dsh_r;
-  logic        [          QUO_W-1:0]                         quo_r;
-  logic                                                      neg_r;
-  logic signed [         WALK_W-1:0]                         wlo_r;
-  logic signed [         WALK_W-1:0]                         whi_r;
-  logic        [                7:0]                         frac_r;
-  logic signed [         DIFF_W-1:0]                         wdiff_r;
-  logic signed [         PROD_W-1:0]                         wprod_r;
-  logic signed [        WALKC_W-1:0]                         walk_r;
-  logic signed [          SUM_W-1:0]                         pre_r;
-  logic        [                2:0]                         b_step_win;
-  logic        [            R_W-1:0]                         amb_nxt;
-  logic        [                4:0]                         walk_idx;
-  logic signed [          SUM_W-1:0]                         off;
-  logic        [          NUM_W-1:0]                         num_abs;
-  logic                                                      res_valid_r;
-  lane_res_t                                                 res_r;
+  logic        [          SLOTS-1:0][ROW_SLOTS-1:0][CAL_W-1:0] cal_all;
+  logic                                                        b_busy_r;
+  logic        [$clog2(B_STEPS)-1:0]                           b_step_r;
+  summary_t                                                    b_sum_r;
+  logic                                                        b_end;
+  logic                                                        b_reading;
+  logic        [            R_W-1:0]                           amb_r;
+  logic        [                4:0][      R_W-1:0]            win_r;
+  logic        [                4:0][      R_W-1:0]            s_r;
+  logic        [          DEN_W-1:0]                           den_r;
+  logic signed [          NUM_W-1:0]                           num_r;
+  logic        [            R_W-1:0]                           sp_r;
+  logic        [            R_W+1:0]                           thr_r;
+  logic        [                7:0]                           wflags_r;
+  logic        [        WIDTH_W-1:0]                           width_r;
+  logic        [          DIV_W-1:0]                           rem_r;
+  logic        [          DIV_W-1:0]                           dsh_r;
+  logic        [          QUO_W-1:0]                           quo_r;
+  logic                                                        neg_r;
+  logic signed [         WALK_W-1:0]                           wlo_r;
+  logic signed [         WALK_W-1:0]                           whi_r;
+  logic        [                7:0]                           frac_r;
+  logic signed [         DIFF_W-1:0]                           wdiff_r;
+  logic signed [         PROD_W-1:0]                           wprod_r;
+  logic signed [        WALKC_W-1:0]                           walk_r;
+  logic signed [          SUM_W-1:0]                           pre_r;
+  logic        [                2:0]                           b_step_win;
+  logic        [            R_W-1:0]                           amb_nxt;
+  logic        [                4:0]                           walk_idx;
+  logic signed [          SUM_W-1:0]                           off;
+  logic        [          NUM_W-1:0]                           num_abs;
+  logic                                                        res_valid_r;
+  lane_res_t                                                   res_r;
 
   // Zone buffer writes from stage A
   always_ff @(posedge i_clk) begin
@@ -246,7 +247,15 @@ module clm_rng_stage_b
 
   // B3 to B7: walk interpolation and the range sum
   assign walk_idx = den_r[DEN_W-1:LN_FRAC];
-  assign cal_all  = $bits(cal_all)'(i_cal);
+  // Rows padded to the width of the row field
+  always_comb begin
+    cal_all = '0;
+    for (int c = 0; c < NCH; c++) begin
+      for (int r = 0; r < ROWS; r++) begin
+        cal_all[c][r] = i_cal[c][r];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (b_busy_r && b_step_r == 4'd3) begin
@@ -270,7 +279,8 @@ module clm_rng_stage_b
     end
     if (b_busy_r && b_step_r == 4'd7) begin
       pre_r <= SUM_W'((SUM_W'($signed(b_sum_r.base)) + SUM_W'(GUARD_BINS) + SUM_W'(b_sum_r.peak)) <<
-                      RANGE_FRAC) + SUM_W'(walk_r) + SUM_W'($signed(cal_all[b_sum_r.lch]));
+                      RANGE_FRAC) + SUM_W'(walk_r) +
+          SUM_W'($signed(cal_all[b_sum_r.lch][b_sum_r.row]));
     end
   end
 
@@ -288,6 +298,8 @@ module clm_rng_stage_b
   always_ff @(posedge i_clk) begin
     if (b_busy_r && (b_sum_r.inv || b_step_r == 4'(B_RESULT))) begin
       res_r           <= '0;
+      res_r.flash     <= b_sum_r.flash;
+      res_r.row       <= b_sum_r.row;
       res_r.chan      <= CH_W'(2 * b_sum_r.lch + LANE);
       res_r.echo      <= 2'(b_sum_r.z);
       res_r.parity    <= b_sum_r.parity;
@@ -297,7 +309,7 @@ module clm_rng_stage_b
         res_r.range     <= RANGE_W'(pre_r + off);
         res_r.intensity <= den_r;
         res_r.width     <= width_r;
-        res_r.conf      <= sp_r[R_W-1:R_W-CONF_W];
+        res_r.conf      <= sp_r[R_W-2:R_W-1-CONF_W];
       end
     end
   end
@@ -310,6 +322,13 @@ module clm_rng_stage_b
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_push |-> (fifo_cnt_r < QUEUE_W'(CREDITS)) || pop)
   else $error("zone summary queue overflow");
+
+  // The peak rate is at most LN[255] + LN2, so its top bit is clear and the
+  // confidence is the rate over 256, below 128
+  a_conf_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_busy_r && !b_sum_r.inv && b_step_r == 4'(B_RESULT) |-> !sp_r[R_W-1])
+  else $error("peak rate of %0d above the confidence range", sp_r);
 
   a_half_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,6 +5,9 @@ module tb_clm_rng_lane;
   localparam int unsigned WATCHDOG = 4_000_000;
   localparam int unsigned STAGGER_MAX = 300;
   localparam int unsigned LINE_TIMEOUT = 20_000;
+  // Flash lines after the vector lines, with the last vector line's
+  // histograms in every row and a calibration of its own for each pixel
+  localparam int unsigned FLASH_LINES = (ROWS > 1) ? 4 : 0;
 
   logic                                               clk;
   logic                                               rst_n;
@@ -12,7 +15,7 @@ module tb_clm_rng_lane;
 
   cfg_t                                               cfg;
   walk_t                                              walk;
-  ch_cfg_t    [NUM_CH-1:0]                            ch_cfg;
+  ch_cfg_t    [  ROWS-1:0][    NUM_CH-1:0]            pix_cfg;
   logic       [NUM_CH-1:0]                            ready;
   logic       [NUM_CH-1:0]                            ready_set;
   fine_info_t [NUM_CH-1:0]                            info;
@@ -31,7 +34,7 @@ module tb_clm_rng_lane;
       .i_rst_n    (rst_n),
       .i_cfg      (cfg),
       .i_walk     (walk),
-      .i_ch_cfg   (ch_cfg),
+      .i_pix_cfg  (pix_cfg),
       .i_ready    (ready),
       .i_info     (info),
       .o_done     (done),
@@ -67,10 +70,18 @@ module tb_clm_rng_lane;
     if (cycle > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
   end
 
-  // Behavioural fine histograms: registered reads, release on done
-  logic [BIN_W-1:0] hist      [NUM_CH] [ZONES][ZONE_BINS];
-  bit               seen      [NUM_CH] [ZONES][ZONE_BINS];
-  int               done_count[NUM_CH];
+  // Behavioural fine histograms: registered reads, release on done. In a
+  // flash line each channel holds one buffer per row and presents the
+  // oldest ready one, and the next one shows in the cycle after a release.
+  logic       [BIN_W-1:0] hist          [NUM_CH] [ZONES] [ZONE_BINS];
+  bit                     seen          [NUM_CH] [ZONES] [ZONE_BINS];
+  int                     done_count    [NUM_CH];
+  int                     row_done_count[NUM_CH] [ ROWS];
+  fine_info_t             line_info     [NUM_CH];
+  bit                     flash_line;
+  logic       [ ROWS-1:0] row_set       [NUM_CH];
+  logic       [ ROWS-1:0] row_pend      [NUM_CH];
+  int                     row_shown     [NUM_CH];
 
   function automatic logic [BIN_W-1:0] bin_at(int ch, int zone, int idx);
     if (zone >= ZONES || idx >= ZONE_BINS) return '0;
@@ -88,10 +99,30 @@ module tb_clm_rng_lane;
       end
       if (!rst_n) begin
         ready[c] <= 1'b0;
-      end else if (ready_set[c]) begin
-        ready[c] <= 1'b1;
-      end else if (done[c]) begin
-        ready[c] <= 1'b0;
+        info[c]  <= '0;
+      end else if (!flash_line) begin
+        info[c] <= line_info[c];
+        if (ready_set[c]) begin
+          ready[c] <= 1'b1;
+        end else if (done[c]) begin
+          ready[c] <= 1'b0;
+        end
+      end else begin
+        logic [ROWS-1:0] pend;
+        pend = row_pend[c];
+        if (done[c] && ready[c]) begin
+          pend[row_shown[c]] = 1'b0;
+          row_done_count[c][row_shown[c]]++;
+        end
+        pend = pend | row_set[c];
+        row_pend[c] = pend;
+        ready[c] <= (pend != '0);
+        for (int r = ROWS - 1; r >= 0; r--) begin
+          if (pend[r]) row_shown[c] = r;
+        end
+        info[c]       <= line_info[c];
+        info[c].flash <= 1'b1;
+        info[c].row   <= ROW_W'(row_shown[c]);
       end
       if (rst_n && done[c]) begin
         done_count[c] = done_count[c] + 1;
@@ -115,13 +146,18 @@ module tb_clm_rng_lane;
   bit zone_valid[NUM_CH][ZONES];
   bit line_parity;
   bit line_stagger;
+  int line_rows;
+  int line_cal[NUM_CH];
+  int row_cal_step;
   int line_start;
   int line_last_res;
 
   int lane_ch[LANES];
+  int lane_row[LANES];
   int lane_zone[LANES];
   int lane_last_cycle[LANES];
   int lane_last_ch[LANES];
+  int lane_last_row[LANES];
   bit lane_last_valid[LANES];
   int received;
 
@@ -138,36 +174,48 @@ module tb_clm_rng_lane;
     return int'(signed'({{(32 - RANGE_W) {value[RANGE_W-1]}}, value}));
   endfunction
 
+  // Calibration of a pixel, the line's value moved by a step per row
+  function automatic int pixel_cal(int ch, int row);
+    return line_cal[ch] + row * row_cal_step;
+  endfunction
+
   task automatic check_result(int lane, lane_res_t r);
     int ch;
     int z;
+    int row;
     int diff;
     int range_value;
-    ch = lane_ch[lane];
-    z  = lane_zone[lane];
-    if (ch >= NUM_CH) begin
-      $error("lane %0d: result beyond the last channel", lane);
+    int range_expected;
+    ch  = lane_ch[lane];
+    z   = lane_zone[lane];
+    row = lane_row[lane];
+    if (row >= line_rows) begin
+      $error("lane %0d: result beyond the last row", lane);
       errors++;
       return;
     end
-    if (int'(r.chan) != ch || int'(r.echo) != z || r.parity != line_parity) begin
-      $error("lane %0d: got chan %0d echo %0d parity %0d, expected %0d %0d %0d", lane, r.chan,
-             r.echo, r.parity, ch, z, line_parity);
+    if (int'(r.chan) != ch || int'(r.echo) != z || r.parity != line_parity ||
+        int'(r.row) != row || r.flash != flash_line) begin
+      $error(
+          "lane %0d: got row %0d chan %0d echo %0d parity %0d flash %0d, expected %0d %0d %0d %0d %0d",
+          lane, r.row, r.chan, r.echo, r.parity, r.flash, row, ch, z, line_parity, flash_line);
       errors++;
     end
     range_value = sext(r.range);
+    range_expected = exp_range[ch][z];
+    if (exp_valid[ch][z] != 0) range_expected += pixel_cal(ch, row) - line_cal[ch];
     if (int'(r.valid) != exp_valid[ch][z] || int'(r.saturated) != exp_sat[ch][z] ||
-        range_value != exp_range[ch][z] || int'(r.intensity) != exp_inten[ch][z] ||
+        range_value != range_expected || int'(r.intensity) != exp_inten[ch][z] ||
         int'(r.width) != exp_width[ch][z] || int'(r.conf) != exp_conf[ch][z]) begin
       $error(
           "ch %0d zone %0d: got valid %0d sat %0d range %0d inten %0d width %0d conf %0d, model %0d %0d %0d %0d %0d %0d",
           ch, z, r.valid, r.saturated, range_value, r.intensity, r.width, r.conf, exp_valid[ch][z],
-          exp_sat[ch][z], exp_range[ch][z], exp_inten[ch][z], exp_width[ch][z], exp_conf[ch][z]);
+          exp_sat[ch][z], range_expected, exp_inten[ch][z], exp_width[ch][z], exp_conf[ch][z]);
       errors++;
     end
 
     // Accuracy against the double-precision model
-    if (exp_counted[ch][z] != 0) begin
+    if (exp_counted[ch][z] != 0 && !flash_line) begin
       counted++;
       diff = range_value * 16 - exp_float[ch][z];
       if (r.valid && exp_fvalid[ch][z] != 0 && diff <= 256 && diff >= -256) begin
@@ -179,7 +227,7 @@ module tb_clm_rng_lane;
     end
 
     // Review case: the range stays within two bins of data bin 32
-    if (exp_tag[ch][z] == 1) begin
+    if (exp_tag[ch][z] == 1 && !flash_line) begin
       review_seen++;
       diff = range_value - ((zone_base[ch][z] + GUARD_BINS + 32) <<< RANGE_FRAC);
       if (!r.valid || diff > 512 || diff < -512) begin
@@ -192,7 +240,7 @@ module tb_clm_rng_lane;
     // Zone rate
     if (zone_valid[ch][z] && lane_last_valid[lane]) begin
       diff = cycle - lane_last_cycle[lane];
-      if (lane_last_ch[lane] == ch) begin
+      if (lane_last_ch[lane] == ch && lane_last_row[lane] == row) begin
         if (diff < spacing_min) spacing_min = diff;
         if (diff > spacing_max) spacing_max = diff;
       end else if (!line_stagger && diff > switch_max) begin
@@ -202,10 +250,15 @@ module tb_clm_rng_lane;
     lane_last_valid[lane] = zone_valid[ch][z];
     lane_last_cycle[lane] = cycle;
     lane_last_ch[lane]    = ch;
+    lane_last_row[lane]   = row;
 
     if (z == ZONES - 1) begin
       lane_ch[lane]   = ch + LANES;
       lane_zone[lane] = 0;
+      if (lane_ch[lane] >= NUM_CH) begin
+        lane_ch[lane]  = lane;
+        lane_row[lane] = row + 1;
+      end
     end else begin
       lane_zone[lane] = z + 1;
     end
@@ -251,13 +304,21 @@ module tb_clm_rng_lane;
     switch_max = 0;
     latency_max = 0;
     line_parity = 1'b0;
+    line_rows = 1;
+    flash_line = 1'b0;
+    row_cal_step = 0;
     cycle = 0;
     rst_n = 1'b0;
     ready_set = '0;
     cfg = '0;
     walk = '0;
-    ch_cfg = '0;
-    info = '0;
+    pix_cfg = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      line_info[c] = '0;
+      row_set[c]   = '0;
+      row_pend[c]  = '0;
+      row_shown[c] = 0;
+    end
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     if (!$value$plusargs("lat_limit=%d", lat_limit)) lat_limit = 600;
     path = {dir, "/vectors.txt"};
@@ -280,15 +341,17 @@ module tb_clm_rng_lane;
       line_stagger = read_int() != 0;
       for (int i = 0; i < WALK_ENTRIES; i++) walk[i] = WALK_W'(read_int());
       for (int c = 0; c < NUM_CH; c++) begin
-        ch_cfg[c].cal = CAL_W'(read_int());
+        line_cal[c] = read_int();
+        pix_cfg[0][c].cal = CAL_W'(line_cal[c]);
+        for (int r = 1; r < ROWS; r++) pix_cfg[r][c].cal = CAL_W'($urandom());
         v = read_int();
-        info[c].parity = line_parity;
-        info[c].zones.valid = ZONES'(v);
+        line_info[c].parity = line_parity;
+        line_info[c].zones.valid = ZONES'(v);
         for (int z = 0; z < ZONES; z++) begin
           zone_valid[c][z] = v[z];
           zone_base[c][z] = read_int();
-          info[c].zones.base[z] = BASE_W'(zone_base[c][z]);
-          info[c].guard_sum[z] = BIN_W'(read_int());
+          line_info[c].zones.base[z] = BASE_W'(zone_base[c][z]);
+          line_info[c].guard_sum[z] = BIN_W'(read_int());
           exp_valid[c][z] = read_int();
           exp_sat[c][z] = read_int();
           exp_range[c][z] = read_int();
@@ -309,6 +372,7 @@ module tb_clm_rng_lane;
       end
       for (int l = 0; l < LANES; l++) begin
         lane_ch[l] = l;
+        lane_row[l] = 0;
         lane_zone[l] = 0;
         lane_last_valid[l] = 1'b0;
       end
@@ -359,11 +423,68 @@ module tb_clm_rng_lane;
       repeat (3) @(posedge clk);
     end
 
+    // Flash lines. Rows 0 and 1 of every channel are ready at once, so two
+    // rows wait together, and the later rows follow one by one at random
+    // times, some while the lanes still serve the earlier rows.
+    for (int line = 0; line < FLASH_LINES; line++) begin
+      int released;
+      flash_line   = 1'b1;
+      line_rows    = ROWS;
+      line_stagger = 1'b1;
+      row_cal_step = 37 * (line + 1) - 90;
+      for (int c = 0; c < NUM_CH; c++) begin
+        line_info[c].parity = line_parity;
+        for (int r = 0; r < ROWS; r++) begin
+          pix_cfg[r][c].cal = CAL_W'(pixel_cal(c, r));
+          row_done_count[c][r] = 0;
+        end
+      end
+      for (int l = 0; l < LANES; l++) begin
+        lane_ch[l] = l;
+        lane_row[l] = 0;
+        lane_zone[l] = 0;
+        lane_last_valid[l] = 1'b0;
+      end
+      received = 0;
+      @(posedge clk);
+      line_start = cycle;
+      for (int c = 0; c < NUM_CH; c++) row_set[c] <= (ROWS > 1) ? ROWS'(3) : ROWS'(1);
+      @(posedge clk);
+      for (int c = 0; c < NUM_CH; c++) row_set[c] <= '0;
+      released = 2;
+      while (released < ROWS) begin
+        repeat ($urandom_range(line[0] ? 20 : 200, line[0] ? 400 : 2000)) @(posedge clk);
+        for (int c = 0; c < NUM_CH; c++) row_set[c][released] <= 1'b1;
+        @(posedge clk);
+        for (int c = 0; c < NUM_CH; c++) row_set[c] <= '0;
+        released++;
+      end
+      while (received < PIXELS * ZONES || busy || ready != '0) begin
+        @(posedge clk);
+        if (cycle - line_start > LINE_TIMEOUT * ROWS) begin
+          $fatal(1, "TEST FAILED: flash line %0d stuck with %0d results", line, received);
+        end
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int r = 0; r < ROWS; r++) begin
+          if (row_done_count[c][r] != 1) begin
+            $error("flash line %0d pixel row %0d channel %0d released %0d times", line, r, c,
+                   row_done_count[c][r]);
+            errors++;
+          end
+        end
+      end
+      line_parity = !line_parity;
+      repeat (3) @(posedge clk);
+    end
+    flash_line = 1'b0;
+
     $display("accuracy: %0d of %0d ranges within 1/16 fine bin of the double-precision model",
              hits, counted);
     $display("zone spacing in a channel: %0d to %0d cycles, across channels at most %0d",
              spacing_min, spacing_max, switch_max);
     $display("latency from ready to the last result: at most %0d cycles", latency_max);
+    $display("flash lines: %0d of %0d pixels each", FLASH_LINES, PIXELS);
     if (counted < 2000) begin
       $error("only %0d synthetic pixels", counted);
       errors++;
