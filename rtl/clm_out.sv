@@ -1,14 +1,16 @@
 // Record output. Each lane writes its results into its own bank of a
-// two-line buffer at the slot of {parity, channel, echo}, and a read pointer
-// walks the slots in stream order, so records leave in channel order however
-// the lanes interleave. A small queue behind the registered read keeps the
-// stream free of bubbles.
+// two-line buffer at the slot of {parity, row, channel, echo}, and a read
+// pointer walks the slots in stream order, so records leave in pixel order
+// however the lanes interleave. A small queue behind the registered read
+// keeps the stream free of bubbles. The buffer holds two flash lines, and a
+// line-mode line uses only the row 0 part of its parity.
 module clm_out
   import clm_pkg::*;
 (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic                   i_port_rst_n,
+    input  cfg_t                   i_cfg,
     input  logic      [ LANES-1:0] i_res_valid,
     input  lane_res_t [ LANES-1:0] i_res,
     output logic                   o_credit,
@@ -21,37 +23,47 @@ module clm_out
 );
 
   localparam int unsigned SLOT_W = (FIFO_BEATS > 1) ? $clog2(FIFO_BEATS) : 1;
-  localparam int unsigned LINE_CNT_W = $clog2(LINE_BEATS + 1);
+  localparam int unsigned LINE_CNT_W = $clog2(FLASH_BEATS + 1);
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_PTR_W = 2;
   localparam int unsigned QUEUE_SLOTS = 2 ** QUEUE_PTR_W;
   localparam int unsigned BANKS = (NUM_CH > 1) ? LANES : 1;
 
-  // Beats of one line held by each bank, even channels in bank 0
-  function automatic int unsigned bank_line(int unsigned bank);
+  // Beats of one row held by each bank, even channels in bank 0
+  function automatic int unsigned bank_row(int unsigned bank);
     return ((NUM_CH + 1 - bank) / 2) * ZONES;
   endfunction
 
-  localparam int unsigned BANK_ADDR_W = $clog2(2 * bank_line(0));
+  localparam int unsigned RAM_ADDR_W = $clog2(2 * ROWS * bank_row(0));
 
   // Slot of a beat in stream order and its address in its bank
-  function automatic logic [SLOT_W-1:0] slot_of(logic parity, logic [CH_W-1:0] chan,
-                                                logic [1:0] echo);
-    return SLOT_W'((parity ? LINE_BEATS : 0) + chan * ZONES + echo);
+  function automatic logic [SLOT_W-1:0] slot_of(logic parity, logic [ROW_W-1:0] row,
+                                                logic [CH_W-1:0] chan, logic [1:0] echo);
+    return SLOT_W'((parity ? FLASH_BEATS : 0) + (32'(row) * NUM_CH + 32'(chan)) * ZONES + 32'(echo));
   endfunction
 
-  function automatic logic [BANK_ADDR_W-1:0] bank_addr_of(logic parity, logic [CH_W-1:0] chan,
-                                                          logic [1:0] echo);
-    return BANK_ADDR_W'((parity ? bank_line(32'(chan[0])) : 0) + (32'(chan) >> 1) * ZONES + echo);
+  function automatic logic [RAM_ADDR_W-1:0] bank_addr_of(logic parity, logic [ROW_W-1:0] row,
+                                                         logic [CH_W-1:0] chan, logic [1:0] echo);
+    int unsigned per_row;
+    per_row = bank_row(32'(chan[0]));
+    return RAM_ADDR_W'((parity ? ROWS * per_row : 0) + 32'(row) * per_row + (32'(chan) >> 1) * ZONES +
+                       32'(echo));
   endfunction
+
+  // Line length of the active mode, stable while the buffer holds records
+  logic [LINE_CNT_W-1:0] line_beats;
+  logic [     ROW_W-1:0] last_row;
+
+  assign line_beats = (i_cfg.flash && ROWS > 1) ? LINE_CNT_W'(FLASH_BEATS) : LINE_CNT_W'(LINE_BEATS);
+  assign last_row = (i_cfg.flash && ROWS > 1) ? ROW_W'(ROWS - 1) : '0;
 
   // Lane results, registered and packed. Lane l carries the channels of
   // bank l, so both lanes can write in the same cycle.
-  logic  [LANES-1:0]                  wr_en_r;
-  logic  [LANES-1:0]                  wr_parity_r;
-  logic  [LANES-1:0][     SLOT_W-1:0] wr_slot_r;
-  logic  [LANES-1:0][BANK_ADDR_W-1:0] wr_addr_r;
-  beat_t [LANES-1:0]                  wr_beat_r;
+  logic  [LANES-1:0]                 wr_en_r;
+  logic  [LANES-1:0]                 wr_parity_r;
+  logic  [LANES-1:0][    SLOT_W-1:0] wr_slot_r;
+  logic  [LANES-1:0][RAM_ADDR_W-1:0] wr_addr_r;
+  beat_t [LANES-1:0]                 wr_beat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -65,13 +77,17 @@ module clm_out
     for (int lane = 0; lane < LANES; lane++) begin
       if (i_res_valid[lane]) begin
         wr_parity_r[lane] <= i_res[lane].parity;
-        wr_slot_r[lane] <= slot_of(i_res[lane].parity, i_res[lane].chan, i_res[lane].echo);
-        wr_addr_r[lane] <= bank_addr_of(i_res[lane].parity, i_res[lane].chan, i_res[lane].echo);
+        wr_slot_r[lane] <= slot_of(
+            i_res[lane].parity, i_res[lane].row, i_res[lane].chan, i_res[lane].echo
+        );
+        wr_addr_r[lane] <= bank_addr_of(
+            i_res[lane].parity, i_res[lane].row, i_res[lane].chan, i_res[lane].echo
+        );
+        wr_beat_r[lane].row <= i_res[lane].row;
         wr_beat_r[lane].chan <= 5'(i_res[lane].chan);
         wr_beat_r[lane].echo <= i_res[lane].echo;
         wr_beat_r[lane].valid <= i_res[lane].valid;
         wr_beat_r[lane].saturated <= i_res[lane].saturated;
-        wr_beat_r[lane].reserved <= 1'b0;
         wr_beat_r[lane].range <= i_res[lane].range;
         wr_beat_r[lane].intensity <= i_res[lane].intensity;
         wr_beat_r[lane].width <= i_res[lane].width;
@@ -87,7 +103,6 @@ module clm_out
   logic [1:0][LINE_CNT_W-1:0] line_cnt_r;
   logic [1:0][LINE_CNT_W-1:0] line_cnt_sum;
   logic line_written_r;
-  logic [SLOT_W-1:0] rd_slot_r;
   logic issue;
 
   always_comb begin
@@ -124,7 +139,7 @@ module clm_out
       written_r      <= written_nxt;
       line_written_r <= 1'b0;
       for (int parity = 0; parity < 2; parity++) begin
-        if (line_cnt_sum[parity] == LINE_CNT_W'(LINE_BEATS)) begin
+        if (line_cnt_sum[parity] == line_beats) begin
           line_cnt_r[parity] <= '0;
           line_written_r     <= 1'b1;
         end else begin
@@ -137,14 +152,16 @@ module clm_out
   assign o_line_written = line_written_r;
 
   // Read position in stream order
-  logic                   rd_parity_r;
-  logic [       CH_W-1:0] rd_chan_r;
-  logic [            1:0] rd_echo_r;
-  logic                   rd_bank;
-  logic [BANK_ADDR_W-1:0] rd_addr;
+  logic                  rd_parity_r;
+  logic [     ROW_W-1:0] rd_row_r;
+  logic [      CH_W-1:0] rd_chan_r;
+  logic [           1:0] rd_echo_r;
+  logic                  rd_bank;
+  logic [RAM_ADDR_W-1:0] rd_addr;
+  logic [    SLOT_W-1:0] rd_slot_r;
 
   assign rd_bank = (BANKS > 1) ? rd_chan_r[0] : 1'b0;
-  assign rd_addr = bank_addr_of(rd_parity_r, rd_chan_r, rd_echo_r);
+  assign rd_addr = bank_addr_of(rd_parity_r, rd_row_r, rd_chan_r, rd_echo_r);
 
   // Two-line buffer, one bank per lane
   logic [BANKS-1:0][BEAT_W-1:0] bank_data;
@@ -153,7 +170,7 @@ module clm_out
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     // Each bank is rounded up to a power of two words, so that no address of
     // its width can pass the end. With three zones this leaves unused words.
-    localparam int unsigned DEPTH = 2 ** $clog2(2 * bank_line(bank));
+    localparam int unsigned DEPTH = 2 ** $clog2(2 * ROWS * bank_row(bank));
 
     clm_ram_1r1w #(
         .DEPTH(DEPTH),
@@ -179,16 +196,17 @@ module clm_out
   logic                   inflight_last_r;
   logic                   rd_last;
 
-  // The slot pointer wraps after the last beat, and the padding keeps its
-  // unused codes inside the array
+  // The padding keeps the unused slot codes inside the array
   assign written_all = (2 ** SLOT_W)'(written_r);
   assign issue = written_all[rd_slot_r] && (32'(queue_cnt_r) + 32'(inflight_r) < QUEUE_DEPTH);
-  assign rd_last = (rd_slot_r == SLOT_W'(LINE_BEATS - 1)) || (rd_slot_r == SLOT_W'(FIFO_BEATS - 1));
+  assign rd_last = (rd_row_r == last_row) && (rd_chan_r == CH_W'(NUM_CH - 1)) &&
+      (rd_echo_r == 2'(ZONES - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_slot_r       <= '0;
       rd_parity_r     <= 1'b0;
+      rd_row_r        <= '0;
       rd_chan_r       <= '0;
       rd_echo_r       <= '0;
       inflight_r      <= 1'b0;
@@ -199,12 +217,23 @@ module clm_out
       inflight_last_r <= rd_last;
       inflight_bank_r <= rd_bank;
       if (issue) begin
-        rd_slot_r <= (rd_slot_r == SLOT_W'(FIFO_BEATS - 1)) ? '0 : rd_slot_r + 1'b1;
+        // The slots of a line are contiguous, and the next line starts at
+        // the base of the other parity
+        if (rd_last) begin
+          rd_slot_r <= rd_parity_r ? '0 : SLOT_W'(FLASH_BEATS);
+        end else begin
+          rd_slot_r <= rd_slot_r + 1'b1;
+        end
         if (rd_echo_r == 2'(ZONES - 1)) begin
           rd_echo_r <= '0;
           if (rd_chan_r == CH_W'(NUM_CH - 1)) begin
-            rd_chan_r   <= '0;
-            rd_parity_r <= ~rd_parity_r;
+            rd_chan_r <= '0;
+            if (rd_row_r == last_row) begin
+              rd_row_r    <= '0;
+              rd_parity_r <= ~rd_parity_r;
+            end else begin
+              rd_row_r <= rd_row_r + 1'b1;
+            end
           end else begin
             rd_chan_r <= rd_chan_r + 1'b1;
           end
@@ -263,7 +292,7 @@ module clm_out
   assign o_tvalid = tvalid_r;
   assign o_tdata = queue_data_all[queue_head_r];
   assign o_tlast = queue_last_all[queue_head_r];
-  assign head_echo = o_tdata[BEAT_W-6-:2];
+  assign head_echo = o_tdata[BEAT_W-ROW_W-6-:2];
 
   // Record and line returns
   logic credit_r;
@@ -286,13 +315,14 @@ module clm_out
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_sva
     a_res_chan :
     assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
-        i_res_valid[lane] |-> (32'(i_res[lane].chan) < NUM_CH) && (32'(i_res[lane].echo) < ZONES));
+        i_res_valid[lane] |-> (32'(i_res[lane].chan) < NUM_CH) && (32'(i_res[lane].echo) < ZONES) &&
+        (32'(i_res[lane].row) < ROWS) && (i_res[lane].flash == i_cfg.flash));
     a_res_lane :
     assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
         i_res_valid[lane] |-> (i_res[lane].chan[0] == lane[0]));
     a_bank_addr :
     assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
-        wr_en_r[lane] |-> (32'(wr_addr_r[lane]) < 2 * bank_line(
+        wr_en_r[lane] |-> (32'(wr_addr_r[lane]) < 2 * ROWS * bank_row(
         lane
     )));
     a_slot_free :
@@ -302,10 +332,23 @@ module clm_out
 
   a_one_line_written :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
-      !(line_cnt_sum[0] == LINE_CNT_W'(LINE_BEATS) && line_cnt_sum[1] == LINE_CNT_W'(LINE_BEATS)));
+      !(line_cnt_sum[0] == line_beats && line_cnt_sum[1] == line_beats));
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
       inflight_r |-> (32'(queue_cnt_r) < QUEUE_DEPTH) || pop);
+  a_slot_walk :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) rd_slot_r == slot_of(
+      rd_parity_r, rd_row_r, rd_chan_r, rd_echo_r
+  ))
+  else $error("read slot apart from its position");
+
+  a_mode_held :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      (written_r != '0 || line_cnt_r != '0 || queue_cnt_r != '0 || inflight_r) |=> $stable(
+      i_cfg.flash
+  ))
+  else $error("line mode changed while the buffer holds records");
+
   a_tvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
       o_tvalid && !i_tready |=> o_tvalid && $stable(

@@ -33,26 +33,60 @@ module clm_ram_1r1w #(
 
     assign o_rdata = rdata_r;
 
-  end else if (DEPTH <= MACRO_DEPTH && WIDTH % MACRO_WIDTH == 0) begin : g_macro
-    // Wider words take several macros side by side, one per 64-bit slice
-    logic [MACRO_ADDR_W-1:0] waddr;
-    logic [MACRO_ADDR_W-1:0] raddr;
+  end else if (WIDTH % MACRO_WIDTH == 0) begin : g_macro
+    // Wider words take several macros side by side, one per 64-bit slice, and
+    // deeper memories stack them, one per 128 words. Only the addressed macro
+    // of a stack reads, so the output follows the last read as with flops.
+    localparam int unsigned STACK = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned STACK_W = (STACK > 1) ? $clog2(STACK) : 1;
+
+    logic [MACRO_ADDR_W-1:0]            waddr;
+    logic [MACRO_ADDR_W-1:0]            raddr;
+    logic [     STACK_W-1:0]            wsel;
+    logic [     STACK_W-1:0]            rsel;
+    logic [       STACK-1:0][WIDTH-1:0] rdata;
 
     assign waddr = MACRO_ADDR_W'(i_waddr);
     assign raddr = MACRO_ADDR_W'(i_raddr);
 
-    for (genvar slice = 0; slice < WIDTH / MACRO_WIDTH; slice++) begin : g_slice
-      fakeregfile_128x64 u_macro (
-          .wclk     (i_clk),
-          .wen_in   (i_we),
-          .waddr_in (waddr),
-          .wdata_in (i_wdata[slice*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wmask_in ({MACRO_WIDTH{1'b1}}),
-          .rclk     (i_clk),
-          .ren_in   (i_re),
-          .raddr_in (raddr),
-          .rdata_out(o_rdata[slice*MACRO_WIDTH+:MACRO_WIDTH])
-      );
+    if (STACK > 1) begin : g_sel
+      assign wsel = STACK_W'(i_waddr >> MACRO_ADDR_W);
+      assign rsel = STACK_W'(i_raddr >> MACRO_ADDR_W);
+    end else begin : g_one
+      assign wsel = '0;
+      assign rsel = '0;
+    end
+
+    for (genvar level = 0; level < STACK; level++) begin : g_level
+      for (genvar slice = 0; slice < WIDTH / MACRO_WIDTH; slice++) begin : g_slice
+        fakeregfile_128x64 u_macro (
+            .wclk     (i_clk),
+            .wen_in   (i_we && wsel == STACK_W'(level)),
+            .waddr_in (waddr),
+            .wdata_in (i_wdata[slice*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in ({MACRO_WIDTH{1'b1}}),
+            .rclk     (i_clk),
+            .ren_in   (i_re && rsel == STACK_W'(level)),
+            .raddr_in (raddr),
+            .rdata_out(rdata[level][slice*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+
+    if (STACK > 1) begin : g_mux
+      logic [2**STACK_W-1:0][WIDTH-1:0] rdata_all;
+      logic [   STACK_W-1:0]            rsel_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          rsel_r <= rsel;
+        end
+      end
+
+      assign rdata_all = $bits(rdata_all)'(rdata);
+      assign o_rdata   = rdata_all[rsel_r];
+    end else begin : g_direct
+      assign o_rdata = rdata[0];
     end
 
   end else begin : g_unsupported

@@ -5,6 +5,7 @@ module clm_out_sva
     input logic                   i_clk,
     input logic                   i_rst_n,
     input logic                   i_port_rst_n,
+    input cfg_t                   i_cfg,
     input logic      [ LANES-1:0] i_res_valid,
     input lane_res_t [ LANES-1:0] i_res,
     input logic                   i_tvalid,
@@ -15,11 +16,11 @@ module clm_out_sva
 
   function automatic beat_t beat_of(lane_res_t res);
     beat_t beat;
+    beat.row       = res.row;
     beat.chan      = 5'(res.chan);
     beat.echo      = res.echo;
     beat.valid     = res.valid;
     beat.saturated = res.saturated;
-    beat.reserved  = 1'b0;
     beat.range     = res.range;
     beat.intensity = res.intensity;
     beat.width     = res.width;
@@ -32,14 +33,18 @@ module clm_out_sva
   assign head = beat_t'(i_tdata);
 
   // Payload of every slot of both line parities, since the internal reset
-  beat_t payload_r[2][NUM_CH][ZONES];
-  logic  written_r[2][NUM_CH][ZONES];
+  beat_t payload_r[2][ROWS][NUM_CH][ZONES];
+  logic  written_r[2][ROWS][NUM_CH][ZONES];
+
+  function automatic logic in_range(lane_res_t res);
+    return (32'(res.row) < ROWS) && (32'(res.chan) < NUM_CH) && (32'(res.echo) < ZONES);
+  endfunction
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (i_res_valid[lane] && (32'(i_res[lane].chan) < NUM_CH) && (32'(i_res[lane].echo) < ZONES))
-      begin
-        payload_r[i_res[lane].parity][i_res[lane].chan][i_res[lane].echo] <= beat_of(i_res[lane]);
+      if (i_res_valid[lane] && in_range(i_res[lane])) begin
+        payload_r[i_res[lane].parity][i_res[lane].row][i_res[lane].chan][i_res[lane].echo] <=
+            beat_of(i_res[lane]);
       end
     end
   end
@@ -47,41 +52,55 @@ module clm_out_sva
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int p = 0; p < 2; p++) begin
-        for (int c = 0; c < NUM_CH; c++) begin
-          for (int e = 0; e < ZONES; e++) begin
-            written_r[p][c][e] <= 1'b0;
+        for (int r = 0; r < ROWS; r++) begin
+          for (int c = 0; c < NUM_CH; c++) begin
+            for (int e = 0; e < ZONES; e++) begin
+              written_r[p][r][c][e] <= 1'b0;
+            end
           end
         end
       end
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (i_res_valid[lane] && (32'(i_res[lane].chan) < NUM_CH)
-            && (32'(i_res[lane].echo) < ZONES)) begin
-          written_r[i_res[lane].parity][i_res[lane].chan][i_res[lane].echo] <= 1'b1;
+        if (i_res_valid[lane] && in_range(i_res[lane])) begin
+          written_r[i_res[lane].parity][i_res[lane].row][i_res[lane].chan][i_res[lane].echo] <= 1'b1;
         end
       end
     end
   end
 
-  // Stream order model
-  logic            out_parity_r;
-  logic [CH_W-1:0] out_chan_r;
-  logic [     1:0] out_echo_r;
-  logic            out_last;
+  // Stream order model, rows of the active mode
+  logic             out_parity_r;
+  logic [ROW_W-1:0] out_row_r;
+  logic [ CH_W-1:0] out_chan_r;
+  logic [      1:0] out_echo_r;
+  logic [ROW_W-1:0] out_last_row;
+  logic             out_last;
+  logic             out_inside;
 
-  assign out_last = (out_chan_r == CH_W'(NUM_CH - 1)) && (out_echo_r == 2'(ZONES - 1));
+  assign out_last_row = (i_cfg.flash && ROWS > 1) ? ROW_W'(ROWS - 1) : '0;
+  assign out_last = (out_row_r == out_last_row) && (out_chan_r == CH_W'(NUM_CH - 1)) &&
+      (out_echo_r == 2'(ZONES - 1));
+  assign out_inside = (32'(out_row_r) < ROWS) && (32'(out_chan_r) < NUM_CH) &&
+      (32'(out_echo_r) < ZONES);
 
   always_ff @(posedge i_clk) begin
     if (!i_port_rst_n) begin
       out_parity_r <= 1'b0;
+      out_row_r    <= '0;
       out_chan_r   <= '0;
       out_echo_r   <= '0;
     end else if (i_tvalid && i_tready) begin
       if (out_echo_r == 2'(ZONES - 1)) begin
         out_echo_r <= '0;
         if (out_chan_r == CH_W'(NUM_CH - 1)) begin
-          out_chan_r   <= '0;
-          out_parity_r <= ~out_parity_r;
+          out_chan_r <= '0;
+          if (out_row_r == out_last_row) begin
+            out_row_r    <= '0;
+            out_parity_r <= ~out_parity_r;
+          end else begin
+            out_row_r <= out_row_r + 1'b1;
+          end
         end else begin
           out_chan_r <= out_chan_r + 1'b1;
         end
@@ -107,19 +126,18 @@ module clm_out_sva
 
   a_beat_order :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
-      i_tvalid |-> head.chan == 5'(out_chan_r) && head.echo == out_echo_r && i_tlast == out_last)
+      i_tvalid |-> head.row == out_row_r && head.chan == 5'(out_chan_r) && head.echo == out_echo_r &&
+      i_tlast == out_last)
   else $error("clm_out: beat out of stream order");
 
   a_beat_written :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
-      i_tvalid && (32'(out_chan_r) < NUM_CH) && (32'(out_echo_r) < ZONES)
-      |-> written_r[out_parity_r][out_chan_r][out_echo_r])
+      i_tvalid && out_inside |-> written_r[out_parity_r][out_row_r][out_chan_r][out_echo_r])
   else $error("clm_out: beat sent before its result was written");
 
   a_beat_payload :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
-      i_tvalid && (32'(out_chan_r) < NUM_CH) && (32'(out_echo_r) < ZONES)
-      |-> head == payload_r[out_parity_r][out_chan_r][out_echo_r])
+      i_tvalid && out_inside |-> head == payload_r[out_parity_r][out_row_r][out_chan_r][out_echo_r])
   else $error("clm_out: beat payload differs from the result written to its slot");
 
 endmodule
@@ -128,6 +146,7 @@ bind clm_out clm_out_sva u_out_sva (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_port_rst_n(i_port_rst_n),
+    .i_cfg       (i_cfg),
     .i_res_valid (i_res_valid),
     .i_res       (i_res),
     .i_tvalid    (o_tvalid),

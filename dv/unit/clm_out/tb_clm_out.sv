@@ -1,9 +1,13 @@
-// Record output testbench: scrambled lane results, random-ready sink
+// Record output testbench: scrambled lane results of line and flash lines, random-ready sink
 module tb_clm_out;
   import clm_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
+  // Line-mode lines first, then flash lines after a mode change with the
+  // buffer empty. The build without flash mode runs line mode throughout.
   localparam int unsigned LINES = 12;
+  localparam int unsigned FLASH_LINES = (ROWS > 1) ? 8 : 0;
+  localparam int unsigned ALL_LINES = LINES + FLASH_LINES;
 
   logic clk = 1'b0;
   logic rst_pin;
@@ -28,11 +32,13 @@ module tb_clm_out;
   logic                   tready;
   logic      [BEAT_W-1:0] tdata;
   logic                   tlast;
+  cfg_t                   cfg;
 
   clm_out u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_port_rst_n  (port_rst_n),
+      .i_cfg         (cfg),
       .i_res_valid   (res_valid),
       .i_res         (res),
       .o_credit      (credit),
@@ -61,22 +67,33 @@ module tb_clm_out;
   endtask
 
   // Expected beats in stream order, packed from the record table
-  logic [BEAT_W-1:0] expected[LINES][NUM_CH][ZONES];
+  logic [BEAT_W-1:0] expected[ALL_LINES][ROWS][NUM_CH][ZONES];
+
+  function automatic bit line_flash(int line);
+    return line >= int'(LINES);
+  endfunction
+
+  function automatic int line_rows(int line);
+    return line_flash(line) ? int'(ROWS) : 1;
+  endfunction
 
   function automatic logic [BEAT_W-1:0] pack(lane_res_t r);
     logic [BEAT_W-1:0] beat = '0;
-    beat[63:59] = 5'(r.chan);
-    beat[58:57] = r.echo;
-    beat[56]    = r.valid;
-    beat[55]    = r.saturated;
-    beat[53:32] = r.range;
-    beat[31:15] = r.intensity;
-    beat[14:8]  = r.width;
-    beat[7:0]   = r.conf;
+    beat[63:62] = r.row;
+    beat[61:57] = 5'(r.chan);
+    beat[56:55] = r.echo;
+    beat[54]    = r.valid;
+    beat[53]    = r.saturated;
+    beat[52:31] = r.range;
+    beat[30:14] = r.intensity;
+    beat[13:7]  = r.width;
+    beat[6:0]   = r.conf;
     return beat;
   endfunction
 
-  // Line starts limited by record credits, as in the sequencer
+  // Line starts limited by record credits, as in the sequencer. The pool is
+  // two lines of the active mode, and the mode changes only once every
+  // credit is back.
   int free_credits = 2 * NUM_CH;
   int lines_started = 0;
   int credits_seen = 0;
@@ -90,10 +107,19 @@ module tb_clm_out;
 
   initial begin
     wait (out_of_reset);
-    for (int line = 0; line < LINES; line++) begin
-      while (free_credits < int'(NUM_CH)) @(posedge clk);
+    for (int line = 0; line < ALL_LINES; line++) begin
+      int records;
+      records = line_rows(line) * NUM_CH;
+      if (line > 0 && line_flash(line) != line_flash(line - 1)) begin
+        while (free_credits < 2 * line_rows(line - 1) * int'(NUM_CH)) @(posedge clk);
+        @(posedge clk);
+        cfg.flash <= 1'b1;
+        free_credits += 2 * records - 2 * line_rows(line - 1) * int'(NUM_CH);
+        @(posedge clk);
+      end
+      while (free_credits < records) @(posedge clk);
       @(posedge clk);
-      free_credits -= NUM_CH;
+      free_credits -= records;
       lines_started++;
     end
   end
@@ -105,9 +131,12 @@ module tb_clm_out;
     end
   end
 
-  // One driver per lane, results of its channels in order with random gaps
+  // One driver per lane, results of its channels in order with random gaps,
+  // row by row in flash lines. The lanes run apart, so one lane can be on a
+  // later row or line than the other.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     int line = 0;
+    int row = 0;
     int ch = lane;
     int echo = 0;
     int gap = 0;
@@ -116,20 +145,22 @@ module tb_clm_out;
       lane_res_t r;
       res_valid[lane] <= 1'b0;
       res[lane]       <= lane_res_t'({$urandom(), $urandom()});
-      if (out_of_reset && lane < int'(NUM_CH) && line < int'(LINES)) begin
+      if (out_of_reset && lane < int'(NUM_CH) && line < int'(ALL_LINES)) begin
         if (gap > 0) begin
           gap--;
         end else if (lines_started > line) begin
-          r.chan                   = CH_W'(ch);
-          r.echo                   = 2'(echo);
-          r.parity                 = line[0];
-          r.valid                  = 1'($urandom());
-          r.saturated              = 1'($urandom());
-          r.range                  = RANGE_W'($urandom());
-          r.intensity              = INTENSITY_W'($urandom());
-          r.width                  = WIDTH_W'($urandom());
-          r.conf                   = CONF_W'($urandom());
-          expected[line][ch][echo] = pack(r);
+          r.flash                       = line_flash(line);
+          r.row                         = ROW_W'(row);
+          r.chan                        = CH_W'(ch);
+          r.echo                        = 2'(echo);
+          r.parity                      = line[0];
+          r.valid                       = 1'($urandom());
+          r.saturated                   = 1'($urandom());
+          r.range                       = RANGE_W'($urandom());
+          r.intensity                   = INTENSITY_W'($urandom());
+          r.width                       = WIDTH_W'($urandom());
+          r.conf                        = CONF_W'($urandom());
+          expected[line][row][ch][echo] = pack(r);
           res_valid[lane] <= 1'b1;
           res[lane]       <= r;
           gap = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 12) : 0;
@@ -139,8 +170,12 @@ module tb_clm_out;
             ch += LANES;
             if (ch >= int'(NUM_CH)) begin
               ch = lane;
-              line++;
-              lanes_done[lane] = line;
+              row++;
+              if (row == line_rows(line)) begin
+                row = 0;
+                line++;
+                lanes_done[lane] = line;
+              end
             end
           end
         end
@@ -150,7 +185,9 @@ module tb_clm_out;
 
   // Sink with its checks
   int out_line = 0;
+  int out_row = 0;
   int out_ch = 0;
+  int flash_beats_seen = 0;
   int out_echo = 0;
   logic [BEAT_W-1:0] held_data;
   logic held_last;
@@ -187,26 +224,36 @@ module tb_clm_out;
                ));
       end
 
-      if (burst_phase && burst_beats > 0 && tvalid !== 1'b1 && out_line < LINES) burst_gaps++;
+      if (burst_phase && burst_beats > 0 && tvalid !== 1'b1 && out_line < ALL_LINES) burst_gaps++;
 
       if (tvalid === 1'b1 && tready === 1'b1) begin
         bit last_expected;
-        if (out_line >= LINES) begin
+        if (out_line >= ALL_LINES) begin
           fail("beat after the last line");
         end else begin
-          if (tdata !== expected[out_line][out_ch][out_echo]) begin
+          if (tdata !== expected[out_line][out_row][out_ch][out_echo]) begin
             fail($sformatf(
-                 "line %0d chan %0d echo %0d: 0x%016h, expected 0x%016h",
+                 "line %0d row %0d chan %0d echo %0d: 0x%016h, expected 0x%016h",
                  out_line,
+                 out_row,
                  out_ch,
                  out_echo,
                  tdata,
-                 expected[out_line][out_ch][out_echo]
+                 expected[out_line][out_row][out_ch][out_echo]
                  ));
           end
-          last_expected = (out_ch == NUM_CH - 1) && (out_echo == ZONES - 1);
+          if (out_row != 0) flash_beats_seen++;
+          last_expected = (out_row == line_rows(out_line) - 1) && (out_ch == NUM_CH - 1) &&
+              (out_echo == ZONES - 1);
           if (tlast !== last_expected)
-            fail($sformatf("o_tlast %0b at chan %0d echo %0d", tlast, out_ch, out_echo));
+            fail($sformatf(
+                 "o_tlast %0b at line %0d row %0d chan %0d echo %0d",
+                 tlast,
+                 out_line,
+                 out_row,
+                 out_ch,
+                 out_echo
+                 ));
           credit_due = (out_echo == ZONES - 1);
           sent_due   = last_expected;
           if (burst_phase) burst_beats++;
@@ -216,8 +263,12 @@ module tb_clm_out;
             out_ch++;
             if (out_ch == NUM_CH) begin
               out_ch = 0;
-              out_line++;
-              lines_sent++;
+              out_row++;
+              if (out_row == line_rows(out_line)) begin
+                out_row = 0;
+                out_line++;
+                lines_sent++;
+              end
             end
           end
         end
@@ -234,7 +285,7 @@ module tb_clm_out;
   // Lines fully driven, for the line_written bound
   always @(posedge clk) begin
     int done;
-    done = LINES;
+    done = ALL_LINES;
     for (int lane = 0; lane < LANES; lane++) begin
       if (lane < int'(NUM_CH) && lanes_done[lane] < done) done = lanes_done[lane];
     end
@@ -249,6 +300,7 @@ module tb_clm_out;
     res_valid = '0;
     res       = '0;
     tready    = 1'b0;
+    cfg       = '0;
     for (int lane = 0; lane < LANES; lane++) lanes_done[lane] = 0;
     repeat (5) @(posedge clk);
     rst_pin <= 1'b1;
@@ -257,22 +309,27 @@ module tb_clm_out;
 
     // Random ready for the first lines, then a stalled sink fills both
     // lines and a ready sink must drain them without a gap
-    wait (out_line >= LINES - 2);
+    wait (out_line >= ALL_LINES - 2);
     ready_percent = 0;
-    wait (lines_driven >= LINES);
+    wait (lines_driven >= ALL_LINES);
     repeat (10) @(posedge clk);
     ready_percent = 100;
     burst_phase   = 1'b1;
-    wait (out_line >= LINES);
+    wait (out_line >= ALL_LINES);
     burst_phase = 1'b0;
     repeat (20) @(posedge clk);
 
-    if (credits_seen != int'(LINES * NUM_CH)) begin
-      fail($sformatf("%0d credits, expected %0d", credits_seen, LINES * NUM_CH));
+    if (credits_seen != int'(LINES * NUM_CH + FLASH_LINES * PIXELS)) begin
+      fail($sformatf(
+           "%0d credits, expected %0d", credits_seen, LINES * NUM_CH + FLASH_LINES * PIXELS));
     end
-    if (lines_written_seen != int'(LINES)) fail($sformatf("%0d lines written", lines_written_seen));
+    if (lines_written_seen != int'(ALL_LINES))
+      fail($sformatf("%0d lines written", lines_written_seen));
     if (burst_gaps != 0) fail($sformatf("%0d bubbles with a ready sink", burst_gaps));
-    if (burst_beats <= int'(LINE_BEATS)) fail($sformatf("burst of %0d beats", burst_beats));
+    if (burst_beats <= int'((FLASH_LINES > 0) ? FLASH_BEATS : LINE_BEATS))
+      fail($sformatf("burst of %0d beats", burst_beats));
+    if (FLASH_LINES > 0 && flash_beats_seen != int'(FLASH_LINES * (ROWS - 1) * NUM_CH * ZONES))
+      fail($sformatf("%0d beats of rows above 0", flash_beats_seen));
 
     if (errors == 0) begin
       $display("TEST PASSED");
