@@ -1,45 +1,47 @@
 // Histogram readout. After an arm, the next line whose last coarse shot fires
-// is captured. Two streams each copy one masked channel at a time from its
-// idle coarse bank, pair the words into 128-bit beats and cut them into
-// bursts in their own half of a 64-beat buffer. A burst goes out on AW only
-// once all its beats are buffered, and its W beats follow in AW order.
+// is captured, in the mode and bank parity of that shot. Two streams each copy
+// one masked pixel at a time, a channel in line mode and a row of a channel in
+// flash mode, from its idle coarse bank, pair the words into 128-bit beats
+// and cut them into bursts in their own half of a 64-beat buffer. A burst
+// goes out on AW only once all its beats are buffered, and its W beats follow
+// in AW order.
 module clm_dma
   import clm_pkg::*;
 (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  logic                                          i_port_rst_n,
-    input  dma_cfg_t                                      i_cfg,
-    input  logic                                          i_arm,
-    output dma_status_t                                   o_status,
-    output logic                                          o_irq_event,
-    input  shot_t                                         i_shot,
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  logic                                            i_port_rst_n,
+    input  dma_cfg_t                                        i_cfg,
+    input  logic                                            i_arm,
+    output dma_status_t                                     o_status,
+    output logic                                            o_irq_event,
+    input  shot_t                                           i_shot,
     // coarse bank read ports
-    output logic        [      NUM_CH-1:0]                o_rd_req,
-    output logic                                          o_rd_bank,
-    output logic        [      NUM_CH-1:0][CH_ADDR_W-1:0] o_rd_addr,
-    input  logic        [      NUM_CH-1:0]                i_rd_gnt,
-    input  logic        [      NUM_CH-1:0]                i_rd_valid,
-    input  logic        [      NUM_CH-1:0][   WORD_W-1:0] i_rd_data,
-    input  logic        [      NUM_CH-1:0][          1:0] i_bank_readable,
-    input  logic        [      NUM_CH-1:0][          1:0] i_bank_lost,
+    output logic        [      NUM_CH-1:0]                  o_rd_req,
+    output logic                                            o_rd_bank,
+    output logic        [      NUM_CH-1:0][BANK_ADDR_W-1:0] o_rd_addr,
+    input  logic        [      NUM_CH-1:0]                  i_rd_gnt,
+    input  logic        [      NUM_CH-1:0]                  i_rd_valid,
+    input  logic        [      NUM_CH-1:0][     WORD_W-1:0] i_rd_data,
+    input  logic        [      NUM_CH-1:0][            1:0] i_bank_readable,
+    input  logic        [      NUM_CH-1:0][            1:0] i_bank_lost,
     // AXI4 write master
-    output logic                                          o_awvalid,
-    input  logic                                          i_awready,
-    output logic        [  AXI_ADDR_W-1:0]                o_awaddr,
-    output logic        [             7:0]                o_awlen,
-    output logic        [             2:0]                o_awsize,
-    output logic        [             1:0]                o_awburst,
-    output logic        [             3:0]                o_awcache,
-    output logic        [             2:0]                o_awprot,
-    output logic                                          o_wvalid,
-    input  logic                                          i_wready,
-    output logic        [  AXI_DATA_W-1:0]                o_wdata,
-    output logic        [AXI_DATA_W/8-1:0]                o_wstrb,
-    output logic                                          o_wlast,
-    input  logic                                          i_bvalid,
-    output logic                                          o_bready,
-    input  logic        [             1:0]                i_bresp
+    output logic                                            o_awvalid,
+    input  logic                                            i_awready,
+    output logic        [  AXI_ADDR_W-1:0]                  o_awaddr,
+    output logic        [             7:0]                  o_awlen,
+    output logic        [             2:0]                  o_awsize,
+    output logic        [             1:0]                  o_awburst,
+    output logic        [             3:0]                  o_awcache,
+    output logic        [             2:0]                  o_awprot,
+    output logic                                            o_wvalid,
+    input  logic                                            i_wready,
+    output logic        [  AXI_DATA_W-1:0]                  o_wdata,
+    output logic        [AXI_DATA_W/8-1:0]                  o_wstrb,
+    output logic                                            o_wlast,
+    input  logic                                            i_bvalid,
+    output logic                                            o_bready,
+    input  logic        [             1:0]                  i_bresp
 );
 
   localparam int unsigned STREAMS = 2;
@@ -74,14 +76,31 @@ module clm_dma
     end
   endfunction
 
+  // Lowest row that holds a set bit, rows in pixel order
+  function automatic logic [ROW_W-1:0] lowest_row(logic [ROWS-1:0][NUM_CH-1:0] bits);
+    lowest_row = '0;
+    for (int r = ROWS - 1; r >= 0; r--) begin
+      if (bits[r] != '0) lowest_row = ROW_W'(r);
+    end
+  endfunction
+
   // A channel index, held at 0 in the one-channel build
   function automatic logic [CH_W-1:0] chan(logic [CH_W-1:0] ch);
     return (NUM_CH > 1) ? ch : '0;
   endfunction
 
-  // Byte offset of a channel region, 768 * c
-  function automatic logic [AXI_ADDR_W-1:0] region_offset(logic [CH_W-1:0] ch);
-    return (AXI_ADDR_W'(ch) << 9) + (AXI_ADDR_W'(ch) << 8);
+  // Byte offset of a pixel region, 768 * (row * NUM_CH + c)
+  function automatic logic [AXI_ADDR_W-1:0] region_offset(logic [ROW_W-1:0] row,
+                                                          logic [CH_W-1:0] ch);
+    logic [AXI_ADDR_W-1:0] pixel;
+    pixel = AXI_ADDR_W'(row) * AXI_ADDR_W'(NUM_CH) + AXI_ADDR_W'(chan(ch));
+    return (pixel << 9) + (pixel << 8);
+  endfunction
+
+  // Bank address of a word of a row region
+  function automatic logic [BANK_ADDR_W-1:0] bank_addr(logic [ROW_W-1:0] row,
+                                                       logic [CH_ADDR_W-1:0] word);
+    return BANK_ADDR_W'({row, word});
   endfunction
 
   // End of the burst that starts at a given beat of a region
@@ -103,19 +122,22 @@ module clm_dma
   state_e   state_r;
   dma_cfg_t cfg_r;
   logic     parity_r;
+  logic     flash_r;
   logic     arm;
   logic     line_shot;
   logic     capture_end;
   logic     stop_r;
   logic     stop_now;
 
-  assign arm       = i_arm && (state_r == S_IDLE);
-  assign line_shot = i_shot.fire && i_shot.phase.coarse && i_shot.phase.last;
+  assign arm = i_arm && (state_r == S_IDLE);
+  assign line_shot = i_shot.fire && i_shot.phase.coarse && i_shot.phase.last &&
+      (!i_shot.phase.flash || i_shot.phase.row == ROW_W'(ROWS - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r  <= S_IDLE;
       parity_r <= 1'b0;
+      flash_r  <= 1'b0;
     end else begin
       case (state_r)
         S_IDLE:  if (arm) state_r <= S_WAIT;
@@ -125,6 +147,7 @@ module clm_dma
           end else if (line_shot) begin
             state_r  <= S_COPY;
             parity_r <= i_shot.phase.parity;
+            flash_r  <= i_shot.phase.flash && (ROWS > 1);
           end
         end
         default: if (capture_end) state_r <= S_IDLE;
@@ -159,24 +182,29 @@ module clm_dma
     readable_prev_r <= i_bank_readable;
   end
 
-  // Channel allocation
-  // The lowest untaken channel and its region are worked out over a few
-  // cycles after every take, and a stream takes it only once they settle.
-  logic [    NUM_CH-1:0] pending_r;
-  logic [      CH_W-1:0] next_ch_r;
-  logic                  next_valid_r;
-  logic [AXI_ADDR_W-1:0] next_offset_r;
-  logic [AXI_ADDR_W-1:0] next_region_r;
-  logic [     OFF_W-1:0] next_split_r;
-  logic [           2:0] settle_r;
-  logic                  can_take;
-  logic [   STREAMS-1:0] take;
-  logic [      PAGE_W:0] to_page;
+  // Pixel allocation
+  // The lowest untaken pixel and its region are worked out over a few cycles
+  // after every take, and a stream takes it only once they settle. Every
+  // row of the mask is pending from the arm, and the rows above row 0 are
+  // dropped when the captured line turns out to be a line-mode line.
+  logic [      ROWS-1:0][NUM_CH-1:0] pending_r;
+  logic [     ROW_W-1:0]             next_row_r;
+  logic [      CH_W-1:0]             next_ch_r;
+  logic [   STREAMS-1:0]             ch_busy;
+  logic                              next_valid_r;
+  logic [AXI_ADDR_W-1:0]             next_offset_r;
+  logic [AXI_ADDR_W-1:0]             next_region_r;
+  logic [     OFF_W-1:0]             next_split_r;
+  logic [           2:0]             settle_r;
+  logic                              can_take;
+  logic [   STREAMS-1:0]             take;
+  logic [      PAGE_W:0]             to_page;
 
   assign can_take = (state_r == S_COPY) && !stop_r && next_valid_r && (settle_r == 3'(SETTLE))
       && ready_r[chan(
       next_ch_r
   )];
+
   assign to_page = (PAGE_W + 1)'(PAGE_BEATS) - (PAGE_W + 1)'(next_region_r[11:DMA_ALIGN_W]);
 
   always_ff @(posedge i_clk) begin
@@ -185,13 +213,16 @@ module clm_dma
       next_valid_r <= 1'b0;
       settle_r     <= '0;
     end else if (arm) begin
-      pending_r    <= i_cfg.mask;
+      pending_r    <= {ROWS{i_cfg.mask}};
       next_valid_r <= 1'b0;
       settle_r     <= '0;
     end else begin
       next_valid_r <= (pending_r != '0);
+      if (state_r == S_WAIT && line_shot && !(i_shot.phase.flash && ROWS > 1)) begin
+        for (int r = 1; r < ROWS; r++) pending_r[r] <= '0;
+      end
       if (|take) begin
-        pending_r[next_ch_r] <= 1'b0;
+        pending_r[next_row_r][chan(next_ch_r)] <= 1'b0;
         settle_r <= '0;
       end else if (settle_r != 3'(SETTLE)) begin
         settle_r <= settle_r + 1'b1;
@@ -200,8 +231,9 @@ module clm_dma
   end
 
   always_ff @(posedge i_clk) begin
-    next_ch_r     <= lowest(pending_r);
-    next_offset_r <= region_offset(next_ch_r);
+    next_row_r    <= lowest_row(pending_r);
+    next_ch_r     <= lowest(pending_r[lowest_row(pending_r)]);
+    next_offset_r <= region_offset(next_row_r, next_ch_r);
     next_region_r <= cfg_r.base + next_offset_r;
     next_split_r  <= (to_page < (PAGE_W + 1)'(CH_BEATS)) ? OFF_W'(to_page) : OFF_W'(CH_BEATS);
   end
@@ -210,6 +242,7 @@ module clm_dma
   logic [STREAMS-1:0]                 active_r;
   logic [STREAMS-1:0]                 req_r;
   logic [STREAMS-1:0][      CH_W-1:0] ch_r;
+  logic [STREAMS-1:0][     ROW_W-1:0] row_r;
   logic [STREAMS-1:0][ CH_ADDR_W-1:0] word_r;
   logic [STREAMS-1:0][    ROOM_W-1:0] credit_r;
   logic [STREAMS-1:0][AXI_ADDR_W-1:0] region_r;
@@ -225,8 +258,12 @@ module clm_dma
       gnt[s]      = req_r[s] && i_rd_gnt[chan(ch_r[s])];
       last_gnt[s] = gnt[s] && (word_r[s] == LAST_WORD);
     end
-    take[0] = can_take && (!active_r[0] || last_gnt[0]);
-    take[1] = can_take && (!active_r[1] || last_gnt[1]) && !take[0];
+    // In flash mode the next pixel can sit on the channel that the other
+    // stream still reads, whose bank has one read port
+    ch_busy[0] = active_r[1] && !last_gnt[1] && (ch_r[1] == next_ch_r);
+    ch_busy[1] = active_r[0] && !last_gnt[0] && (ch_r[0] == next_ch_r);
+    take[0] = can_take && (!active_r[0] || last_gnt[0]) && !ch_busy[0];
+    take[1] = can_take && (!active_r[1] || last_gnt[1]) && !ch_busy[1] && !take[0];
     for (int s = 0; s < STREAMS; s++) begin
       active_nxt[s] = take[s] || (active_r[s] && !last_gnt[s]);
       credit_nxt[s] = credit_r[s] - ROOM_W'(gnt[s]) + (freed[s] ? ROOM_W'(2) : '0);
@@ -257,6 +294,7 @@ module clm_dma
     for (int s = 0; s < STREAMS; s++) begin
       if (take[s]) begin
         ch_r[s]     <= next_ch_r;
+        row_r[s]    <= next_row_r;
         region_r[s] <= next_region_r;
         split_r[s]  <= next_split_r;
       end
@@ -265,20 +303,31 @@ module clm_dma
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      o_rd_req[c]  = (req_r[0] && ch_r[0] == CH_W'(c)) || (req_r[1] && ch_r[1] == CH_W'(c));
-      o_rd_addr[c] = (active_r[1] && ch_r[1] == CH_W'(c)) ? word_r[1] : word_r[0];
+      o_rd_req[c] = (req_r[0] && ch_r[0] == CH_W'(c)) || (req_r[1] && ch_r[1] == CH_W'(c));
+      o_rd_addr[c] = (active_r[1] && ch_r[1] == CH_W'(c)) ? bank_addr(row_r[1], word_r[1]) :
+          bank_addr(row_r[0], word_r[0]);
     end
   end
 
   assign o_rd_bank = parity_r;
 
+  // Rows of each channel read so far, in row order
+  logic [NUM_CH-1:0][ROW_W:0] rows_read_r;
+  logic [ ROW_W-1:0]          last_row;
+
+  assign last_row = flash_r ? ROW_W'(ROWS - 1) : '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || arm) begin
-      read_r  <= '0;
-      ready_r <= '0;
+      read_r      <= '0;
+      ready_r     <= '0;
+      rows_read_r <= '0;
     end else begin
       for (int s = 0; s < STREAMS; s++) begin
-        if (last_gnt[s]) read_r[ch_r[s]] <= 1'b1;
+        if (last_gnt[s]) begin
+          rows_read_r[ch_r[s]] <= rows_read_r[ch_r[s]] + 1'b1;
+          if (row_r[s] == last_row) read_r[ch_r[s]] <= 1'b1;
+        end
       end
       if (state_r == S_COPY) begin
         ready_r <= ready_r | rising;
@@ -723,7 +772,7 @@ module clm_dma
     if (fault_now) begin
       fault_err_r  <= err_now ? resp_err : DMA_OVERRUN;
       fault_addr_r <= acc_addr_r[acc_b_head_r];
-      ovr_offset_r <= region_offset(lowest(lost_hit));
+      ovr_offset_r <= region_offset(ROW_W'(rows_read_r[lowest(lost_hit)]), lowest(lost_hit));
     end else if (ovr_pend_r) begin
       fault_addr_r <= ovr_addr;
     end
@@ -862,6 +911,13 @@ module clm_dma
     a_rd_valid :
     assert property (@(posedge i_clk) disable iff (!i_port_rst_n) p2_r[s] |-> i_rd_valid[ch_p2_r[s]])
     else $error("clm_dma: read data of stream %0d missing", s);
+  end
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_row_sva
+    a_row_in_mode :
+    assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+        req_r[s] |-> (flash_r ? 32'(row_r[s]) < ROWS : row_r[s] == '0))
+    else $error("clm_dma: stream %0d reads row %0d outside the captured mode", s, row_r[s]);
   end
 
   a_queue_room :

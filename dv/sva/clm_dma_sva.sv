@@ -1,28 +1,29 @@
-// Every word of every masked channel written once, at its address, with the
-// word read from its bank
+// Every word of every masked pixel of the captured mode written once, at its
+// address, with the word read from its bank
 module clm_dma_sva
   import clm_pkg::*;
 (
-    input logic                                        i_clk,
-    input logic                                        i_port_rst_n,
-    input dma_cfg_t                                    i_cfg,
-    input logic                                        i_arm,
-    input dma_status_t                                 i_status,
-    input logic                                        i_irq_event,
-    input logic        [    NUM_CH-1:0][CH_ADDR_W-1:0] i_rd_addr,
-    input logic        [    NUM_CH-1:0]                i_rd_gnt,
-    input logic        [    NUM_CH-1:0]                i_rd_valid,
-    input logic        [    NUM_CH-1:0][   WORD_W-1:0] i_rd_data,
-    input logic                                        i_awvalid,
-    input logic                                        i_awready,
-    input logic        [AXI_ADDR_W-1:0]                i_awaddr,
-    input logic        [           7:0]                i_awlen,
-    input logic                                        i_wvalid,
-    input logic                                        i_wready,
-    input logic        [AXI_DATA_W-1:0]                i_wdata,
-    input logic                                        i_wlast,
-    input logic                                        i_bvalid,
-    input logic                                        i_bready
+    input logic                                          i_clk,
+    input logic                                          i_port_rst_n,
+    input dma_cfg_t                                      i_cfg,
+    input logic                                          i_arm,
+    input dma_status_t                                   i_status,
+    input logic                                          i_irq_event,
+    input shot_t                                         i_shot,
+    input logic        [    NUM_CH-1:0][BANK_ADDR_W-1:0] i_rd_addr,
+    input logic        [    NUM_CH-1:0]                  i_rd_gnt,
+    input logic        [    NUM_CH-1:0]                  i_rd_valid,
+    input logic        [    NUM_CH-1:0][     WORD_W-1:0] i_rd_data,
+    input logic                                          i_awvalid,
+    input logic                                          i_awready,
+    input logic        [AXI_ADDR_W-1:0]                  i_awaddr,
+    input logic        [           7:0]                  i_awlen,
+    input logic                                          i_wvalid,
+    input logic                                          i_wready,
+    input logic        [AXI_DATA_W-1:0]                  i_wdata,
+    input logic                                          i_wlast,
+    input logic                                          i_bvalid,
+    input logic                                          i_bready
 );
 
   localparam int unsigned REGION_BYTES = DMA_CH_BYTES;
@@ -38,17 +39,33 @@ module clm_dma_sva
     if (arm_taken) cfg_r <= i_cfg;
   end
 
-  // Bank words as read, two cycles after their grant
-  logic [NUM_CH-1:0][CH_ADDR_W-1:0] addr_p1_r;
-  logic [NUM_CH-1:0][CH_ADDR_W-1:0] addr_p2_r;
-  logic [WORD_W-1:0]                read_word_r[NUM_CH][CH_WORDS];
+  // Rows of the captured line, from its last coarse shot, 0 until it fires
+  logic [2:0] rows_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_port_rst_n || arm_taken) begin
+      rows_r <= '0;
+    end else if (i_status.busy && rows_r == '0 && i_shot.fire && i_shot.phase.coarse &&
+                 i_shot.phase.last && (!i_shot.phase.flash || 32'(i_shot.phase.row) == ROWS - 1))
+    begin
+      rows_r <= (i_shot.phase.flash && ROWS > 1) ? 3'(ROWS) : 3'd1;
+    end
+  end
+
+  // Bank words as read, two cycles after their grant, by row and word
+  logic [NUM_CH-1:0][BANK_ADDR_W-1:0] addr_p1_r;
+  logic [NUM_CH-1:0][BANK_ADDR_W-1:0] addr_p2_r;
+  logic [WORD_W-1:0]                  read_word_r[ROWS][NUM_CH][CH_WORDS];
 
   always_ff @(posedge i_clk) begin
     addr_p1_r <= i_rd_addr;
     addr_p2_r <= addr_p1_r;
     for (int c = 0; c < NUM_CH; c++) begin
-      if (i_rd_valid[c] && 32'(addr_p2_r[c]) < CH_WORDS)
-        read_word_r[c][addr_p2_r[c]] <= i_rd_data[c];
+      int row;
+      int word;
+      row  = 32'(addr_p2_r[c]) >> CH_ADDR_W;
+      word = 32'(addr_p2_r[c]) % (1 << CH_ADDR_W);
+      if (i_rd_valid[c] && word < CH_WORDS && row < ROWS) read_word_r[row][c][word] <= i_rd_data[c];
     end
   end
 
@@ -84,9 +101,10 @@ module clm_dma_sva
       .o_b_count    (b_count)
   );
 
-  // Region and beat of each W beat
+  // Pixel, region and beat of each W beat
   logic [AXI_ADDR_W-1:0] w_offset;
   logic [      CH_W-1:0] w_chan;
+  int                    w_row;
   logic [AXI_ADDR_W-1:0] w_beat;
   logic                  w_inside;
   logic [    WORD_W-1:0] w_low;
@@ -96,37 +114,46 @@ module clm_dma_sva
 
   always_comb begin
     w_chan   = '0;
+    w_row    = 0;
     w_beat   = '0;
     w_inside = 1'b0;
-    for (int c = 0; c < NUM_CH; c++) begin
-      if (w_offset >= AXI_ADDR_W'(c * REGION_BYTES) && w_offset < AXI_ADDR_W'((c + 1) * REGION_BYTES))
-      begin
-        w_chan   = CH_W'(c);
-        w_beat   = (w_offset - AXI_ADDR_W'(c * REGION_BYTES)) >> DMA_ALIGN_W;
-        w_inside = 1'b1;
+    for (int r = 0; r < ROWS; r++) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        int p;
+        p = r * NUM_CH + c;
+        if (r < 32'(rows_r) && w_offset >= AXI_ADDR_W'(p * REGION_BYTES) &&
+            w_offset < AXI_ADDR_W'((p + 1) * REGION_BYTES)) begin
+          w_chan   = CH_W'(c);
+          w_row    = r;
+          w_beat   = (w_offset - AXI_ADDR_W'(p * REGION_BYTES)) >> DMA_ALIGN_W;
+          w_inside = 1'b1;
+        end
       end
     end
-    w_low  = read_word_r[w_chan][2*w_beat];
-    w_high = read_word_r[w_chan][2*w_beat+1];
+    w_low  = read_word_r[w_row][w_chan][2*w_beat];
+    w_high = read_word_r[w_row][w_chan][2*w_beat+1];
   end
 
   // Beats written in this capture
-  logic [NUM_CH-1:0][REGION_BEATS-1:0] written_r;
-  logic                                all_written;
+  logic [ROWS-1:0][NUM_CH-1:0][REGION_BEATS-1:0] written_r;
+  logic                                          all_written;
 
   always_ff @(posedge i_clk) begin
     if (!i_port_rst_n || arm_taken) begin
       written_r <= '0;
     end else if (w_hs && w_inside) begin
-      written_r[w_chan][w_beat] <= 1'b1;
+      written_r[w_row][w_chan][w_beat] <= 1'b1;
     end
   end
 
   always_comb begin
     all_written = 1'b1;
-    for (int c = 0; c < NUM_CH; c++) begin
-      if (cfg_r.mask[c] && written_r[c] != '1) all_written = 1'b0;
+    for (int r = 0; r < ROWS; r++) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (r < 32'(rows_r) && cfg_r.mask[c] && written_r[r][c] != '1) all_written = 1'b0;
+      end
     end
+    if (rows_r == '0 && cfg_r.mask != '0) all_written = 1'b0;
   end
 
   // Checks
@@ -135,7 +162,8 @@ module clm_dma_sva
   else $error("clm_dma_sva: W beat at 0x%08h outside the masked regions", w_addr);
 
   a_w_once :
-  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) w_hs && w_inside |-> !written_r[w_chan][w_beat])
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      w_hs && w_inside |-> !written_r[w_row][w_chan][w_beat])
   else $error("clm_dma_sva: W beat at 0x%08h written twice", w_addr);
 
   a_w_data :
@@ -173,6 +201,7 @@ bind clm_dma clm_dma_sva u_dma_sva (
     .i_arm       (i_arm),
     .i_status    (o_status),
     .i_irq_event (o_irq_event),
+    .i_shot      (i_shot),
     .i_rd_addr   (o_rd_addr),
     .i_rd_gnt    (i_rd_gnt),
     .i_rd_valid  (i_rd_valid),

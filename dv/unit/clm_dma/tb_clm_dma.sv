@@ -1,4 +1,4 @@
-// Histogram readout testbench: line schedule with banks per channel, AXI4 memory model
+// Histogram readout testbench: line and flash schedules with banks per channel, AXI4 memory model
 module tb_clm_dma;
   import clm_pkg::*;
 
@@ -22,37 +22,37 @@ module tb_clm_dma;
       .o_port_rst_n(port_rst_n)
   );
 
-  dma_cfg_t                                      cfg;
-  logic                                          arm;
-  logic                                          arm_in;
-  bit                                            arm_while_busy = 0;
-  dma_status_t                                   status;
-  logic                                          irq_event;
-  shot_t                                         shot;
-  logic        [      NUM_CH-1:0]                rd_req;
-  logic                                          rd_bank;
-  logic        [      NUM_CH-1:0][CH_ADDR_W-1:0] rd_addr;
-  logic        [      NUM_CH-1:0]                rd_gnt;
-  logic        [      NUM_CH-1:0]                rd_valid;
-  logic        [      NUM_CH-1:0][   WORD_W-1:0] rd_data;
-  logic        [      NUM_CH-1:0][          1:0] bank_readable;
-  logic        [      NUM_CH-1:0][          1:0] bank_lost;
-  logic                                          awvalid;
-  logic                                          awready;
-  logic        [  AXI_ADDR_W-1:0]                awaddr;
-  logic        [             7:0]                awlen;
-  logic        [             2:0]                awsize;
-  logic        [             1:0]                awburst;
-  logic        [             3:0]                awcache;
-  logic        [             2:0]                awprot;
-  logic                                          wvalid;
-  logic                                          wready;
-  logic        [  AXI_DATA_W-1:0]                wdata;
-  logic        [AXI_DATA_W/8-1:0]                wstrb;
-  logic                                          wlast;
-  logic                                          bvalid;
-  logic                                          bready;
-  logic        [             1:0]                bresp;
+  dma_cfg_t                                        cfg;
+  logic                                            arm;
+  logic                                            arm_in;
+  bit                                              arm_while_busy = 0;
+  dma_status_t                                     status;
+  logic                                            irq_event;
+  shot_t                                           shot;
+  logic        [      NUM_CH-1:0]                  rd_req;
+  logic                                            rd_bank;
+  logic        [      NUM_CH-1:0][BANK_ADDR_W-1:0] rd_addr;
+  logic        [      NUM_CH-1:0]                  rd_gnt;
+  logic        [      NUM_CH-1:0]                  rd_valid;
+  logic        [      NUM_CH-1:0][     WORD_W-1:0] rd_data;
+  logic        [      NUM_CH-1:0][            1:0] bank_readable;
+  logic        [      NUM_CH-1:0][            1:0] bank_lost;
+  logic                                            awvalid;
+  logic                                            awready;
+  logic        [  AXI_ADDR_W-1:0]                  awaddr;
+  logic        [             7:0]                  awlen;
+  logic        [             2:0]                  awsize;
+  logic        [             1:0]                  awburst;
+  logic        [             3:0]                  awcache;
+  logic        [             2:0]                  awprot;
+  logic                                            wvalid;
+  logic                                            wready;
+  logic        [  AXI_DATA_W-1:0]                  wdata;
+  logic        [AXI_DATA_W/8-1:0]                  wstrb;
+  logic                                            wlast;
+  logic                                            bvalid;
+  logic                                            bready;
+  logic        [             1:0]                  bresp;
 
   clm_dma u_dut (
       .i_clk          (clk),
@@ -107,8 +107,8 @@ module tb_clm_dma;
     $error("cycle %0d: %s", now, what);
   endtask
 
-  // Word of a bank, from its channel, the line it holds and the word index.
-  // A bank being accumulated holds a negative tag.
+  // Word of a bank, from its channel, the line it holds and the bank address
+  // {row, word}. A bank being accumulated holds a negative tag.
   function automatic logic [WORD_W-1:0] word_of(int ch, int tag, int word);
     logic [31:0] mix;
     mix = 32'(ch * 7919 + tag * 104729 + word * 131) ^ 32'h5A3C_96E1;
@@ -125,16 +125,21 @@ module tb_clm_dma;
   int err_burst = -1;
   logic [1:0] err_resp = 2'b10;
   bit [NUM_CH-1:0] starve = '0;
+  // A starved channel is refused only once it has been granted this many words
+  int starve_from = 0;
 
   // Line schedule
   // Shots come every period cycles, a line being kc coarse and kf fine
-  // shots. A coarse bank is reclaimed at the first coarse gate of its next
-  // line and completes GATE cycles after the last coarse shot, each channel
-  // offset by its own gate delay.
+  // shots, or ROWS times as many in a flash line with the rows in turn. A
+  // coarse bank is reclaimed at the first coarse gate of its next line and
+  // completes GATE cycles after the last coarse shot, each channel offset by
+  // its own gate delay.
   localparam int BASE_PERIOD = 100 + 80 * NUM_CH;
   int period = BASE_PERIOD;
   int kc = 2;
   int kf = 1;
+  bit flash = 0;
+  int rows = 1;
   bit schedule_on = 0;
   int origin = 0;
   int line_base = 0;
@@ -151,7 +156,7 @@ module tb_clm_dma;
   int last_coarse_cycles[$];
 
   function automatic int shot_line(int cyc);
-    return line_base + (cyc - origin) / (period * (kc + kf));
+    return line_base + (cyc - origin) / (period * rows * (kc + kf));
   endfunction
 
   always @(posedge clk) begin
@@ -180,14 +185,16 @@ module tb_clm_dma;
         int line;
         int parity;
         shot_t s;
-        index = ((next - origin) / period) % (kc + kf);
+        index = ((next - origin) / period) % (rows * (kc + kf));
         line = shot_line(next);
         parity = (parity_base + line - line_base) % 2;
         s.fire = 1'b1;
         s.sub = 3'($urandom());
-        s.phase.coarse = (index < kc);
-        s.phase.first = (index == 0) || (index == kc);
-        s.phase.last = (index == kc - 1) || (index == kc + kf - 1);
+        s.phase.flash = flash;
+        s.phase.coarse = (index < rows * kc);
+        s.phase.row = ROW_W'((s.phase.coarse ? index : index - rows * kc) % rows);
+        s.phase.first = s.phase.coarse ? (index < rows) : (index - rows * kc < rows);
+        s.phase.last = s.phase.coarse ? (index >= rows * (kc - 1)) : (index >= rows * (kc + kf - 1));
         s.phase.parity = parity[0];
         shot <= s;
         for (int c = 0; c < NUM_CH; c++) begin
@@ -195,12 +202,12 @@ module tb_clm_dma;
             reclaim_at[c][parity]   = next + gate_delay[c];
             reclaim_line[c][parity] = line;
           end
-          if (index == kc - 1) begin
+          if (index == rows * kc - 1) begin
             complete_at[c][parity]   = next + GATE + gate_delay[c];
             complete_line[c][parity] = line;
           end
         end
-        if (index == kc - 1) begin
+        if (index == rows * kc - 1) begin
           line_of_last_coarse[next] = line;
           last_coarse_cycles.push_back(next);
         end
@@ -234,7 +241,8 @@ module tb_clm_dma;
 
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CH; c++) begin
-      refuse[c] <= starve[c] || ($urandom_range(0, 99) < refuse_percent);
+      refuse[c] <= (starve[c] && words_granted[c] >= starve_from) ||
+          ($urandom_range(0, 99) < refuse_percent);
     end
     if (rst_n !== 1'b1) begin
       pipe_valid <= '0;
@@ -250,15 +258,21 @@ module tb_clm_dma;
   end
 
   // Capture scoreboard
+  // Pixel p = row * NUM_CH + c has its region at DMA_BASE + 768 p. A
+  // line-mode capture has the pixels of row 0 only.
   bit                 capturing = 0;
   int                 arm_cycle;
   dma_cfg_t           cap_cfg;
   int                 cap_line;
   int                 cap_parity;
-  int                 words_granted        [NUM_CH];
-  int                 first_grant          [NUM_CH];
+  int                 cap_rows;
+  int                 words_granted              [NUM_CH];
+  int                 pixel_words                [PIXELS];
+  int                 first_grant                [NUM_CH];
   int                 highest_started;
-  int                 beats_written        [NUM_CH];
+  int                 beats_written              [PIXELS];
+  int                 captures_flash = 0;
+  int                 captures_flash_overrun = 0;
   int                 total_beats;
   int                 fault_cycle;
   dma_err_e           fault_err;
@@ -272,17 +286,26 @@ module tb_clm_dma;
   int                 w_first = -1;
   int                 w_last = -1;
 
-  function automatic longint unsigned region_of(dma_cfg_t c, int ch);
-    return (longint'(c.base) + 768 * ch) % ADDR_SPACE;
+  function automatic longint unsigned region_of(dma_cfg_t c, int pixel);
+    return (longint'(c.base) + 768 * pixel) % ADDR_SPACE;
   endfunction
 
-  // Channel whose region holds an address, or -1
+  // Pixel whose region holds an address, or -1
   function automatic int channel_at(longint unsigned addr);
     longint unsigned offset;
     offset = (addr + ADDR_SPACE - cap_cfg.base) % ADDR_SPACE;
-    if (offset >= 768 * NUM_CH) return -1;
-    if (!cap_cfg.mask[offset/768]) return -1;
+    if (cap_rows == 0 || offset >= 768 * NUM_CH * cap_rows) return -1;
+    if (!cap_cfg.mask[(offset/768)%NUM_CH]) return -1;
     return int'(offset / 768);
+  endfunction
+
+  // Bank word of a pixel's region
+  function automatic logic [WORD_W-1:0] pixel_word(int pixel, int word);
+    return word_of(pixel % NUM_CH, cap_line, (pixel / NUM_CH) * 128 + word);
+  endfunction
+
+  function automatic int capture_beats();
+    return 48 * $countones(cap_cfg.mask) * ((cap_rows == 0) ? 1 : cap_rows);
   endfunction
 
   // Memory model
@@ -300,7 +323,7 @@ module tb_clm_dma;
   int bursts_accepted = 0;
   int outstanding = 0;
   int w_beat = 0;
-  int channel_beats_issued[NUM_CH];
+  int channel_beats_issued[PIXELS];
   bit aw_hold = 0;
   bit w_hold = 0;
   logic [AXI_ADDR_W-1:0] held_awaddr;
@@ -374,10 +397,10 @@ module tb_clm_dma;
           end else begin
             logic [WORD_W-1:0] word;
             offset = int'((byte_addr + ADDR_SPACE - region_of(cap_cfg, ch)) % ADDR_SPACE);
-            word   = word_of(ch, cap_line, offset / 8);
+            word   = pixel_word(ch, offset / 8);
             if (wdata[8*b+:8] !== word[8*(offset%8)+:8]) begin
               fail($sformatf(
-                   "byte 0x%08h of channel %0d: 0x%02h, expected 0x%02h",
+                   "byte 0x%08h of pixel %0d: 0x%02h, expected 0x%02h",
                    byte_addr,
                    ch,
                    wdata[8*b+:8],
@@ -405,9 +428,7 @@ module tb_clm_dma;
           b_resp_of.push_back((burst.index == err_burst) ? err_resp : 2'b00);
         end
       end
-      if (capturing && w_first >= 0 && wvalid !== 1'b1 && total_beats < 48 * $countones(
-              cap_cfg.mask
-          ))
+      if (capturing && w_first >= 0 && wvalid !== 1'b1 && total_beats < capture_beats())
         w_bubbles++;
 
       if (awvalid === 1'b1 && awready === 1'b1) begin
@@ -439,7 +460,7 @@ module tb_clm_dma;
             expect_len = int'(256 - ((start + 16 * done) % 4096) / 16);
           if (awaddr !== 32'((start + 16 * done) % ADDR_SPACE) || burst.len != expect_len) begin
             fail($sformatf(
-                 "channel %0d burst 0x%08h len %0d, expected 0x%08h len %0d",
+                 "pixel %0d burst 0x%08h len %0d, expected 0x%08h len %0d",
                  ch,
                  awaddr,
                  burst.len,
@@ -495,38 +516,56 @@ module tb_clm_dma;
       if (rd_req !== '0 && rd_bank !== 1'(cap_parity)) fail("read of the wrong bank");
       lost_ch = -1;
       for (int c = NUM_CH - 1; c >= 0; c--) begin
-        if (bank_lost[c][cap_parity] && cap_cfg.mask[c] && words_granted[c] < int'(CH_WORDS)
+        if (bank_lost[c][cap_parity] && cap_cfg.mask[c] &&
+            words_granted[c] < int'(CH_WORDS) * cap_rows
             && reclaimed_line_q[c][cap_parity] == cap_line + 2)
           lost_ch = c;
       end
       if (lost_ch >= 0 && fault_cycle < 0) begin
-        // An error response in this cycle wins, and is taken by the memory block
+        // An error response in this cycle wins, and is taken by the memory
+        // block. The address is the region of the channel's first row not
+        // read in full.
         fault_cycle = now;
-        fault_err   = DMA_OVERRUN;
-        fault_addr  = 32'(region_of(cap_cfg, lost_ch));
+        fault_err = DMA_OVERRUN;
+        fault_addr =
+            32'(region_of(cap_cfg, (words_granted[lost_ch] / int'(CH_WORDS)) * NUM_CH + lost_ch));
+        if (cap_rows > 1) captures_flash_overrun++;
       end
       for (int c = 0; c < NUM_CH; c++) begin
         if (rd_req[c] === 1'b1 && !cap_cfg.mask[c])
           fail($sformatf("read of unmasked channel %0d", c));
         if (rd_gnt[c] === 1'b1) begin
-          if (int'(rd_addr[c]) != words_granted[c])
-            fail($sformatf(
-                 "channel %0d read word %0d, expected %0d", c, rd_addr[c], words_granted[c]));
-          if (words_granted[c] == 0) begin
-            first_grant[c]  = now;
-            highest_started = c;
+          int row;
+          int word;
+          int pixel;
+          row   = words_granted[c] / int'(CH_WORDS);
+          word  = words_granted[c] % int'(CH_WORDS);
+          pixel = row * NUM_CH + c;
+          if (row >= cap_rows) begin
+            fail($sformatf("channel %0d read past its last row", c));
+          end else begin
+            if (int'(rd_addr[c]) != row * 128 + word)
+              fail($sformatf(
+                   "channel %0d read address 0x%03h, expected row %0d word %0d",
+                   c,
+                   rd_addr[c],
+                   row,
+                   word
+                   ));
+            if (pixel_words[pixel] == 0 && pixel > highest_started) highest_started = pixel;
+            pixel_words[pixel]++;
           end
+          if (words_granted[c] == 0) first_grant[c] = now;
           words_granted[c]++;
         end
       end
-      // Channels up to the highest one started and not yet read, at most a pair
+      // Pixels up to the highest one started and not yet read, at most a pair
       in_progress = 0;
-      for (int c = 0; c <= highest_started; c++) begin
-        if (cap_cfg.mask[c] && words_granted[c] < int'(CH_WORDS)) in_progress++;
+      for (int p = 0; p <= highest_started; p++) begin
+        if (cap_cfg.mask[p%NUM_CH] && pixel_words[p] < int'(CH_WORDS)) in_progress++;
       end
       if (in_progress > 2)
-        fail($sformatf("%0d channels up to channel %0d read at once", in_progress, highest_started
-             ));
+        fail($sformatf("%0d pixels up to pixel %0d read at once", in_progress, highest_started));
     end
   end
 
@@ -559,9 +598,7 @@ module tb_clm_dma;
     if (cap_cfg.mask == '0) begin
       if (now >= arm_cycle + 2) fail("capture with mask zero did not end in the second cycle");
     end else if (b_free == now && outstanding == 0 && !(awvalid === 1'b1) && !overrun_window()
-                 && (fault_cycle >= 0 || total_beats == 48 * $countones(
-            cap_cfg.mask
-        ))) begin
+                 && (fault_cycle >= 0 || total_beats == capture_beats())) begin
       fail("capture did not end in the cycle after its last response");
     end else if (fault_cycle >= 0 && fault_err == DMA_OVERRUN && outstanding == 0 && awvalid !== 1'b1
                  && now > fault_cycle + OVERRUN_WINDOW && overrun_window()) begin
@@ -588,8 +625,7 @@ module tb_clm_dma;
     end else if (outstanding != 0 || awvalid === 1'b1) begin
       fail("capture ended with bursts outstanding");
     end else if (fault_cycle < 0) begin
-      if (total_beats != 48 * $countones(cap_cfg.mask))
-        fail($sformatf("ended OK after %0d beats", total_beats));
+      if (total_beats != capture_beats()) fail($sformatf("ended OK after %0d beats", total_beats));
       if (b_free != now) fail("OK end not in the cycle after the last response");
     end else if (!overrun_window()) begin
       if (b_free != now) fail("end not in the cycle after the last response");
@@ -598,21 +634,25 @@ module tb_clm_dma;
     end
     // Image of an OK capture
     if (fault_cycle < 0) begin
-      for (int c = 0; c < NUM_CH; c++) begin
-        if (cap_cfg.mask[c]) begin
+      for (int p = 0; p < NUM_CH * cap_rows; p++) begin
+        if (cap_cfg.mask[p%NUM_CH]) begin
           for (int j = 0; j < 768; j++) begin
             longint unsigned a;
             logic [WORD_W-1:0] word;
-            a = (region_of(cap_cfg, c) + j) % ADDR_SPACE;
-            word = word_of(c, cap_line, j / 8);
+            a = (region_of(cap_cfg, p) + j) % ADDR_SPACE;
+            word = pixel_word(p, j / 8);
             if (!memory.exists(a) || memory[a] !== word[8*(j%8)+:8]) begin
-              fail($sformatf("channel %0d byte %0d missing or wrong", c, j));
+              fail($sformatf("pixel %0d byte %0d missing or wrong", p, j));
               break;
             end
           end
         end
       end
+      // Nothing beyond the regions of the captured mode
+      if (memory.exists((region_of(cap_cfg, NUM_CH * cap_rows)) % ADDR_SPACE))
+        fail("write past the last region of the capture");
       captures_ok++;
+      if (cap_rows > 1) captures_flash++;
     end else if (fault_err == DMA_OVERRUN) begin
       captures_overrun++;
     end else begin
@@ -640,25 +680,32 @@ module tb_clm_dma;
     cap_cfg = c;
     cap_line = -1;
     cap_parity = 0;
+    cap_rows = 0;
     fault_cycle = -1;
     w_first = -1;
     w_bubbles = 0;
     memory.delete();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       words_granted[ch] = 0;
-      beats_written[ch] = 0;
-      channel_beats_issued[ch] = 0;
-      first_grant[ch] = -1;
+      first_grant[ch]   = -1;
+    end
+    for (int p = 0; p < PIXELS; p++) begin
+      pixel_words[p] = 0;
+      beats_written[p] = 0;
+      channel_beats_issued[p] = 0;
     end
     total_beats = 0;
     highest_started = -1;
   endtask
 
-  // The captured line is the first whose last coarse shot fires after the arm
+  // The captured line is the first whose last coarse shot fires after the
+  // arm, the last row's in a flash line, and it sets the layout
   always @(posedge clk) begin
-    if (capturing && cap_line < 0 && shot.fire && shot.phase.coarse && shot.phase.last && now > arm_cycle) begin
+    if (capturing && cap_line < 0 && shot.fire && shot.phase.coarse && shot.phase.last &&
+        (!shot.phase.flash || 32'(shot.phase.row) == ROWS - 1) && now > arm_cycle) begin
       cap_line   = line_of_last_coarse[now];
       cap_parity = shot.phase.parity;
+      cap_rows   = shot.phase.flash ? ROWS : 1;
     end
   end
 
@@ -685,11 +732,21 @@ module tb_clm_dma;
 
   // Schedule start, after the banks of earlier lines have settled
   task automatic restart_schedule(int new_kc, int new_kf, int new_period);
+    stop_schedule();
+    start_schedule(new_kc, new_kf, new_period, flash);
+  endtask
+
+  task automatic stop_schedule();
     schedule_on = 0;
     repeat (GATE + 40) @(posedge clk);
+  endtask
+
+  task automatic start_schedule(int new_kc, int new_kf, int new_period, bit new_flash);
     kc = new_kc;
     kf = new_kf;
     period = new_period;
+    flash = new_flash;
+    rows = new_flash ? ROWS : 1;
     origin = now + 2;
     line_base = line_base + 1000;
     parity_base = next_parity;
@@ -903,6 +960,78 @@ module tb_clm_dma;
     arm_capture(c);
     wait_idle();
 
+    // Flash lines. An arm before the mode change copies the first flash line
+    // in the flash layout, and an arm before the change back copies a
+    // line-mode line.
+    if (ROWS > 1) begin
+      int flash_before;
+      stop_schedule();
+      c = random_cfg(1);
+      flash_before = captures_flash;
+      arm_capture(c);
+      repeat (30) @(posedge clk);
+      start_schedule(1, 1, BASE_PERIOD, 1);
+      wait_idle();
+      if (captures_flash != flash_before + 1) fail("arm before the change to flash mode");
+
+      // Random captures, an arm just after row 0's last coarse shot, which
+      // still takes that line, then a ready memory with every channel
+      restart_schedule(2, 1, BASE_PERIOD);
+      repeat (3) begin
+        c = random_cfg(1);
+        arm_capture(c);
+        wait_idle();
+      end
+      @(posedge clk iff (shot.fire && shot.phase.coarse && shot.phase.last && shot.phase.row == '0));
+      c = random_cfg(1);
+      arm_capture(c);
+      wait_idle();
+      refuse_percent = 0;
+      awready_percent = 100;
+      wready_percent = 100;
+      b_latency_max = 2;
+      c = random_cfg(1);
+      c.mask = '1;
+      arm_capture(c);
+      wait_idle();
+      refuse_percent = 20;
+      awready_percent = 70;
+      wready_percent = 70;
+      b_latency_max = 6;
+
+      // One channel, so that both streams want its bank in turn, and it is
+      // starved in its second row. The overrun names that row's region.
+      c = random_cfg(1);
+      c.mask = '0;
+      c.mask[NUM_CH-1] = 1'b1;
+      arm_capture(c);
+      wait_idle();
+      starve[NUM_CH-1] = 1'b1;
+      starve_from = int'(CH_WORDS) + 10;
+      c = random_cfg(1);
+      c.mask = '0;
+      c.mask[NUM_CH-1] = 1'b1;
+      arm_capture(c);
+      wait_idle();
+      starve = '0;
+      starve_from = 0;
+      if (end_status.err != DMA_OVERRUN || end_status.addr != c.base + 32'(768 * (2 * NUM_CH - 1)))
+        fail(
+            $sformatf(
+            "starved second row ended with ERR %s at 0x%08h", end_status.err.name(), end_status.addr
+            ));
+
+      // Back to line mode, with the arm before the change
+      flash_before = captures_flash;
+      c = random_cfg(1);
+      stop_schedule();
+      arm_capture(c);
+      repeat (30) @(posedge clk);
+      start_schedule(2, 2, BASE_PERIOD, 0);
+      wait_idle();
+      if (captures_flash != flash_before) fail("arm before the change to line mode");
+    end
+
     // Reset in mid-burst, then an arm in the first cycle out of reset. The
     // memory stops taking W beats and then AW, so both valids are held up
     // into the reset.
@@ -936,12 +1065,15 @@ module tb_clm_dma;
     wait_idle();
 
     repeat (50) @(posedge clk);
-    $display("captures: %0d OK, %0d error, %0d overrun", captures_ok, captures_err,
-             captures_overrun);
+    $display("captures: %0d OK (%0d flash), %0d error, %0d overrun (%0d flash)", captures_ok,
+             captures_flash, captures_err, captures_overrun, captures_flash_overrun);
     if (captures_ok < 10) fail($sformatf("only %0d clean captures", captures_ok));
     if (captures_err != 2) fail($sformatf("%0d error captures, expected 2", captures_err));
-    if (captures_overrun != 2)
-      fail($sformatf("%0d overrun captures, expected 2", captures_overrun));
+    if (captures_overrun != ((ROWS > 1) ? 3 : 2))
+      fail($sformatf("%0d overrun captures", captures_overrun));
+    if (ROWS > 1 && (captures_flash < 5 || captures_flash_overrun != 1))
+      fail($sformatf(
+           "%0d flash captures, %0d flash overruns", captures_flash, captures_flash_overrun));
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
