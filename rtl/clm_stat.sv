@@ -1,8 +1,8 @@
 // Line and period statistics of every channel
 //
 // Singles and accepts are gathered in one line count per channel and line
-// parity, and the lane results give each line its no-return flag and its
-// saturated echoes. A written line is folded into the period counts one
+// parity, over every row of a flash line, and the lane results give each
+// line its pixels with no return and its saturated echoes. A written line is folded into the period counts one
 // cycle later, the low part with its carry first and the high part in the
 // cycle after, and a line that completes the period is copied to the
 // snapshots in that second cycle. A restart follows the same two-cycle path,
@@ -32,21 +32,24 @@ module clm_stat
     output logic                                      o_irq_event
 );
 
-  // One line holds at most 510 shots of 768 beats, with up to 128 singles
-  // and one accept per beat
-  localparam int unsigned LINE_SINGLES_W = 26;
-  localparam int unsigned LINE_ACCEPTS_W = 19;
-  localparam int unsigned LINE_SAT_W = 2;
+  // One line holds at most 510 shots of 768 beats per row, with up to 128
+  // singles and one accept per beat
+  localparam int unsigned LINE_SINGLES_W = 26 + ROW_BITS;
+  localparam int unsigned LINE_ACCEPTS_W = 19 + ROW_BITS;
+  localparam int unsigned LINE_SAT_W = (ROWS * ZONES > 3) ? $clog2(ROWS * ZONES + 1) : 2;
+  localparam int unsigned LINE_NORET_W = ROW_W + 1;
+  localparam int unsigned ROW_SLOTS = 2 ** ROW_W;
   localparam int unsigned SINGLES_HI_W = STAT_SINGLES_W - LINE_SINGLES_W;
   localparam int unsigned ACCEPTS_HI_W = STAT_ACCEPTS_W - LINE_ACCEPTS_W;
 
   // Input registers
-  stat_cnt_t [NUM_CH-1:0]           cnt_r;
-  logic      [ LANES-1:0]           res_valid_r;
-  logic      [ LANES-1:0][CH_W-1:0] res_chan_r;
-  logic      [ LANES-1:0]           res_parity_r;
-  logic      [ LANES-1:0]           res_echo_r;
-  logic      [ LANES-1:0]           res_sat_r;
+  stat_cnt_t [NUM_CH-1:0]            cnt_r;
+  logic      [ LANES-1:0]            res_valid_r;
+  logic      [ LANES-1:0][ CH_W-1:0] res_chan_r;
+  logic      [ LANES-1:0][ROW_W-1:0] res_row_r;
+  logic      [ LANES-1:0]            res_parity_r;
+  logic      [ LANES-1:0]            res_echo_r;
+  logic      [ LANES-1:0]            res_sat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -61,6 +64,7 @@ module clm_stat
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       res_chan_r[lane]   <= i_res[lane].chan;
+      res_row_r[lane]    <= i_res[lane].row;
       res_parity_r[lane] <= i_res[lane].parity;
       res_echo_r[lane]   <= i_res[lane].valid;
       res_sat_r[lane]    <= i_res[lane].saturated;
@@ -136,7 +140,8 @@ module clm_stat
   // Line counts
   logic [NUM_CH-1:0][1:0][LINE_SINGLES_W-1:0] line_singles_r;
   logic [NUM_CH-1:0][1:0][LINE_ACCEPTS_W-1:0] line_accepts_r;
-  logic [NUM_CH-1:0][1:0]                     line_echo_r;
+  logic [NUM_CH-1:0][1:0][     ROW_SLOTS-1:0] line_seen_r;
+  logic [NUM_CH-1:0][1:0][     ROW_SLOTS-1:0] line_echo_r;
   logic [NUM_CH-1:0][1:0][    LINE_SAT_W-1:0] line_sat_r;
 
   always_ff @(posedge i_clk) begin
@@ -144,7 +149,8 @@ module clm_stat
       for (int parity = 0; parity < 2; parity++) begin
         logic                      take;
         logic                      clear;
-        logic                      echo;
+        logic [     ROW_SLOTS-1:0] seen;
+        logic [     ROW_SLOTS-1:0] echo;
         logic [    LINE_SAT_W-1:0] sat;
         logic [LINE_SINGLES_W-1:0] singles;
         logic [LINE_ACCEPTS_W-1:0] accepts;
@@ -152,12 +158,14 @@ module clm_stat
         take  = cnt_r[ch].valid && (cnt_r[ch].parity == parity[0]);
         clear = fold_end_r && (fold_parity_r == parity[0]);
 
-        echo  = 1'b0;
+        seen  = '0;
+        echo  = '0;
         sat   = '0;
         for (int lane = 0; lane < LANES; lane++) begin
           if (res_valid_r[lane] && (32'(res_chan_r[lane]) == ch) && (res_parity_r[lane] == parity[0])) begin
-            echo = echo | res_echo_r[lane];
-            sat  = sat + LINE_SAT_W'(res_sat_r[lane]);
+            seen[res_row_r[lane]] = 1'b1;
+            echo[res_row_r[lane]] = echo[res_row_r[lane]] | res_echo_r[lane];
+            sat = sat + LINE_SAT_W'(res_sat_r[lane]);
           end
         end
 
@@ -171,12 +179,14 @@ module clm_stat
         if (!i_rst_n) begin
           line_singles_r[ch][parity] <= '0;
           line_accepts_r[ch][parity] <= '0;
-          line_echo_r[ch][parity]    <= 1'b0;
+          line_seen_r[ch][parity]    <= '0;
+          line_echo_r[ch][parity]    <= '0;
           line_sat_r[ch][parity]     <= '0;
         end else begin
           line_singles_r[ch][parity] <= singles;
           line_accepts_r[ch][parity] <= accepts;
-          line_echo_r[ch][parity]    <= (!clear && line_echo_r[ch][parity]) || echo;
+          line_seen_r[ch][parity]    <= (clear ? '0 : line_seen_r[ch][parity]) | seen;
+          line_echo_r[ch][parity]    <= (clear ? '0 : line_echo_r[ch][parity]) | echo;
           line_sat_r[ch][parity]     <= (clear ? '0 : line_sat_r[ch][parity]) + sat;
         end
       end
@@ -210,12 +220,20 @@ module clm_stat
       logic [    STAT_SAT_W-1:0] sat_sum;
       logic [LINE_SINGLES_W-1:0] line_singles;
       logic [LINE_ACCEPTS_W-1:0] line_accepts;
-      logic                      line_noret;
+      logic [  LINE_NORET_W-1:0] line_noret;
+      logic [  LINE_NORET_W-1:0] noret_rows;
       logic [    LINE_SAT_W-1:0] line_sat;
+
+      // Pixels of the line with results but no valid echo
+      noret_rows = '0;
+      for (int r = 0; r < ROWS; r++) begin
+        noret_rows = noret_rows + LINE_NORET_W'(line_seen_r[ch][fold_parity_r][r] &&
+                                                !line_echo_r[ch][fold_parity_r][r]);
+      end
 
       line_singles = fold_r ? line_singles_r[ch][fold_parity_r] : '0;
       line_accepts = fold_r ? line_accepts_r[ch][fold_parity_r] : '0;
-      line_noret   = fold_r && !line_echo_r[ch][fold_parity_r];
+      line_noret   = fold_r ? noret_rows : '0;
       line_sat     = fold_r ? line_sat_r[ch][fold_parity_r] : '0;
 
       singles_sum  = {1'b0, period_zero ? '0 : singles_lo_r[ch]} + {1'b0, line_singles};
@@ -252,7 +270,8 @@ module clm_stat
         sat_r[ch] <= sat_sum;
 
         cross_noret_r[ch] <= fold_r && (i_thr[ch].noret != '0) &&
-            (noret_base < i_thr[ch].noret) && (noret_sum >= i_thr[ch].noret);
+            (noret_base < STAT_NORET_W'(i_thr[ch].noret)) &&
+            (noret_sum >= STAT_NORET_W'(i_thr[ch].noret));
         cross_sat_r[ch] <= fold_r && (i_thr[ch].sat != '0) &&
             (sat_base < STAT_SAT_W'(i_thr[ch].sat)) && (sat_sum >= STAT_SAT_W'(i_thr[ch].sat));
 
@@ -308,7 +327,7 @@ module clm_stat
 
   // Lane result fields that statistics do not use
   logic unused_ok;
-  assign unused_ok = ^{i_res[0].echo, i_res[0].range, i_res[0].intensity, i_res[0].width, i_res[0].conf,
+  assign unused_ok = ^{i_res[0].flash, i_res[LANES-1].flash, i_res[0].echo, i_res[0].range, i_res[0].intensity, i_res[0].width, i_res[0].conf,
                        i_res[LANES-1].echo, i_res[LANES-1].range, i_res[LANES-1].intensity,
                        i_res[LANES-1].width, i_res[LANES-1].conf};
 

@@ -2,7 +2,7 @@
 module tb_clm_stat;
   import clm_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 4000000;
+  localparam int unsigned WATCHDOG_CYCLES = 6000000;
   // A line written in cycle t shows in the snapshots, PERIODS, the alarms and
   // the interrupt event in cycle t + 3, and a zone decision shows in the
   // ambient in the next cycle. These are the unit latencies of the design
@@ -78,7 +78,8 @@ module tb_clm_stat;
   // Model of the statistics rules
   longint                                   m_line_singles      [NUM_CH] [2];
   longint                                   m_line_accepts      [NUM_CH] [2];
-  bit                                       m_line_echo         [NUM_CH] [2];
+  bit                                       m_line_seen         [NUM_CH] [2] [ROWS];
+  bit                                       m_line_echo         [NUM_CH] [2] [ROWS];
   int                                       m_line_sat          [NUM_CH] [2];
   bit                                       m_parity;
   int                                       m_lines;
@@ -113,6 +114,9 @@ module tb_clm_stat;
   int                                       n_singles_carry = 0;
   int                                       n_accepts_carry = 0;
   int                                       n_resets = 0;
+  int                                       n_flash_lines = 0;
+  int                                       n_wide_lines = 0;
+  int                                       n_noret_rows = 0;
 
   function automatic stat_snap_t model_snap(int ch);
     stat_snap_t s;
@@ -138,8 +142,11 @@ module tb_clm_stat;
       for (int p = 0; p < 2; p++) begin
         m_line_singles[ch][p] = 0;
         m_line_accepts[ch][p] = 0;
-        m_line_echo[ch][p]    = 1'b0;
-        m_line_sat[ch][p]     = 0;
+        for (int r = 0; r < ROWS; r++) begin
+          m_line_seen[ch][p][r] = 1'b0;
+          m_line_echo[ch][p][r] = 1'b0;
+        end
+        m_line_sat[ch][p] = 0;
       end
     end
     model_clear_period();
@@ -175,9 +182,17 @@ module tb_clm_stat;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         longint old_noret = m_noret[ch];
         longint old_sat = m_sat[ch];
+        if (m_line_singles[ch][p] >= (longint'(1) << 26)) n_wide_lines++;
         m_singles[ch] += m_line_singles[ch][p];
         m_accepts[ch] += m_line_accepts[ch][p];
-        m_noret[ch] += m_line_echo[ch][p] ? 0 : 1;
+        begin
+          int line_noret = 0;
+          for (int r = 0; r < ROWS; r++) begin
+            if (m_line_seen[ch][p][r] && !m_line_echo[ch][p][r]) line_noret++;
+          end
+          if (line_noret > 1) n_noret_rows++;
+          m_noret[ch] += line_noret;
+        end
         m_sat[ch] += m_line_sat[ch][p];
         if (thr[ch].noret != 0 && old_noret < thr[ch].noret && m_noret[ch] >= thr[ch].noret) begin
           due_noret[slot][ch] = 1'b1;
@@ -203,8 +218,11 @@ module tb_clm_stat;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       m_line_singles[ch][p] = 0;
       m_line_accepts[ch][p] = 0;
-      m_line_echo[ch][p]    = 1'b0;
-      m_line_sat[ch][p]     = 0;
+      for (int r = 0; r < ROWS; r++) begin
+        m_line_seen[ch][p][r] = 1'b0;
+        m_line_echo[ch][p][r] = 1'b0;
+      end
+      m_line_sat[ch][p] = 0;
     end
   endtask
 
@@ -257,7 +275,8 @@ module tb_clm_stat;
       end
       for (int lane = 0; lane < LANES; lane++) begin
         if (res_valid[lane]) begin
-          if (res[lane].valid) m_line_echo[res[lane].chan][res[lane].parity] = 1'b1;
+          m_line_seen[res[lane].chan][res[lane].parity][res[lane].row] = 1'b1;
+          if (res[lane].valid) m_line_echo[res[lane].chan][res[lane].parity][res[lane].row] = 1'b1;
           if (res[lane].saturated) m_line_sat[res[lane].chan][res[lane].parity]++;
         end
       end
@@ -312,6 +331,8 @@ module tb_clm_stat;
   logic                                      seen_irq;
   logic       [       NUM_CH-1:0][AMB_W-1:0] seen_amb;
   bit                                        tb_parity = 1'b0;
+  // Rows of the lines driven, ROWS for a flash line
+  int                                        tb_rows = 1;
 
   task automatic tick();
     stat_cnt_t [NUM_CH-1:0]            beat;
@@ -432,16 +453,21 @@ module tb_clm_stat;
 
     ev_pct[p]  = 0;
     ev_pct[!p] = next_pct;
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      bit none = h_force_noret[ch] || (!h_force_echo[ch] && $urandom_range(0, 99) < h_noret_pct);
-      for (int z = 0; z < ZONES; z++) begin
-        lane_res_t r = $bits(lane_res_t)'({$urandom(), $urandom()});
-        r.chan      = CH_W'(ch);
-        r.echo      = 2'(z);
-        r.parity    = p;
-        r.valid     = none ? 1'b0 : (h_force_echo[ch] && z == 0) ? 1'b1 : 1'($urandom());
-        r.saturated = ($urandom_range(0, 99) < h_sat_pct);
-        res_queue[ch%LANES].push_back(r);
+    if (tb_rows > 1) n_flash_lines++;
+    for (int row = 0; row < tb_rows; row++) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        bit none = h_force_noret[ch] || (!h_force_echo[ch] && $urandom_range(0, 99) < h_noret_pct);
+        for (int z = 0; z < ZONES; z++) begin
+          lane_res_t r = $bits(lane_res_t)'({$urandom(), $urandom()});
+          r.flash     = (tb_rows > 1);
+          r.row       = ROW_W'(row);
+          r.chan      = CH_W'(ch);
+          r.echo      = 2'(z);
+          r.parity    = p;
+          r.valid     = none ? 1'b0 : (h_force_echo[ch] && z == 0) ? 1'b1 : 1'($urandom());
+          r.saturated = ($urandom_range(0, 99) < h_sat_pct);
+          res_queue[ch%LANES].push_back(r);
+        end
       end
     end
     while (res_queue[0].size() != 0 || res_queue[LANES-1].size() != 0) tick();
@@ -603,6 +629,28 @@ module tb_clm_stat;
     worst_line = 1'b0;
   endtask
 
+  // A flash line at the worst rate, whose singles pass the 26 bits of a
+  // line-mode line count, then flash lines with every pixel dark, which
+  // count ROWS pixels with no return each
+  task automatic case_worst_flash();
+    tb_rows = ROWS;
+    write_period_now(1);
+    worst_line = 1'b1;
+    run_line(WORST_BEATS * ROWS, 0);
+    worst_line = 1'b0;
+    thr = '0;
+    thr[0].noret = STAT_THR_W'(2 * ROWS);
+    write_period_now(3);
+    for (int l = 0; l < 3; l++) begin
+      h_force_noret = '1;
+      run_line(10, 30);
+    end
+    if (rel_alarm_noret[SNAP_LATENCY+2][0] !== 1'b1)
+      fail("NORET alarm of channel 0 not raised by two dark flash lines");
+    alarm_clear_all();
+    tb_rows = 1;
+  endtask
+
   // Reset in mid-period, then with a line folding, and the outputs in the
   // first cycle after each
   task automatic case_reset();
@@ -655,6 +703,7 @@ module tb_clm_stat;
       end
       h_noret_pct = $urandom_range(0, 60);
       h_sat_pct   = $urandom_range(0, 50);
+      tb_rows     = (ROWS > 1 && $urandom_range(0, 1) == 1) ? ROWS : 1;
       run_line($urandom_range(1, 40), $urandom_range(0, 100));
     end
   endtask
@@ -707,7 +756,9 @@ module tb_clm_stat;
     case_same_parity();
     case_reset();
     random_lines(RANDOM_LINES);
+    tb_rows = 1;
     case_worst_rate();
+    if (ROWS > 1) case_worst_flash();
     repeat (10) tick();
 
     $display("lines %0d, counted %0d, dropped %0d, period ends %0d, restarts %0d (%0d with a line)",
@@ -724,6 +775,12 @@ module tb_clm_stat;
     if (n_singles_carry < 1 || n_accepts_carry < 1)
       fail("period counts never passed their low part");
     if (n_resets < 2) fail("too few resets");
+    $display(
+        "flash lines %0d, lines with more than one dark pixel %0d, line singles past 26 bits %0d",
+        n_flash_lines, n_noret_rows, n_wide_lines);
+    if (ROWS > 1 && (n_flash_lines < 20 || n_noret_rows < 5))
+      fail("too few flash lines or lines with several dark pixels");
+    if (ROWS > 2 && n_wide_lines < 1) fail("line singles never passed 26 bits");
 
     if (errors == 0) begin
       $display("TEST PASSED");
