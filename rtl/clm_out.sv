@@ -103,6 +103,7 @@ module clm_out
   logic [1:0][LINE_CNT_W-1:0] line_cnt_r;
   logic [1:0][LINE_CNT_W-1:0] line_cnt_sum;
   logic line_written_r;
+  logic [SLOT_W-1:0] rd_slot_r;
   logic issue;
 
   always_comb begin
@@ -158,7 +159,6 @@ module clm_out
   logic [           1:0] rd_echo_r;
   logic                  rd_bank;
   logic [RAM_ADDR_W-1:0] rd_addr;
-  logic [    SLOT_W-1:0] rd_slot_r;
 
   assign rd_bank = (BANKS > 1) ? rd_chan_r[0] : 1'b0;
   assign rd_addr = bank_addr_of(rd_parity_r, rd_row_r, rd_chan_r, rd_echo_r);
