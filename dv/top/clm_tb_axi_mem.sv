@@ -33,6 +33,7 @@ module clm_tb_axi_mem
   class clm_tb_burst;
     logic [AXI_ADDR_W-1:0] addr;
     int beats;
+    // Region of the burst: a channel in line mode, a pixel in flash mode
     int channel;
     int number;
     logic [1:0] resp;
@@ -61,16 +62,19 @@ module clm_tb_axi_mem
 
   logic [7:0] mem[bit [AXI_ADDR_W-1:0]];
 
-  // Expected capture, from the arm
+  // Expected capture, from the arm. A flash-mode capture has a region per
+  // pixel, p = row * NUM_CH + channel, and its layout may be set again
+  // once the captured line is known.
   bit armed = 0;
+  bit flash = 0;
   logic [AXI_ADDR_W-1:0] base = '0;
   logic [NUM_CH-1:0] mask = '0;
   int bursts_expected = 0;
-  logic [AXI_ADDR_W-1:0] next_addr[NUM_CH];
-  int beats_left[NUM_CH];
-  int beats_written[NUM_CH];
-  bit started[NUM_CH];
-  longint written_cycle[NUM_CH];
+  logic [AXI_ADDR_W-1:0] next_addr[PIXELS];
+  int beats_left[PIXELS];
+  int beats_written[PIXELS];
+  bit started[PIXELS];
+  longint written_cycle[PIXELS];
   int accepted = 0;
 
   // Capture results
@@ -148,22 +152,29 @@ module clm_tb_axi_mem
     if (to_page < rule_beats) rule_beats = to_page;
   endfunction
 
-  function void expect_capture(logic [AXI_ADDR_W-1:0] capture_base,
-                               logic [NUM_CH-1:0] capture_mask);
-    armed = 1;
-    base = capture_base;
-    mask = capture_mask;
+  function int regions();
+    return flash ? PIXELS : NUM_CH;
+  endfunction
+
+  function bit region_masked(int p);
+    return p < regions() && mask[p%NUM_CH];
+  endfunction
+
+  function void set_layout(bit capture_flash);
+    if (offers != 0)
+      fail($sformatf("layout set to flash %0b after %0d bursts", capture_flash, offers));
+    flash = capture_flash;
     bursts_expected = 0;
-    for (int c = 0; c < NUM_CH; c++) begin
+    for (int p = 0; p < PIXELS; p++) begin
       logic [AXI_ADDR_W-1:0] addr;
       int left;
-      next_addr[c] = base + AXI_ADDR_W'(DMA_CH_BYTES * c);
-      beats_left[c] = mask[c] ? CH_BEATS : 0;
-      beats_written[c] = 0;
-      written_cycle[c] = -1;
-      started[c] = 0;
-      addr = next_addr[c];
-      left = beats_left[c];
+      next_addr[p] = base + AXI_ADDR_W'(DMA_CH_BYTES * p);
+      beats_left[p] = region_masked(p) ? CH_BEATS : 0;
+      beats_written[p] = 0;
+      written_cycle[p] = -1;
+      started[p] = 0;
+      addr = next_addr[p];
+      left = beats_left[p];
       while (left > 0) begin
         int beats;
         beats = rule_beats(addr, left);
@@ -172,7 +183,15 @@ module clm_tb_axi_mem
         bursts_expected++;
       end
     end
+  endfunction
+
+  function void expect_capture(logic [AXI_ADDR_W-1:0] capture_base, logic [NUM_CH-1:0] capture_mask,
+                               bit capture_flash = 0);
+    armed  = 1;
+    base   = capture_base;
+    mask   = capture_mask;
     offers = 0;
+    set_layout(capture_flash);
     accepted = 0;
     responses = 0;
     splits = 0;
@@ -189,8 +208,8 @@ module clm_tb_axi_mem
   function bit in_region(logic [AXI_ADDR_W-1:0] addr);
     logic [AXI_ADDR_W-1:0] offset;
     offset = addr - base;
-    if (!armed || offset >= AXI_ADDR_W'(DMA_CH_BYTES * NUM_CH)) return 0;
-    return mask[offset/DMA_CH_BYTES];
+    if (!armed || offset >= AXI_ADDR_W'(DMA_CH_BYTES * regions())) return 0;
+    return region_masked(int'(offset / DMA_CH_BYTES));
   endfunction
 
   function bit idle();
@@ -234,13 +253,14 @@ module clm_tb_axi_mem
     end
 
     channel = -1;
-    for (int c = 0; c < NUM_CH; c++)
-    if (mask[c] && beats_left[c] > 0 && next_addr[c] == i_awaddr) channel = c;
+    for (int p = 0; p < regions(); p++)
+    if (region_masked(p) && beats_left[p] > 0 && next_addr[p] == i_awaddr) channel = p;
     if (channel < 0) begin
       fail($sformatf(
-           "AW %08h len %0d is not the next burst of any masked channel (base %08h mask %0h)",
+           "AW %08h len %0d is not the next burst of any masked %s (base %08h mask %0h)",
            i_awaddr,
            i_awlen,
+           flash ? "pixel" : "channel",
            base,
            mask
            ));
@@ -259,8 +279,10 @@ module clm_tb_axi_mem
     if (expected < DMA_BURST_MAX && expected < beats_left[channel]) splits++;
 
     // Channels start in order, two at a time. The two of a pair may start
-    // either way round, so one lower channel may still be waiting.
-    if (!started[channel]) begin
+    // either way round, so one lower channel may still be waiting. The
+    // order of the pixels of a flash-mode capture is not specified, and
+    // there at most two pixels may be in progress.
+    if (!flash && !started[channel]) begin
       int waiting;
       waiting = 0;
       for (int c = 0; c < channel; c++) if (mask[c] && !started[c]) waiting++;
@@ -272,12 +294,11 @@ module clm_tb_axi_mem
       if (waiting > 1) fail($sformatf("channel %0d started before lower masked channels", channel));
     end
     started[channel] = 1;
-    busy = 0;
-    for (int c = 0; c < NUM_CH; c++) if (started[c] && beats_left[c] > 0) busy++;
-    if (busy > 2) fail($sformatf("channel %0d makes %0d channels in progress", channel, busy));
-
     next_addr[channel] += AXI_ADDR_W'(BEAT_BYTES * expected);
     beats_left[channel] -= expected;
+    busy = 0;
+    for (int p = 0; p < regions(); p++) if (started[p] && beats_left[p] > 0) busy++;
+    if (busy > 2) fail($sformatf("region %0d makes %0d regions in progress", channel, busy));
   endfunction
 
   function void take_beat(clm_tb_burst burst);

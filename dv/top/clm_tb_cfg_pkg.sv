@@ -27,10 +27,14 @@ package clm_tb_cfg_pkg;
     int boxcar = 2;
     int cfar_k = 'h30;
     int min_sep = 16;
+    bit flash = 0;
+    int row_settle = RST_ROW_SETTLE;
     int walk[WALK_ENTRIES];
-    int mask[NUM_CH];
-    int t0[NUM_CH];
-    int cal[NUM_CH];
+    // Per pixel, p = row * NUM_CH + channel, so that line mode uses entries
+    // 0 to NUM_CH - 1
+    int mask[PIXELS];
+    int t0[PIXELS];
+    int cal[PIXELS];
 
     function new();
       foreach (mask[c]) begin
@@ -56,6 +60,8 @@ package clm_tb_cfg_pkg;
       copy.boxcar = boxcar;
       copy.cfar_k = cfar_k;
       copy.min_sep = min_sep;
+      copy.flash = flash;
+      copy.row_settle = row_settle;
       copy.walk = walk;
       copy.mask = mask;
       copy.t0 = t0;
@@ -75,6 +81,38 @@ package clm_tb_cfg_pkg;
       boxcar = clamp(boxcar, 1, 4);
       cfar_k = cfar_k & 'hFF;
       min_sep = clamp(min_sep, 8, 63);
+      row_settle = row_settle & 'hFF;
+      if (ROWS == 1) flash = 0;
+    endfunction
+
+    // Rows of a line and its shots
+    function int rows();
+      return flash ? ROWS : 1;
+    endfunction
+
+    function int coarse_shots();
+      return rows() * kc;
+    endfunction
+
+    function int shots();
+      return rows() * (kc + kf);
+    endfunction
+
+    function int records();
+      return rows() * NUM_CH;
+    endfunction
+
+    function int line_beats();
+      return records() * ZONES;
+    endfunction
+
+    // Row served by shot k, and the shot's index among its row's own shots
+    function int shot_row(int k);
+      return flash ? k % ROWS : 0;
+    endfunction
+
+    function int row_shot(int k);
+      return k / rows();
     endfunction
 
     // Small random walk table and channel offsets

@@ -7,8 +7,29 @@ package clm_tb_sb_pkg;
   localparam int ZONE_LIMIT = 160;
   localparam int RECORD_LIMIT = 640;
 
+  function automatic string beat_text(logic [BEAT_W-1:0] data);
+    beat_t beat;
+    beat = beat_t'(data);
+    return $sformatf(
+        "%016h (ROW %0d CHAN %0d ECHO %0d VALID %0b SAT %0b RANGE %0d INTEN %0d WIDTH %0d CONF %0d)",
+        data,
+        beat.row,
+        beat.chan,
+        beat.echo,
+        beat.valid,
+        beat.saturated,
+        $signed(
+            beat.range
+        ),
+        beat.intensity,
+        beat.width,
+        beat.conf
+    );
+  endfunction
+
   class clm_tb_shot;
     int hits[$];
+    int row = 0;
   endclass
 
   class clm_tb_line;
@@ -17,37 +38,56 @@ package clm_tb_sb_pkg;
     clm_tb_shot shots[$];
     int next_shot = 0;
     int parity = 0;
-    longint coarse_end[NUM_CH];
+    longint coarse_end[PIXELS];
+    longint row_fine_end[ROWS];
     longint fine_end = -1;
+    longint fine_end_so_far = -1;
+    longint pulses[$];
+    longint fires[$];
+    // Model result file of each row
+    string results[$];
 
-    // Expected results
-    int zone_valid[NUM_CH];
-    int zone_base[NUM_CH][ZONES];
-    logic [WORD_W-1:0] chist[NUM_CH][CH_WORDS];
-    int guard[NUM_CH][ZONES];
-    int fhist[NUM_CH][ZONES][ZONE_BINS];
+    // Expected results, per pixel p = row * NUM_CH + channel
+    int zone_valid[PIXELS];
+    int zone_base[PIXELS][ZONES];
+    logic [WORD_W-1:0] chist[PIXELS][CH_WORDS];
+    int guard[PIXELS][ZONES];
+    int fhist[PIXELS][ZONES][ZONE_BINS];
     logic [BEAT_W-1:0] beats[$];
+    // Line counts of each channel input, every row included
     longint singles[NUM_CH];
     longint accepts[NUM_CH];
+    longint pixel_singles[PIXELS];
+    longint pixel_accepts[PIXELS];
 
     function new(int index, clm_tb_cfg cfg);
       this.index = index;
       this.cfg   = cfg.copy();
-      foreach (coarse_end[c]) coarse_end[c] = -1;
-      foreach (chist[c, w]) chist[c][w] = '0;
-      foreach (fhist[c, z, i]) fhist[c][z][i] = 0;
-      foreach (guard[c, z]) guard[c][z] = 0;
+      foreach (coarse_end[p]) coarse_end[p] = -1;
+      foreach (row_fine_end[r]) row_fine_end[r] = -1;
+      foreach (chist[p, w]) chist[p][w] = '0;
+      foreach (fhist[p, z, i]) fhist[p][z][i] = 0;
+      foreach (guard[p, z]) guard[p][z] = 0;
+      foreach (zone_valid[p]) zone_valid[p] = 0;
       foreach (singles[c]) begin
-        singles[c] = -1;
-        accepts[c] = -1;
+        singles[c] = 0;
+        accepts[c] = 0;
+      end
+      foreach (pixel_singles[p]) begin
+        pixel_singles[p] = -1;
+        pixel_accepts[p] = -1;
       end
     endfunction
 
     function void draw(clm_tb_spad_model spad);
-      for (int k = 0; k < cfg.kc + cfg.kf; k++) begin
+      for (int k = 0; k < cfg.shots(); k++) begin
         clm_tb_shot shot;
+        int row;
         shot = new();
-        for (int c = 0; c < NUM_CH; c++) spad.draw(c, cfg.t0[c], k < cfg.kc, shot.hits);
+        row = cfg.shot_row(k);
+        shot.row = row;
+        for (int c = 0; c < NUM_CH; c++)
+        spad.draw(row * NUM_CH + c, cfg.t0[row*NUM_CH+c], k < cfg.coarse_shots(), shot.hits);
         shots.push_back(shot);
       end
     endfunction
@@ -57,7 +97,8 @@ package clm_tb_sb_pkg;
       foreach (shots[k]) hit_count += shots[k].hits.size();
     endfunction
 
-    function bit write_events(string path);
+    // One row's shots as a line-mode event file
+    function bit write_events(string path, int row);
       int fd;
       fd = $fopen(path, "w");
       if (fd == 0) return 0;
@@ -76,23 +117,29 @@ package clm_tb_sb_pkg;
       $fdisplay(fd, "cfg boxcar %0d", cfg.boxcar);
       $fdisplay(fd, "cfg cfar_k %0d", cfg.cfar_k);
       $fdisplay(fd, "cfg min_sep %0d", cfg.min_sep);
-      for (int c = 0; c < NUM_CH; c++)
-      $fdisplay(fd, "ch %0d %0h %0d %0d", c, cfg.mask[c], cfg.t0[c], cfg.cal[c]);
+      if (cfg.flash) $fdisplay(fd, "cfg row %0d", row);
+      for (int c = 0; c < NUM_CH; c++) begin
+        int p;
+        p = row * NUM_CH + c;
+        $fdisplay(fd, "ch %0d %0h %0d %0d", c, cfg.mask[p], cfg.t0[p], cfg.cal[p]);
+      end
       foreach (cfg.walk[i]) $fdisplay(fd, "walk %0d %0d", i, cfg.walk[i]);
-      foreach (shots[k]) begin
-        $fdisplay(fd, "shot %0d", k);
-        foreach (shots[k].hits[i])
+      for (int j = 0; j < cfg.kc + cfg.kf; j++) begin
+        clm_tb_shot shot;
+        shot = shots[j*cfg.rows()+row];
+        $fdisplay(fd, "shot %0d", j);
+        foreach (shot.hits[i])
         $fdisplay(
             fd,
             "hit %0d %0d %0d",
             hit_chan(
-                shots[k].hits[i]
+                shot.hits[i]
             ),
             hit_spad(
-                shots[k].hits[i]
+                shot.hits[i]
             ),
             hit_offset(
-                shots[k].hits[i]
+                shot.hits[i]
             )
         );
       end
@@ -100,15 +147,16 @@ package clm_tb_sb_pkg;
       return 1;
     endfunction
 
-    // Returns an empty string or the reason the file was rejected
-    function string read_expected(string path);
+    // One row's results. Returns an empty string or the reason the file was
+    // rejected.
+    function string read_expected(string path, int row);
       int fd;
+      int beats_read;
       string text;
       string kind;
-      int lines;
       fd = $fopen(path, "r");
       if (fd == 0) return {"cannot open ", path};
-      lines = 0;
+      beats_read = 0;
       while ($fgets(
           text, fd
       ) > 0) begin
@@ -117,57 +165,76 @@ package clm_tb_sb_pkg;
         logic [63:0] word;
         if (text.len() <= 1) continue;
         if ($sscanf(text, "%s", kind) != 1) continue;
-        lines++;
         if (kind == "zone") begin
-          if ($sscanf(text, "zone %d %h %d %d %d", c, value, b[0], b[1], b[2]) < 2 + ZONES)
+          if ($sscanf(
+                  text, "zone %d %h %d %d %d", c, value, b[0], b[1], b[2]
+              ) < 2 + ZONES || c < 0 || c >= NUM_CH)
             return {"bad line: ", text};
-          zone_valid[c] = value;
-          for (int zz = 0; zz < ZONES; zz++) zone_base[c][zz] = b[zz];
+          zone_valid[row*NUM_CH+c] = value;
+          for (int zz = 0; zz < ZONES; zz++) zone_base[row*NUM_CH+c][zz] = b[zz];
         end else if (kind == "chist") begin
-          if ($sscanf(text, "chist %d %d %h", c, i, word) != 3) return {"bad line: ", text};
-          chist[c][i] = word;
+          if ($sscanf(text, "chist %d %d %h", c, i, word) != 3 || c < 0 || c >= NUM_CH)
+            return {"bad line: ", text};
+          chist[row*NUM_CH+c][i] = word;
         end else if (kind == "guard") begin
-          if ($sscanf(text, "guard %d %d %d", c, z, value) != 3) return {"bad line: ", text};
-          guard[c][z] = value;
+          if ($sscanf(text, "guard %d %d %d", c, z, value) != 3 || c < 0 || c >= NUM_CH)
+            return {"bad line: ", text};
+          guard[row*NUM_CH+c][z] = value;
         end else if (kind == "fhist") begin
-          if ($sscanf(text, "fhist %d %d %d %d", c, z, i, value) != 4) return {"bad line: ", text};
-          fhist[c][z][i] = value;
+          if ($sscanf(text, "fhist %d %d %d %d", c, z, i, value) != 4 || c < 0 || c >= NUM_CH)
+            return {"bad line: ", text};
+          fhist[row*NUM_CH+c][z][i] = value;
         end else if (kind == "singles" || kind == "accepts") begin
           longint count;
           if ($sscanf(text, "%s %d %d", kind, c, count) != 3 || c < 0 || c >= NUM_CH)
             return {"bad line: ", text};
-          if (kind == "singles") singles[c] = count;
-          else accepts[c] = count;
+          if (kind == "singles") pixel_singles[row*NUM_CH+c] = count;
+          else pixel_accepts[row*NUM_CH+c] = count;
         end else if (kind == "beat") begin
           if ($sscanf(text, "beat %h", word) != 1) return {"bad line: ", text};
           beats.push_back(word);
+          beats_read++;
         end else if (kind != "range_float") begin
           return {"unknown line: ", text};
         end
       end
       $fclose(fd);
-      if (beats.size() != LINE_BEATS)
-        return $sformatf("%0d beats, expected %0d", beats.size(), LINE_BEATS);
-      foreach (singles[c])
-      if (singles[c] < 0 || accepts[c] < 0) return $sformatf("no counts for channel %0d", c);
+      if (beats_read != LINE_BEATS)
+        return $sformatf("%0d beats, expected %0d", beats_read, LINE_BEATS);
+      for (int c = 0; c < NUM_CH; c++) begin
+        int p;
+        p = row * NUM_CH + c;
+        if (pixel_singles[p] < 0 || pixel_accepts[p] < 0)
+          return $sformatf("no counts for channel %0d", c);
+        singles[c] += pixel_singles[p];
+        accepts[c] += pixel_accepts[p];
+      end
       return "";
     endfunction
 
-    function int valid_echoes(int chan);
+    function int valid_echoes(int pixel);
       valid_echoes = 0;
-      for (int z = 0; z < ZONES; z++) if (beats[chan*ZONES+z][56]) valid_echoes++;
+      for (int z = 0; z < ZONES; z++) begin
+        beat_t beat;
+        beat = beat_t'(beats[pixel*ZONES+z]);
+        if (beat.valid) valid_echoes++;
+      end
     endfunction
   endclass
 
   class clm_tb_sb;
     string dir = "build/toptb/run";
+    string model_dir = "dv/model";
     int errors = 0;
     string first_error = "";
     int lines_made = 0;
 
     clm_tb_line drive_q[$];
+    // Per channel, the pixel (line and row) of each zone load and fine buffer to come
     clm_tb_line zone_q[NUM_CH][$];
+    int zone_row_q[NUM_CH][$];
     clm_tb_line fine_q[NUM_CH][$];
+    int fine_row_q[NUM_CH][$];
     clm_tb_line beat_line_q[$];
     logic [BEAT_W-1:0] beat_q[$];
     int beat_index = 0;
@@ -178,8 +245,16 @@ package clm_tb_sb_pkg;
     // Coarse taps and fine reads in progress
     logic [WORD_W-1:0] tap_word[NUM_CH][CH_WORDS];
     int tap_seen[NUM_CH][CH_WORDS];
+    int tap_count[NUM_CH];
+    int tap_row[NUM_CH];
     clm_tb_line fine_line[NUM_CH];
+    int fine_row[NUM_CH];
     bit fine_read_seen[NUM_CH][ZONES][ZONE_BINS];
+
+    // The last shot fired, for the row monitor
+    int shot_row = 0;
+    longint shot_gate_end = -1;
+    int flash_lines_started = 0;
 
     // Counts and figures
     int zone_loads = 0;
@@ -209,8 +284,11 @@ package clm_tb_sb_pkg;
       drive_q.delete();
       foreach (zone_q[c]) begin
         zone_q[c].delete();
+        zone_row_q[c].delete();
         fine_q[c].delete();
+        fine_row_q[c].delete();
         fine_line[c] = null;
+        tap_count[c] = 0;
         for (int w = 0; w < CH_WORDS; w++) tap_seen[c][w] = 0;
       end
       beat_q.delete();
@@ -220,6 +298,9 @@ package clm_tb_sb_pkg;
       reserved = 0;
       returned = 0;
       lines_since_reset = 0;
+      shot_row = 0;
+      shot_gate_end = -1;
+      flash_lines_started = 0;
       counters_clear();
     endfunction
 
@@ -230,32 +311,39 @@ package clm_tb_sb_pkg;
       end
     endfunction
 
-    // Draw a line, run the model on it and queue it for driving
+    // Draw a line, run the model on each of its rows and queue it for driving
     function void make_line(clm_tb_cfg cfg, clm_tb_spad_model spad);
       clm_tb_line line;
-      string events;
-      string expected;
-      string reason;
-      int status;
       line = new(lines_made, cfg);
       line.draw(spad);
-      events   = $sformatf("%s/line%0d.evt", dir, lines_made);
-      expected = $sformatf("%s/line%0d.exp", dir, lines_made);
-      if (!line.write_events(events)) $fatal(1, "cannot write %s", events);
-      status = $system($sformatf("python3 dv/model/clm_model.py %s %s", events, expected));
-      if (status != 0) $fatal(1, "reference model failed on %s", events);
-      reason = line.read_expected(expected);
-      if (reason != "") $fatal(1, "%s: %s", expected, reason);
-      $display("line %0d: %0d hits, model done", lines_made, line.hit_count());
+      for (int r = 0; r < line.cfg.rows(); r++) begin
+        string name;
+        string events;
+        string expected;
+        string reason;
+        name = line.cfg.flash ? $sformatf("%s/line%0d_row%0d", dir, lines_made, r) :
+            $sformatf("%s/line%0d", dir, lines_made);
+        events = {name, ".evt"};
+        expected = {name, ".exp"};
+        if (!line.write_events(events, r)) $fatal(1, "cannot write %s", events);
+        if ($system($sformatf("python3 %s/clm_model.py %s %s", model_dir, events, expected)) != 0)
+          $fatal(1, "reference model failed on %s", events);
+        reason = line.read_expected(expected, r);
+        if (reason != "") $fatal(1, "%s: %s", expected, reason);
+        line.results.push_back(expected);
+      end
+      $display("line %0d: %s, %0d hits, model done", lines_made, line.cfg.flash ? $sformatf
+               ("flash mode, %0d rows", ROWS) : "line mode", line.hit_count());
       lines_made++;
       drive_q.push_back(line);
     endfunction
 
-    // A fire of the laser, returns the line and the shot index
-    function clm_tb_line take_shot(longint cycle, int phase, output int k);
+    // A fire of the laser, returns the line, the shot index and its row
+    function clm_tb_line take_shot(longint cycle, int phase, output int k, output int row);
       clm_tb_line line;
       longint pulse;
       shots++;
+      row = 0;
       if (drive_q.size() == 0) begin
         fail($sformatf("cycle %0d: laser fired with no line queued", cycle));
         k = -1;
@@ -263,23 +351,34 @@ package clm_tb_sb_pkg;
       end
       line = drive_q[0];
       k = line.next_shot++;
+      row = line.cfg.shot_row(k);
       pulse = 8 * cycle + phase;
+      line.pulses.push_back(pulse);
+      line.fires.push_back(cycle);
 
+      // A line starts only with room for all its records, and the pool is
+      // two lines of its mode
       if (k == 0) begin
-        if (reserved - returned + NUM_CH > 2 * NUM_CH)
+        int need;
+        need = line.cfg.records();
+        if (reserved - returned + need > 2 * need)
           fail($sformatf(
                "cycle %0d: line started with %0d records outstanding", cycle, reserved - returned));
-        reserved += NUM_CH;
+        reserved += need;
         line.parity = started % 2;
         started++;
+        if (line.cfg.flash) flash_lines_started++;
         for (int c = 0; c < NUM_CH; c++) begin
           singles_total[c] += line.singles[c];
           accepts_total[c] += line.accepts[c];
         end
         if (observe)
-          for (int c = 0; c < NUM_CH; c++) begin
+          for (int c = 0; c < NUM_CH; c++)
+          for (int r = 0; r < line.cfg.rows(); r++) begin
             zone_q[c].push_back(line);
+            zone_row_q[c].push_back(r);
             fine_q[c].push_back(line);
+            fine_row_q[c].push_back(r);
           end
         foreach (line.beats[i]) begin
           beat_q.push_back(line.beats[i]);
@@ -287,32 +386,56 @@ package clm_tb_sb_pkg;
         end
       end
 
-      if (k == line.cfg.kc - 1)
-        for (int c = 0; c < NUM_CH; c++)
-        line.coarse_end[c] = (pulse + line.cfg.t0[c] + GATE_BINS - 1) >> 3;
-
-      if (k == line.cfg.kc + line.cfg.kf - 1) begin
-        for (int c = 0; c < NUM_CH; c++) begin
-          longint gate_end;
-          gate_end = (pulse + line.cfg.t0[c] + GATE_BINS - 1) >> 3;
-          if (gate_end > line.fine_end) line.fine_end = gate_end;
+      shot_row = row;
+      shot_gate_end = -1;
+      for (int c = 0; c < NUM_CH; c++) begin
+        longint gate_end;
+        int p;
+        p = row * NUM_CH + c;
+        gate_end = (pulse + line.cfg.t0[p] + GATE_BINS - 1) >> 3;
+        if (gate_end > shot_gate_end) shot_gate_end = gate_end;
+        // Each row's own last coarse and last fine shot
+        if (k >= line.cfg.coarse_shots() - line.cfg.rows() && k < line.cfg.coarse_shots())
+          line.coarse_end[p] = gate_end;
+        if (k >= line.cfg.shots() - line.cfg.rows()) begin
+          if (gate_end > line.row_fine_end[row]) line.row_fine_end[row] = gate_end;
+          if (gate_end > line.fine_end_so_far) line.fine_end_so_far = gate_end;
         end
+      end
+
+      if (k == line.cfg.shots() - 1) begin
+        line.fine_end = line.fine_end_so_far;
         void'(drive_q.pop_front());
       end
       return line;
     endfunction
 
-    function void tap(int c, int addr, logic [WORD_W-1:0] data);
+    // Tap words of one row's last coarse shot, which must all come before
+    // that row's zone load and before any tap of the next row
+    function void tap(int c, int row, int addr, logic [WORD_W-1:0] data);
       if (addr >= CH_WORDS) begin
         fail($sformatf("channel %0d: tap address %0d", c, addr));
         return;
       end
+      if (tap_count[c] != 0 && row != tap_row[c])
+        fail($sformatf(
+             "channel %0d: tap word %0d of row %0d after %0d words of row %0d with no zone load",
+             c,
+             addr,
+             row,
+             tap_count[c],
+             tap_row[c]
+             ));
+      tap_row[c] = row;
+      tap_count[c]++;
       tap_word[c][addr] = data;
       tap_seen[c][addr]++;
     endfunction
 
-    function void zone_load(int c, longint cycle, zone_set_t zones);
+    function void zone_load(int c, int row, longint cycle, zone_set_t zones);
       clm_tb_line line;
+      int expected_row;
+      int p;
       int mismatches;
       zone_loads++;
       if (zone_q[c].size() == 0) begin
@@ -320,33 +443,59 @@ package clm_tb_sb_pkg;
         return;
       end
       line = zone_q[c].pop_front();
+      expected_row = zone_row_q[c].pop_front();
+      p = expected_row * NUM_CH + c;
+      if (row != expected_row)
+        fail($sformatf(
+             "cycle %0d: line %0d channel %0d: zone load of row %0d, expected row %0d",
+             cycle,
+             line.index,
+             c,
+             row,
+             expected_row
+             ));
+      if (tap_count[c] != 0 && tap_row[c] != expected_row)
+        fail($sformatf(
+             "line %0d channel %0d: taps of row %0d before the zone load of row %0d",
+             line.index,
+             c,
+             tap_row[c],
+             expected_row
+             ));
 
-      if (line.coarse_end[c] < 0) begin
-        fail($sformatf("cycle %0d: channel %0d zone load before the last coarse shot", cycle, c));
-      end else if (cycle - line.coarse_end[c] > zone_latency_max) begin
-        zone_latency_max = cycle - line.coarse_end[c];
+      if (line.coarse_end[p] < 0) begin
+        fail($sformatf(
+             "cycle %0d: channel %0d row %0d zone load before its last coarse shot",
+             cycle,
+             c,
+             expected_row
+             ));
+      end else if (cycle - line.coarse_end[p] > zone_latency_max) begin
+        zone_latency_max = cycle - line.coarse_end[p];
       end
 
       for (int z = 0; z < ZONES; z++) begin
-        if (zones.valid[z] !== line.zone_valid[c][z])
+        if (zones.valid[z] !== line.zone_valid[p][z])
           fail($sformatf(
-               "line %0d channel %0d zone %0d: valid %0b, model %0b",
+               "line %0d row %0d channel %0d zone %0d: valid %0b, model %0b",
                line.index,
+               expected_row,
                c,
                z,
                zones.valid[z],
-               line.zone_valid[c][z]
+               line.zone_valid[p][z]
                ));
-        else if (line.zone_valid[c][z] && zones.base[z] !== BASE_W'(line.zone_base[c][z]))
+        else if (line.zone_valid[p][z] && zones.base[z] !== BASE_W'(line.zone_base[p][z]))
           fail($sformatf(
-               "line %0d channel %0d zone %0d: base %0d, model %0d",
+               "line %0d row %0d channel %0d zone %0d: base %0d, model %0d",
                line.index,
+               expected_row,
                c,
                z,
                $signed(
                    zones.base[z]
                ),
-               line.zone_base[c][z]
+               line.zone_base[p][z]
                ));
       end
 
@@ -355,116 +504,138 @@ package clm_tb_sb_pkg;
         if (tap_seen[c][w] != 1) begin
           if (mismatches++ < 4)
             fail($sformatf(
-                 "line %0d channel %0d: coarse word %0d passed the tap %0d times",
+                 "line %0d row %0d channel %0d: coarse word %0d passed the tap %0d times",
                  line.index,
+                 expected_row,
                  c,
                  w,
                  tap_seen[c][w]
                  ));
-        end else if (tap_word[c][w] !== line.chist[c][w]) begin
+        end else if (tap_word[c][w] !== line.chist[p][w]) begin
           if (mismatches++ < 4)
             fail($sformatf(
-                 "line %0d channel %0d: coarse word %0d is %016h, model %016h",
+                 "line %0d row %0d channel %0d: coarse word %0d is %016h, model %016h",
                  line.index,
+                 expected_row,
                  c,
                  w,
                  tap_word[c][w],
-                 line.chist[c][w]
+                 line.chist[p][w]
                  ));
         end
         tap_seen[c][w] = 0;
       end
+      tap_count[c] = 0;
     endfunction
 
     function void fine_ready(int c, longint cycle, fine_info_t info);
       clm_tb_line line;
+      int row;
+      int p;
       if (fine_q[c].size() == 0) begin
         fail($sformatf("cycle %0d: channel %0d fine ready with no line", cycle, c));
         return;
       end
       line = fine_q[c].pop_front();
+      row = fine_row_q[c].pop_front();
+      p = row * NUM_CH + c;
       fine_line[c] = line;
+      fine_row[c] = row;
       for (int z = 0; z < ZONES; z++)
       for (int i = 0; i < ZONE_BINS; i++) fine_read_seen[c][z][i] = 0;
-      if (info.parity !== 1'(line.parity))
+      if (info.parity !== 1'(line.parity) || info.flash !== 1'(line.cfg.flash) ||
+          info.row !== ROW_W'(row))
         fail($sformatf(
-             "line %0d channel %0d: fine parity %0b, expected %0d",
+             "line %0d channel %0d: fine buffer of flash %0b row %0d parity %0b, expected %0b %0d %0d",
              line.index,
              c,
+             info.flash,
+             info.row,
              info.parity,
+             line.cfg.flash,
+             row,
              line.parity
              ));
       for (int z = 0; z < ZONES; z++) begin
-        if (info.zones.valid[z] !== line.zone_valid[c][z])
+        if (info.zones.valid[z] !== line.zone_valid[p][z])
           fail($sformatf(
-               "line %0d channel %0d zone %0d: fine info valid %0b, model %0b",
+               "line %0d row %0d channel %0d zone %0d: fine info valid %0b, model %0b",
                line.index,
+               row,
                c,
                z,
                info.zones.valid[z],
-               line.zone_valid[c][z]
+               line.zone_valid[p][z]
                ));
-        if (!line.zone_valid[c][z]) continue;
-        if (info.zones.base[z] !== BASE_W'(line.zone_base[c][z]))
+        if (!line.zone_valid[p][z]) continue;
+        if (info.zones.base[z] !== BASE_W'(line.zone_base[p][z]))
           fail($sformatf(
-               "line %0d channel %0d zone %0d: fine info base %0d, model %0d",
+               "line %0d row %0d channel %0d zone %0d: fine info base %0d, model %0d",
                line.index,
+               row,
                c,
                z,
                $signed(
                    info.zones.base[z]
                ),
-               line.zone_base[c][z]
+               line.zone_base[p][z]
                ));
-        if (info.guard_sum[z] !== BIN_W'(line.guard[c][z]))
+        if (info.guard_sum[z] !== BIN_W'(line.guard[p][z]))
           fail($sformatf(
-               "line %0d channel %0d zone %0d: guard sum %0d, model %0d",
+               "line %0d row %0d channel %0d zone %0d: guard sum %0d, model %0d",
                line.index,
+               row,
                c,
                z,
                info.guard_sum[z],
-               line.guard[c][z]
+               line.guard[p][z]
                ));
       end
     endfunction
 
     function void fine_read(int c, int zone, int index, logic [LANE_BINS-1:0][BIN_W-1:0] data);
       clm_tb_line line;
+      int p;
       line = fine_line[c];
       if (line == null || zone >= ZONES) return;
-      if (!line.zone_valid[c][zone]) return;
+      p = fine_row[c] * NUM_CH + c;
+      if (!line.zone_valid[p][zone]) return;
       for (int k = 0; k < LANE_BINS; k++) begin
         if (index + k >= ZONE_BINS) continue;
         fine_read_seen[c][zone][index+k] = 1;
-        if (data[k] !== BIN_W'(line.fhist[c][zone][index+k]))
+        if (data[k] !== BIN_W'(line.fhist[p][zone][index+k]))
           fail($sformatf(
-               "line %0d channel %0d zone %0d: fine bin %0d is %0d, model %0d",
+               "line %0d row %0d channel %0d zone %0d: fine bin %0d is %0d, model %0d",
                line.index,
+               fine_row[c],
                c,
                zone,
                index + k,
                data[k],
-               line.fhist[c][zone][index+k]
+               line.fhist[p][zone][index+k]
                ));
       end
     endfunction
 
     function void fine_done(int c, longint cycle);
       clm_tb_line line;
+      int p;
       line = fine_line[c];
       if (line == null) begin
         fail($sformatf("cycle %0d: channel %0d fine done while not ready", cycle, c));
         return;
       end
+      p = fine_row[c] * NUM_CH + c;
       for (int z = 0; z < ZONES; z++) begin
         int missing;
-        if (!line.zone_valid[c][z]) continue;
+        if (!line.zone_valid[p][z]) continue;
         missing = 0;
         for (int i = GUARD_BINS; i < ZONE_BINS; i++) if (!fine_read_seen[c][z][i]) missing++;
         if (missing != 0)
           fail($sformatf(
-               "line %0d channel %0d zone %0d: %0d data bins never read on port A",
+               "line %0d row %0d channel %0d zone %0d: %0d data bins never read on port A",
                line.index,
+               fine_row[c],
                c,
                z,
                missing
@@ -474,21 +645,51 @@ package clm_tb_sb_pkg;
       fine_line[c] = null;
     endfunction
 
+    // Records leave in pixel order: row, channel, echo
     function void beat(longint cycle, logic [BEAT_W-1:0] data, logic last);
       clm_tb_line line;
       logic [BEAT_W-1:0] expected;
+      beat_t seen;
       bit line_end;
+      int row;
+      int chan;
+      int echo;
       beats_seen++;
       if (beat_q.size() == 0) begin
-        fail($sformatf("cycle %0d: unexpected beat %016h", cycle, data));
+        fail($sformatf("cycle %0d: unexpected beat %s", cycle, beat_text(data)));
         return;
       end
       expected = beat_q.pop_front();
       line = beat_line_q.pop_front();
-      line_end = beat_index == LINE_BEATS - 1;
-      if (data !== expected)
+      line_end = beat_index == line.cfg.line_beats() - 1;
+      seen = beat_t'(data);
+      row = beat_index / LINE_BEATS;
+      chan = (beat_index / ZONES) % NUM_CH;
+      echo = beat_index % ZONES;
+      if (seen.row !== ROW_W'(row) || seen.chan !== 5'(chan) || seen.echo !== 2'(echo))
         fail($sformatf(
-             "line %0d beat %0d: %016h, model %016h", line.index, beat_index, data, expected));
+             "line %0d beat %0d is %s, expected row %0d channel %0d echo %0d",
+             line.index,
+             beat_index,
+             beat_text(
+                 data
+             ),
+             row,
+             chan,
+             echo
+             ));
+      else if (data !== expected)
+        fail($sformatf(
+             "line %0d beat %0d: %s, model %s",
+             line.index,
+             beat_index,
+             beat_text(
+                 data
+             ),
+             beat_text(
+                 expected
+             )
+             ));
       if (last !== line_end)
         fail($sformatf("line %0d beat %0d: tlast %0b", line.index, beat_index, last));
       if (beat_index % ZONES == ZONES - 1) returned++;

@@ -68,6 +68,9 @@ package clm_tb_spad_pkg;
     int fixed_coarse[$];
     int fixed_fine[$];
     bit solid = 0;
+    // Hot SPADs see hot_rate on top of the ambient
+    int hot[$];
+    real hot_rate = 0.0;
 
     function void add_return(real pos, real sigma, real photons);
       return_pos.push_back(pos);
@@ -82,6 +85,7 @@ package clm_tb_spad_pkg;
       return_photons.delete();
       fixed_coarse.delete();
       fixed_fine.delete();
+      hot.delete();
       solid = 0;
       case ($urandom_range(
           0, 9
@@ -117,24 +121,36 @@ package clm_tb_spad_pkg;
       real rate;
       rate = ambient / (1.0 + ambient * (dead_bins - 1));
       mean_hits = SPADS * (GATE_BINS + 32) * rate;
+      rate = (ambient + hot_rate) / (1.0 + (ambient + hot_rate) * (dead_bins - 1));
+      mean_hits += hot.size() * (GATE_BINS + 32) * rate;
       foreach (return_photons[r]) mean_hits += return_photons[r];
+    endfunction
+
+    function real spad_rate(int s);
+      spad_rate = ambient;
+      foreach (hot[i]) if (hot[i] == s) spad_rate = ambient + hot_rate;
+      if (spad_rate > 1.0) spad_rate = 1.0;
     endfunction
   endclass
 
+  // Every row of SiPMs has a scene per channel, p = row * NUM_CH + channel
   class clm_tb_spad_model;
-    clm_tb_scene scene[NUM_CH];
+    clm_tb_scene scene[PIXELS];
 
     function new();
-      foreach (scene[c]) scene[c] = new();
+      foreach (scene[p]) scene[p] = new();
     endfunction
 
-    // Hits of one channel in one shot, offsets after the laser pulse
-    function void draw(int chan, int t0, bit coarse, ref int hits[$]);
+    // Hits of one pixel in one shot, offsets after the laser pulse. The
+    // hits carry the channel only, because the row select picks the row.
+    function void draw(int pixel, int t0, bit coarse, ref int hits[$]);
       clm_tb_scene sc;
+      int chan;
       int first;
       int last;
       int raw[SPADS][$];
-      sc = scene[chan];
+      sc = scene[pixel];
+      chan = pixel % NUM_CH;
       first = t0 > 16 ? t0 - 16 : 0;
       last = t0 + GATE_BINS + 16;
 
@@ -145,14 +161,16 @@ package clm_tb_spad_pkg;
       end
 
       // Ambient, geometric gaps between counts
-      if (sc.ambient > 0.0) begin
-        for (int s = 0; s < SPADS; s++) begin
-          if (sc.ambient >= 1.0) begin
+      for (int s = 0; s < SPADS; s++) begin
+        real rate;
+        rate = sc.spad_rate(s);
+        if (rate > 0.0) begin
+          if (rate >= 1.0) begin
             for (int t = first; t < last; t++) raw[s].push_back(t);
           end else begin
             int  t;
             real step;
-            step = $ln(1.0 - sc.ambient);
+            step = $ln(1.0 - rate);
             t = first + int'($floor($ln(uniform()) / step));
             while (t < last) begin
               raw[s].push_back(t);

@@ -11,6 +11,7 @@ module tb_top;
   logic [NUM_CH-1:0][SPADS-1:0][SUB-1:0] spad_hit;
   logic laser_fire;
   logic [SUB_W-1:0] laser_phase;
+  logic [ROW_W-1:0] row;
   logic tvalid;
   logic tready;
   logic [BEAT_W-1:0] tdata;
@@ -33,6 +34,10 @@ module tb_top;
   logic [1:0] bresp;
   logic irq;
 
+  clm_tb_cfg cfg;
+  clm_tb_spad_model spad;
+  string test_name;
+
   always #5 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -53,6 +58,7 @@ module tb_top;
       .i_spad_hit   (spad_hit),
       .o_laser_fire (laser_fire),
       .o_laser_phase(laser_phase),
+      .o_row        (row),
       .i_psel       (apb.psel),
       .i_penable    (apb.penable),
       .i_pwrite     (apb.pwrite),
@@ -91,7 +97,8 @@ module tb_top;
       .i_rst_n(rst_n),
       .i_cycle(cycle),
       .i_fire (laser_fire),
-      .i_phase(laser_phase)
+      .i_phase(laser_phase),
+      .i_row  (row)
   );
 
   clm_tb_axis_sink u_sink (
@@ -117,12 +124,36 @@ module tb_top;
     end
   endfunction
 
+  // The array drives the row that o_row selects. A shot fired on another
+  // row than its own fails, and gets a fresh draw of the selected row.
   always @(negedge clk) begin
     if (rst_n === 1'b1 && laser_fire === 1'b1) begin
       clm_tb_line line;
       int k;
-      line = sb.take_shot(cycle, int'(laser_phase), k);
-      if (line != null) schedule(line.shots[k], 8 * cycle + laser_phase);
+      int expected_row;
+      line = sb.take_shot(cycle, int'(laser_phase), k, expected_row);
+      if (line != null) begin
+        if (row === ROW_W'(expected_row)) begin
+          schedule(line.shots[k], 8 * cycle + laser_phase);
+        end else begin
+          clm_tb_shot other;
+          sb.fail($sformatf(
+                  "cycle %0d: line %0d shot %0d of row %0d fired with o_row %0d",
+                  cycle,
+                  line.index,
+                  k,
+                  expected_row,
+                  row
+                  ));
+          other = new();
+          if (!$isunknown(row) && int'(row) < ROWS)
+            for (int c = 0; c < NUM_CH; c++)
+            spad.draw(int'(row) * NUM_CH + c, line.cfg.t0[int'(row)*NUM_CH+c],
+                      k < line.cfg.coarse_shots(), other.hits);
+          schedule(other, 8 * cycle + laser_phase);
+        end
+        row_shot(line, k);
+      end
     end
     if (pending.exists(cycle)) begin
       spad_hit <= pending[cycle];
@@ -139,20 +170,81 @@ module tb_top;
     if (reset_sampled) closed_left = 2;
     if (closed_left > 0) begin
       if (apb.pready !== 1'b0 || tvalid !== 1'b0 || laser_fire !== 1'b0 || awvalid !== 1'b0 ||
-          wvalid !== 1'b0 || bready !== 1'b0)
+          wvalid !== 1'b0 || bready !== 1'b0 || row !== '0)
         sb.fail($sformatf(
-                "cycle %0d: port open in reset (pready %b tvalid %b fire %b aw %b w %b b %b)",
+                "cycle %0d: port open in reset (pready %b tvalid %b fire %b aw %b w %b b %b row %0d)",
                 cycle,
                 apb.pready,
                 tvalid,
                 laser_fire,
                 awvalid,
                 wvalid,
-                bready
+                bready,
+                row
                 ));
       closed_left--;
     end
     reset_sampled = rst_n !== 1'b1;
+  end
+
+  // Row select. o_row may change only to its target, which is the row of
+  // the next shot or 0 once a line has no shot left, and never while a gate
+  // of the last shot is open. It must show the target once that shot's
+  // gates have closed, within ROW_SLACK cycles, which covers the front
+  // end's beats after the gate end and the register of o_row. The settle
+  // time before a slot is checked by the laser monitor.
+  localparam int ROW_SLACK = 16;
+  logic [ROW_W-1:0] row_before = '0;
+  int row_target = 0;
+  longint row_hold_until = -1;
+  bit row_late_seen = 0;
+  int row_changes = 0;
+
+  function automatic void row_shot(clm_tb_line line, int k);
+    row_hold_until = sb.shot_gate_end;
+    row_target = k + 1 < line.cfg.shots() ? line.cfg.shot_row(k + 1) : 0;
+    row_late_seen = 0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n !== 1'b1) begin
+      row_target = 0;
+      row_hold_until = -1;
+      row_late_seen = 0;
+      row_before = '0;
+    end else begin
+      if (row !== row_before) begin
+        row_changes++;
+        if ($isunknown(row)) sb.fail($sformatf("cycle %0d: o_row is %b", cycle, row));
+        else if (cycle <= row_hold_until)
+          sb.fail($sformatf(
+                  "cycle %0d: o_row changed from %0d to %0d while a gate was open (until cycle %0d)",
+                  cycle,
+                  row_before,
+                  row,
+                  row_hold_until
+                  ));
+        else if (int'(row) != row_target)
+          sb.fail($sformatf(
+                  "cycle %0d: o_row changed from %0d to %0d, its target is %0d",
+                  cycle,
+                  row_before,
+                  row,
+                  row_target
+                  ));
+      end
+      row_before = row;
+      if (!row_late_seen && cycle > row_hold_until + ROW_SLACK && row !== ROW_W'(row_target)) begin
+        sb.fail($sformatf(
+                "cycle %0d: o_row %0d, %0d cycles after the last gate closed, target %0d",
+                cycle,
+                row,
+                cycle - row_hold_until,
+                row_target
+                ));
+        row_late_seen = 1;
+      end
+    end
   end
 
   // Cycle of the last APB access phase, for reads that are timed
@@ -253,12 +345,12 @@ module tb_top;
   // A netlist keeps none of these signals, so its runs check the ports alone.
 `ifndef CLM_TB_PORTS_ONLY
   for (genvar c = 0; c < NUM_CH; c++) begin : g_obs
-    bit   ready_seen = 0;
-    bit   done_seen = 0;
-    bit   read_pending = 0;
-    int   read_zone;
-    int   read_index;
-    logic last_parity;
+    bit ready_seen = 0;
+    bit done_seen = 0;
+    bit read_pending = 0;
+    int read_zone;
+    int read_index;
+    logic [ROW_W+1:0] last_key;
 
     always @(negedge clk) begin
       if (rst_n !== 1'b1) begin
@@ -270,14 +362,20 @@ module tb_top;
         read_pending = 0;
 
         if (u_dut.g_chan[c].u_chan.tap_valid === 1'b1)
-          sb.tap(c, int'(u_dut.g_chan[c].u_chan.tap_addr), u_dut.g_chan[c].u_chan.tap_data);
-        if (u_dut.zone_load[c] === 1'b1) sb.zone_load(c, cycle, u_dut.g_chan[c].u_chan.zones);
+          sb.tap(c, int'(u_dut.g_chan[c].u_chan.tap_row), int'(u_dut.g_chan[c].u_chan.tap_addr),
+                 u_dut.g_chan[c].u_chan.tap_data);
+        if (u_dut.zone_load[c] === 1'b1)
+          sb.zone_load(c, int'(u_dut.g_chan[c].u_chan.zone_row), cycle,
+                       u_dut.g_chan[c].u_chan.zones);
 
+        // A buffer follows another at once when its row or parity differs
         if (u_dut.fine_ready[c] === 1'b1) begin
-          if (!ready_seen || (done_seen && u_dut.fine_info[c].parity !== last_parity)) begin
+          logic [ROW_W+1:0] key;
+          key = {u_dut.fine_info[c].flash, u_dut.fine_info[c].row, u_dut.fine_info[c].parity};
+          if (!ready_seen || (done_seen && key !== last_key)) begin
             sb.fine_ready(c, cycle, u_dut.fine_info[c]);
-            last_parity = u_dut.fine_info[c].parity;
-            done_seen   = 0;
+            last_key  = key;
+            done_seen = 0;
           end
           if (!done_seen) begin
             read_pending = 1;
@@ -301,10 +399,6 @@ module tb_top;
   always @(posedge clk)
     if (cycle > watchdog)
       $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
-
-  clm_tb_cfg cfg;
-  clm_tb_spad_model spad;
-  string test_name;
 
   // Memory, tests and checks of the histogram readout and the statistics
   `include "tb_top_dma.svh"
@@ -334,31 +428,45 @@ module tb_top;
   task automatic configure(clm_tb_cfg c);
     stage(c);
     apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
-    u_laser.apply(c.period, c.seed, c.dither_en, c.kc, c.kf);
+    u_laser.apply(c.period, c.seed, c.dither_en, c.kc, c.kf, c.flash, c.row_settle);
   endtask
 
-  // Staged register words of a configuration, in write order
+  // Staged register words of a configuration, in write order. A PIX_ROW
+  // word selects the row of the pixel words after it, and is written by
+  // the checks as well.
   typedef struct {
     int addr;
     logic [31:0] value;
+    bit select;
   } reg_word_t;
+
+  function automatic logic [31:0] flash_word(clm_tb_cfg c);
+    return 32'(c.flash) | (32'(c.row_settle) << 8);
+  endfunction
 
   function automatic void staged_words(clm_tb_cfg c, ref reg_word_t words[$]);
     words.delete();
-    words.push_back('{clm_tb_reg("LINE", 0), c.kc | (c.kf << 8)});
-    words.push_back('{clm_tb_reg("PERIOD", 0), c.period});
-    words.push_back('{clm_tb_reg("LINE_COUNT", 0), c.line_count});
+    words.push_back('{clm_tb_reg("LINE", 0), c.kc | (c.kf << 8), 0});
+    words.push_back('{clm_tb_reg("PERIOD", 0), c.period, 0});
+    words.push_back('{clm_tb_reg("LINE_COUNT", 0), c.line_count, 0});
     words.push_back('{clm_tb_reg("DITHER", 0),
-                    c.seed | (c.dither_en ? clm_tb_reg("DITHER_EN", 0) : 0)});
-    words.push_back('{clm_tb_reg("COINC", 0), c.coinc_n | (c.window << 8) | (c.holdoff << 16)});
-    words.push_back('{clm_tb_reg("BLANK", 0), c.blank});
-    words.push_back('{clm_tb_reg("PEAK", 0), c.boxcar | (c.cfar_k << 8) | (c.min_sep << 16)});
-    foreach (c.walk[i]) words.push_back('{clm_tb_reg("WALK", i), c.walk[i] & 'hFFFF});
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      words.push_back('{clm_tb_reg("CH_MASK", ch), c.mask[ch]});
-      words.push_back('{clm_tb_reg("CH_T0", ch), c.t0[ch]});
-      words.push_back('{clm_tb_reg("CH_CAL", ch), c.cal[ch] & 'hFFFF});
+                    c.seed | (c.dither_en ? clm_tb_reg("DITHER_EN", 0) : 0), 0});
+    words.push_back('{clm_tb_reg("COINC", 0), c.coinc_n | (c.window << 8) | (c.holdoff << 16), 0});
+    words.push_back('{clm_tb_reg("BLANK", 0), c.blank, 0});
+    words.push_back('{clm_tb_reg("PEAK", 0), c.boxcar | (c.cfar_k << 8) | (c.min_sep << 16), 0});
+    words.push_back('{int'(REG_FLASH), flash_word(c), 0});
+    foreach (c.walk[i]) words.push_back('{clm_tb_reg("WALK", i), c.walk[i] & 'hFFFF, 0});
+    for (int r = 0; r < ROWS; r++) begin
+      words.push_back('{int'(REG_PIX_ROW), r, 1});
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        int p;
+        p = r * NUM_CH + ch;
+        words.push_back('{clm_tb_reg("CH_MASK", ch), c.mask[p], 0});
+        words.push_back('{clm_tb_reg("CH_T0", ch), c.t0[p], 0});
+        words.push_back('{clm_tb_reg("CH_CAL", ch), c.cal[p] & 'hFFFF, 0});
+      end
     end
+    words.push_back('{int'(REG_PIX_ROW), 0, 1});
   endfunction
 
   // Staging writes only
@@ -473,7 +581,7 @@ module tb_top;
   task automatic test_line();
     logic [31:0] build;
     apb.check(clm_tb_reg("ID", 0), 32'(clm_tb_reg("ID_VALUE", 0)));
-    build = NUM_CH | (SPADS << 8) | (WIN_MAX << 16) | (ZONES << 24);
+    build = NUM_CH | (SPADS << 8) | (WIN_MAX << 16) | (ZONES << 24) | (ROWS << 28);
     apb.check(clm_tb_reg("BUILD", 0), build);
     cfg_random_channels();
     scene_returns(2, 10.0, 2.5);
@@ -1198,7 +1306,9 @@ module tb_top;
   task automatic check_staged(clm_tb_cfg c);
     reg_word_t words[$];
     staged_words(c, words);
-    foreach (words[i]) apb.check(words[i].addr, words[i].value);
+    foreach (words[i])
+      if (words[i].select) apb.write(words[i].addr, words[i].value);
+      else apb.check(words[i].addr, words[i].value);
   endtask
 
   task automatic test_random();
@@ -1302,7 +1412,8 @@ module tb_top;
     check_staged(last);
     apb.read(clm_tb_reg("IRQ_STATUS", 0), data);
     echoes = 0;
-    foreach (made[i]) for (int c = 0; c < NUM_CH; c++) echoes += made[i].valid_echoes(c);
+    foreach (made[i])
+      for (int p = 0; p < made[i].cfg.records(); p++) echoes += made[i].valid_echoes(p);
     $display("valid echoes %0d of %0d, slots passed without a shot in the run %0d", echoes,
              lines * LINE_BEATS, skipped);
   endtask
@@ -1390,6 +1501,7 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_line";
     if ($value$plusargs("dir=%s", dir)) sb.dir = dir;
+    if ($value$plusargs("model=%s", dir)) sb.model_dir = dir;
     void'($system($sformatf("mkdir -p %s", sb.dir)));
     if ($value$plusargs("watchdog=%d", limit)) watchdog = limit;
     void'($urandom(seed));

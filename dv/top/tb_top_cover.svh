@@ -58,7 +58,9 @@ task automatic meet_irq_bit(int bit_index, logic expected, string where);
 endtask
 
 function automatic int meet_beat_index(logic [BEAT_W-1:0] beat);
-  return int'(beat[63:59]) * ZONES + int'(beat[58:57]);
+  beat_t fields;
+  fields = beat_t'(beat);
+  return (int'(fields.row) * NUM_CH + int'(fields.chan)) * ZONES + int'(fields.echo);
 endfunction
 
 // Let the stream run until the beat before the last of a line is taken,

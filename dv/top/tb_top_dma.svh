@@ -34,6 +34,7 @@ logic [AXI_ADDR_W-1:0] dma_base = '0;
 logic [NUM_CH-1:0] dma_mask = '0;
 longint dma_arm_cycle = -1;
 bit dma_exact = 1;
+bit dma_layout_pending = 0;
 
 // DMA bit of the interrupt model. It is exact for a capture that ends on a
 // write response or has no channel, and unknown (dma_irq_unknown) from the
@@ -77,8 +78,23 @@ always @(negedge clk) begin
       dma_first_pulse.push_back(8 * cycle + laser_phase);
       dma_coarse_fire.push_back(-1);
     end
-    if (dma_shot_index == dma_shot_line.cfg.kc - 1 && dma_lines.size() != 0)
+    if (dma_shot_index == dma_shot_line.cfg.coarse_shots() - 1 && dma_lines.size() != 0)
       dma_coarse_fire[dma_coarse_fire.size()-1] = cycle;
+  end
+
+  // The captured line's mode gives the layout, known once its last coarse
+  // shot has fired, which is long before the first burst
+  if (rst_n === 1'b1 && dma_layout_pending && u_mem.armed) begin
+    int entry;
+    entry = dma_line_after(dma_arm_cycle);
+    if (entry >= 0) begin
+      if (dma_lines[entry].cfg.flash != u_mem.flash) begin
+        $display("cycle %0d: capture of line %0d in %s layout", cycle, dma_lines[entry].index,
+                 dma_lines[entry].cfg.flash ? "flash-mode" : "line-mode");
+        u_mem.set_layout(dma_lines[entry].cfg.flash);
+      end
+      dma_layout_pending = 0;
+    end
   end
 end
 
@@ -91,7 +107,8 @@ endfunction
 // Lines queued whose last coarse shot has not fired yet
 function automatic int dma_lines_left();
   dma_lines_left = 0;
-  foreach (sb.drive_q[i]) if (sb.drive_q[i].next_shot < sb.drive_q[i].cfg.kc) dma_lines_left++;
+  foreach (sb.drive_q[i])
+  if (sb.drive_q[i].next_shot < sb.drive_q[i].cfg.coarse_shots()) dma_lines_left++;
 endfunction
 
 // Cycle in which the first coarse gate of the line two after the captured
@@ -111,8 +128,13 @@ function automatic longint dma_reclaim_seen(int entry, int c);
   return reclaim < 0 ? -1 : reclaim + DMA_RECLAIM_SEEN;
 endfunction
 
-function automatic logic [AXI_ADDR_W-1:0] dma_region(int c);
-  return dma_base + AXI_ADDR_W'(DMA_CH_BYTES * c);
+// Region of a channel, or of a pixel p = row * NUM_CH + channel in flash mode
+function automatic logic [AXI_ADDR_W-1:0] dma_region(int p);
+  return dma_base + AXI_ADDR_W'(DMA_CH_BYTES * p);
+endfunction
+
+function automatic int dma_regions(int entry);
+  return entry < 0 ? NUM_CH : dma_lines[entry].cfg.records();
 endfunction
 
 function automatic logic [AXI_ADDR_W-1:0] dma_random_base();
@@ -158,7 +180,8 @@ task automatic dma_arm(logic [AXI_ADDR_W-1:0] base, logic [NUM_CH-1:0] mask, bit
   dma_exact = exact;
   dma_irq_from = -1;
   if (!exact) dma_irq_unknown = 1;
-  u_mem.expect_capture(dma_base, dma_mask);
+  dma_layout_pending = 0;
+  u_mem.expect_capture(dma_base, dma_mask, cfg.flash);
 
   if (at >= 0) begin
     logic [31:0] data;
@@ -172,6 +195,7 @@ task automatic dma_arm(logic [AXI_ADDR_W-1:0] base, logic [NUM_CH-1:0] mask, bit
     apb.write(int'(REG_DMA_CTRL), 32'h1);
   end
   dma_arm_cycle = access_cycle;
+  dma_layout_pending = 1;
   if (mask == '0) dma_irq_from = dma_arm_cycle + 3;
   $display("cycle %0d: ARM, base %08h mask %0h", dma_arm_cycle, dma_base, dma_mask);
 endtask
@@ -230,23 +254,24 @@ task automatic dma_check_image(string where, int entry);
   line = dma_lines[entry];
   wrong = 0;
   compared = 0;
-  for (int c = 0; c < NUM_CH; c++) begin
-    if (!dma_mask[c]) continue;
+  for (int p = 0; p < line.cfg.records(); p++) begin
+    if (!dma_mask[p%NUM_CH]) continue;
     for (int w = 0; w < CH_WORDS; w++)
     for (int k = 0; k < WORD_BINS; k++) begin
       logic [AXI_ADDR_W-1:0] addr;
       logic [7:0] expected;
       logic [7:0] seen;
-      addr = dma_region(c) + AXI_ADDR_W'(WORD_BINS * w + k);
-      expected = line.chist[c][w][BIN_W*k+:BIN_W];
+      addr = dma_region(p) + AXI_ADDR_W'(WORD_BINS * w + k);
+      expected = line.chist[p][w][BIN_W*k+:BIN_W];
       seen = u_mem.read_byte(addr);
       compared++;
       if (seen !== expected && wrong++ < 4)
         sb.fail($sformatf(
-                "%s: line %0d channel %0d bin %0d at %08h is %02h, model %02h",
+                "%s: line %0d row %0d channel %0d bin %0d at %08h is %02h, model %02h",
                 where,
                 line.index,
-                c,
+                p / NUM_CH,
+                p % NUM_CH,
                 WORD_BINS * w + k,
                 addr,
                 seen,
@@ -455,6 +480,7 @@ task automatic dma_check_overrun(string where, int entry, logic [31:0] status, l
   longint reclaim;
   longint end_first;
   longint end_last;
+  int p;
   if (status[5:4] == 2'(DMA_OK) && may_finish) begin
     $display("%s: no overrun, the block held the whole capture", where);
     apb.check(int'(REG_DMA_ADDR), 0);
@@ -467,12 +493,14 @@ task automatic dma_check_overrun(string where, int entry, logic [31:0] status, l
   end
   apb.read(int'(REG_DMA_ADDR), addr);
   offset = addr - dma_base;
-  c = int'(offset / DMA_CH_BYTES);
-  if (offset % DMA_CH_BYTES != 0 || c >= NUM_CH || !dma_mask[c]) begin
+  p = int'(offset / DMA_CH_BYTES);
+  c = p % NUM_CH;
+  // In flash mode DMA_ADDR is the base of the channel's row 0 region
+  if (offset % DMA_CH_BYTES != 0 || p >= NUM_CH || !dma_mask[c]) begin
     sb.fail($sformatf("%s: DMA_ADDR %08h is no masked channel's base", where, addr));
     return;
   end
-  if (u_mem.beats_written[c] == DMA_BEATS)
+  if (u_mem.beats_written[p] == DMA_BEATS)
     sb.fail($sformatf("%s: channel %0d lost, but all of its data was written", where, c));
   reclaim = dma_reclaim(entry, c);
   if (reclaim < 0) begin
@@ -506,7 +534,7 @@ task automatic dma_check_overrun(string where, int entry, logic [31:0] status, l
             end_last
             ));
   $display("%s: channel %0d lost, reclaimed in cycle %0d, %0d of %0d beats written", where, c,
-           reclaim, u_mem.beats_written[c], DMA_BEATS);
+           reclaim, u_mem.beats_written[p], DMA_BEATS);
 endtask
 
 task automatic test_dma_overrun();
@@ -870,23 +898,24 @@ task automatic dma_check_written(string where, int entry);
   line = dma_lines[entry];
   wrong = 0;
   written = 0;
-  for (int c = 0; c < NUM_CH; c++) begin
-    if (!dma_mask[c]) continue;
+  for (int p = 0; p < line.cfg.records(); p++) begin
+    if (!dma_mask[p%NUM_CH]) continue;
     for (int j = 0; j < DMA_CH_BYTES; j++) begin
       logic [AXI_ADDR_W-1:0] addr;
       logic [7:0] expected;
       logic [7:0] seen;
-      addr = dma_region(c) + AXI_ADDR_W'(j);
+      addr = dma_region(p) + AXI_ADDR_W'(j);
       if (!u_mem.has_byte(addr)) continue;
       written++;
-      expected = line.chist[c][j/WORD_BINS][BIN_W*(j%WORD_BINS)+:BIN_W];
+      expected = line.chist[p][j/WORD_BINS][BIN_W*(j%WORD_BINS)+:BIN_W];
       seen = u_mem.read_byte(addr);
       if (seen !== expected && wrong++ < 4)
         sb.fail($sformatf(
-                "%s: line %0d channel %0d bin %0d at %08h is %02h, model %02h",
+                "%s: line %0d row %0d channel %0d bin %0d at %08h is %02h, model %02h",
                 where,
                 line.index,
-                c,
+                p / NUM_CH,
+                p % NUM_CH,
                 j,
                 addr,
                 seen,
@@ -898,14 +927,14 @@ task automatic dma_check_written(string where, int entry);
            written, wrong);
 endtask
 
-// A masked channel whose bank may have been reclaimed before all of it was
+// A masked region whose bank may have been reclaimed before all of it was
 // read: reclaimed before its last beat was taken. Returns its reclaim cycle.
-function automatic longint dma_maybe_lost(int entry, int c);
+function automatic longint dma_maybe_lost(int entry, int p);
   longint reclaim;
-  if (!dma_mask[c]) return -1;
-  reclaim = dma_reclaim_seen(entry, c);
+  if (!dma_mask[p%NUM_CH] || p >= dma_regions(entry)) return -1;
+  reclaim = dma_reclaim_seen(entry, p % NUM_CH);
   if (reclaim < 0) return -1;
-  if (u_mem.written_cycle[c] >= 0 && u_mem.written_cycle[c] <= reclaim) return -1;
+  if (u_mem.written_cycle[p] >= 0 && u_mem.written_cycle[p] <= reclaim) return -1;
   return reclaim;
 endfunction
 
@@ -930,9 +959,9 @@ task automatic dma_check_outcome(string where, output int outcome);
 
   error_cycle = u_mem.stopped ? u_mem.error_cycle : -1;
   lost_first = -1;
-  for (int c = 0; c < NUM_CH; c++) begin
+  for (int p = 0; p < dma_regions(entry); p++) begin
     longint reclaim;
-    reclaim = dma_maybe_lost(entry, c);
+    reclaim = dma_maybe_lost(entry, p);
     if (reclaim >= 0 && (lost_first < 0 || reclaim < lost_first)) lost_first = reclaim;
   end
   error_first = error_cycle >= 0 && (lost_first < 0 || error_cycle <= lost_first);
@@ -969,20 +998,20 @@ task automatic dma_check_outcome(string where, output int outcome);
       if (dma_mask != '0) dma_check_image(where, entry);
     end
     int'(DMA_OVERRUN): begin
-      int c;
+      int p;
       dma_check_overrun(where, entry, status, last_busy, done_read, 0);
-      c = int'((addr - dma_base) / DMA_CH_BYTES);
-      if (c < NUM_CH && (addr - dma_base) % DMA_CH_BYTES == 0) begin
-        if (dma_maybe_lost(entry, c) < 0)
-          sb.fail($sformatf("%s: channel %0d reported lost, but it was written in time", where, c
+      p = int'((addr - dma_base) / DMA_CH_BYTES);
+      if (p < dma_regions(entry) && (addr - dma_base) % DMA_CH_BYTES == 0) begin
+        if (dma_maybe_lost(entry, p) < 0)
+          sb.fail($sformatf("%s: region %0d reported lost, but it was written in time", where, p
                   ));
-        else if (error_cycle >= 0 && dma_reclaim_seen(entry, c) >= error_cycle)
+        else if (error_cycle >= 0 && dma_reclaim_seen(entry, p % NUM_CH) >= error_cycle)
           sb.fail($sformatf(
-                  "%s: channel %0d reclaim seen in cycle %0d, the error response came in %0d",
+                  "%s: region %0d reclaim seen in cycle %0d, the error response came in %0d",
                   where,
-                  c,
+                  p,
                   dma_reclaim_seen(
-                      entry, c
+                      entry, p % NUM_CH
                   ),
                   error_cycle
                   ));

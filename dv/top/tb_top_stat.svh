@@ -75,9 +75,10 @@ function automatic void stat_model_run();
   if (fd == 0) $fatal(1, "cannot write %s", path);
   $fdisplay(fd, "cfg num_ch %0d", NUM_CH);
   $fdisplay(fd, "cfg zones %0d", ZONES);
+  $fdisplay(fd, "cfg rows %0d", ROWS);
   foreach (stat_events[i]) $fdisplay(fd, "%s", stat_events[i]);
   $fclose(fd);
-  if ($system($sformatf("python3 dv/model/clm_stat_model.py %s %s", path, out)) != 0)
+  if ($system($sformatf("python3 %s/clm_stat_model.py %s %s", sb.model_dir, path, out)) != 0)
     $fatal(1, "statistics model failed on %s", path);
 
   // Only the state after the last event is kept
@@ -148,20 +149,31 @@ function automatic void stat_model_run();
   stat_dirty = 0;
 endfunction
 
-// The ambient of the zone decisions of the lines from first on, from the model
+// The ambient of the zone decisions of the lines from first on, from the
+// model, one decision per row
 function automatic void stat_ambient_run(int first);
   string files;
   string out;
   string text;
   int fd;
   int seen;
+  int decisions;
   files = "";
+  decisions = 0;
   for (int k = first; k < stat_fired.size(); k++)
-  files = {files, $sformatf(" %s/line%0d.exp", sb.dir, stat_fired[k].index)};
+  foreach (stat_fired[k].results[r]) begin
+    files = {files, " ", stat_fired[k].results[r]};
+    decisions++;
+  end
   out = $sformatf("%s/line%0d.amb", sb.dir, stat_fired[first].index);
   if ($system(
           $sformatf(
-              "python3 dv/model/clm_stat_model.py --ambient %0d %0d %s%s", NUM_CH, ZONES, out, files
+              "python3 %s/clm_stat_model.py --ambient %0d %0d %s%s",
+              sb.model_dir,
+              NUM_CH,
+              ZONES,
+              out,
+              files
           )
       ) != 0)
     $fatal(1, "statistics model failed on%s", files);
@@ -179,7 +191,7 @@ function automatic void stat_ambient_run(int first);
     seen++;
   end
   $fclose(fd);
-  if (seen != NUM_CH * (stat_fired.size() - first)) $fatal(1, "%s: %0d values", out, seen);
+  if (seen != NUM_CH * decisions) $fatal(1, "%s: %0d values", out, seen);
 endfunction
 
 // Make a line, and take the ambient of its zone decisions from the model
@@ -227,13 +239,16 @@ always @(negedge clk) begin
 `endif
     while (stat_streamed < sb.lines_since_reset) begin
       clm_tb_line line;
+      string text;
       if (stat_streamed >= stat_fired.size()) begin
         sb.fail($sformatf("cycle %0d: a line left that the statistics tests did not make", cycle));
         stat_on = 0;
         break;
       end
       line = stat_fired[stat_streamed];
-      stat_events.push_back($sformatf("line %s/line%0d.exp", sb.dir, line.index));
+      text = "line";
+      foreach (line.results[r]) text = {text, " ", line.results[r]};
+      stat_events.push_back(text);
       stat_model_run();
       if (stat_end_model) stat_period_ends++;
       if (stat_recross_model) stat_recrosses++;
@@ -355,9 +370,11 @@ task automatic stat_check_channel(int c, string where);
     logic [31:0] expected;
     loads = stat_zone_loads[c];
     expected = 0;
-    if (loads > stat_fired.size())
-      sb.fail($sformatf("channel %0d: %0d zone decisions for %0d lines", c, loads, stat_fired.size()
-              ));
+    if (loads * NUM_CH > stat_ambient.size())
+      sb.fail(
+          $sformatf(
+          "channel %0d: %0d zone decisions for %0d modelled", c, loads, stat_ambient.size() / NUM_CH
+          ));
     else if (loads > 0) expected = 32'(AMB_W'(stat_ambient[(loads-1)*NUM_CH+c]));
     stat_ambient_compared++;
     if (data !== expected)
@@ -498,14 +515,14 @@ function automatic void stat_scene_report();
   int saturated = 0;
   int dark = 0;
   foreach (stat_fired[k]) begin
-    if (stat_fired[k].beats.size() != LINE_BEATS) continue;
-    for (int c = 0; c < NUM_CH; c++) begin
-      if (stat_fired[k].valid_echoes(c) == 0) dark++;
+    if (stat_fired[k].beats.size() != stat_fired[k].cfg.line_beats()) continue;
+    for (int p = 0; p < stat_fired[k].cfg.records(); p++) begin
+      if (stat_fired[k].valid_echoes(p) == 0) dark++;
       for (int z = 0; z < ZONES; z++) begin
-        logic [BEAT_W-1:0] beat;
-        beat = stat_fired[k].beats[c*ZONES+z];
-        if (beat[56] && !beat[55]) valid++;
-        if (beat[55]) saturated++;
+        beat_t beat;
+        beat = beat_t'(stat_fired[k].beats[p*ZONES+z]);
+        if (beat.valid && !beat.saturated) valid++;
+        if (beat.saturated) saturated++;
       end
     end
   end
@@ -1000,7 +1017,9 @@ task automatic stat_add_shots(clm_tb_line line, int first);
   longint accepts[NUM_CH];
   events = $sformatf("%s/line%0d.evt", sb.dir, line.index);
   out = $sformatf("%s/line%0d.shots", sb.dir, line.index);
-  if ($system($sformatf("python3 dv/model/clm_stat_model.py --shots %s %s", events, out)) != 0)
+  if ($system(
+          $sformatf("python3 %s/clm_stat_model.py --shots %s %s", sb.model_dir, events, out)
+      ) != 0)
     $fatal(1, "statistics model failed on %s", events);
   foreach (singles[c]) begin
     singles[c] = 0;
