@@ -8,4 +8,5 @@ dv/cover/clm_cover_out.sv
 dv/cover/clm_cover_regs.sv
 dv/cover/clm_cover_dma.sv
 dv/cover/clm_cover_stat.sv
+dv/cover/clm_cover_flash.sv
 dv/cover/clm_cover_bind.sv

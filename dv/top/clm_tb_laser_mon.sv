@@ -19,6 +19,8 @@ module clm_tb_laser_mon
   int holds = 0;
   longint last_fire_cycle = -1;
   longint last_slot = -1;
+  // Dither of every fire since time zero
+  int fire_dither[$];
   longint last_spacing = -1;
   longint last_pulse = -1;
   longint reset_cycle = -1;
@@ -199,6 +201,7 @@ module clm_tb_laser_mon
           first_fire_after = i_cycle;
         end
         state = (state >> 1) ^ (state[0] ? LFSR_TAPS : 16'h0);
+        fire_dither.push_back(expected_dither);
         slot_open = 0;
         held_slot = 0;
         shot_in_line = (shot_in_line + 1) % line_len;

@@ -46,6 +46,8 @@ package clm_tb_sb_pkg;
     longint fires[$];
     // Model result file of each row
     string results[$];
+    // Every SPAD fires in every sub-phase, driven without a hit list
+    bit solid = 0;
 
     // Expected results, per pixel p = row * NUM_CH + channel
     int zone_valid[PIXELS];
@@ -334,6 +336,82 @@ package clm_tb_sb_pkg;
       end
       $display("line %0d: %s, %0d hits, model done", lines_made, line.cfg.flash ? $sformatf
                ("flash mode, %0d rows", ROWS) : "line mode", line.hit_count());
+      lines_made++;
+      drive_q.push_back(line);
+    endfunction
+
+    // A line with every SPAD firing in every sub-phase, at holdoff 8 and
+    // BLANK 0, is too large for event files. Its results follow from the
+    // specification: an accept at every gate cycle, so a coarse histogram
+    // of KC in every bin, whose only peak is bin 0. The testbench keeps to
+    // settings that leave that peak under the threshold, so every zone is
+    // invalid and every record reports nothing. The result files are
+    // written for the statistics model.
+    function void make_solid_line(clm_tb_cfg cfg);
+      clm_tb_line line;
+      longint rem;
+      longint a8;
+      longint a8_boxcar;
+      longint root;
+      longint threshold;
+      line = new(lines_made, cfg);
+      line.solid = 1;
+      if (cfg.holdoff != HOLDOFF_MIN || cfg.blank != 0)
+        $fatal(1, "testbench: a solid line needs holdoff %0d and BLANK 0", HOLDOFF_MIN);
+      rem = longint'(CH_WORDS - 2 * ZONES) * WORD_BINS * cfg.kc;
+      a8 = (rem * (ZONES == 1 ? 22310 : ZONES == 2 ? 22795 : 23302)) >>> 16;
+      a8_boxcar = cfg.boxcar * a8;
+      root = 0;
+      while ((root + 1) * (root + 1) <= a8_boxcar) root++;
+      threshold = a8_boxcar + cfg.cfar_k * root;
+      if (256 * longint'(cfg.boxcar) * cfg.kc > threshold)
+        $fatal(1, "testbench: the solid line's coarse peak is above the threshold");
+      for (int r = 0; r < cfg.rows(); r++) begin
+        string path;
+        int fd;
+        path = cfg.flash ? $sformatf("%s/line%0d_row%0d.exp", dir, lines_made, r) :
+            $sformatf("%s/line%0d.exp", dir, lines_made);
+        fd = $fopen(path, "w");
+        if (fd == 0) $fatal(1, "cannot write %s", path);
+        for (int c = 0; c < NUM_CH; c++) begin
+          int p;
+          p = r * NUM_CH + c;
+          if (cfg.coinc_n > $countones(cfg.mask[p]))
+            $fatal(1, "testbench: pixel %0d of the solid line has fewer SPADs than N", p);
+          for (int w = 0; w < CH_WORDS; w++)
+          for (int k = 0; k < WORD_BINS; k++) line.chist[p][w][BIN_W*k+:BIN_W] = BIN_W'(cfg.kc);
+          line.pixel_singles[p] = longint'(cfg.kc + cfg.kf) * $countones(cfg.mask[p]) * GATE_BINS;
+          line.pixel_accepts[p] = longint'(cfg.kc + cfg.kf) * GATE_CYCLES;
+          line.singles[c] += line.pixel_singles[p];
+          line.accepts[c] += line.pixel_accepts[p];
+          $fdisplay(fd, "zone %0d 0%s", c, {ZONES{" 0"}});
+          for (int w = 0; w < CH_WORDS; w++)
+          $fdisplay(fd, "chist %0d %0d %016h", c, w, line.chist[p][w]);
+          for (int z = 0; z < ZONES; z++) $fdisplay(fd, "guard %0d %0d 0", c, z);
+          $fdisplay(fd, "singles %0d %0d", c, line.pixel_singles[p]);
+          $fdisplay(fd, "accepts %0d %0d", c, line.pixel_accepts[p]);
+        end
+        for (int c = 0; c < NUM_CH; c++)
+        for (int z = 0; z < ZONES; z++) begin
+          beat_t beat;
+          beat = '0;
+          beat.row = ROW_W'(cfg.flash ? r : 0);
+          beat.chan = 5'(c);
+          beat.echo = 2'(z);
+          line.beats.push_back(beat);
+          $fdisplay(fd, "beat %016h", beat);
+        end
+        $fclose(fd);
+        line.results.push_back(path);
+      end
+      for (int k = 0; k < cfg.shots(); k++) begin
+        clm_tb_shot shot;
+        shot = new();
+        shot.row = cfg.shot_row(k);
+        line.shots.push_back(shot);
+      end
+      $display("line %0d: every SPAD firing, %0d shots, %s", lines_made, cfg.shots(),
+               cfg.flash ? "flash mode" : "line mode");
       lines_made++;
       drive_q.push_back(line);
     endfunction

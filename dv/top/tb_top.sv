@@ -124,15 +124,71 @@ module tb_top;
     end
   endfunction
 
+  // A solid line keeps every SPAD firing until its last gate has ended
+  longint solid_until = -1;
+
+  // Mode of the lines, and a mode change requested and not yet applied
+  bit flash_change_pending = 0;
+  bit flash_active = 0;
+
+  // The fire of this cycle, for the cover points
+  logic cover_fire = 1'b0;
+  logic cover_flash = 1'b0;
+  logic [ROW_W-1:0] cover_row = '0;
+  logic cover_last_coarse = 1'b0;
+  logic cover_last_fine = 1'b0;
+  logic cover_fm3 = 1'b0;
+
+  // A row's last coarse shot whose gate can open soon after the previous
+  // row's ends: dither 255 and T0 1023 there, T0 0 here on one channel
+  function automatic logic flash_fm3(clm_tb_line line, int k, int shot_row);
+    if (!line.cfg.flash || shot_row == 0 || k < line.cfg.coarse_shots() - line.cfg.rows() ||
+        k >= line.cfg.coarse_shots() || sb.shots < 2)
+      return 1'b0;
+    if (u_laser.fire_dither[sb.shots-2] != 255) return 1'b0;
+    for (int c = 0; c < NUM_CH; c++)
+    if (line.cfg.t0[(shot_row-1)*NUM_CH+c] == 1023 && line.cfg.t0[shot_row*NUM_CH+c] == 0)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
   // The array drives the row that o_row selects. A shot fired on another
   // row than its own fails, and gets a fresh draw of the selected row.
   always @(negedge clk) begin
+    if (rst_n !== 1'b1) begin
+      solid_until = -1;
+      flash_change_pending = 0;
+      flash_active = 0;
+    end
+    cover_fire = 1'b0;
     if (rst_n === 1'b1 && laser_fire === 1'b1) begin
       clm_tb_line line;
       int k;
       int expected_row;
       line = sb.take_shot(cycle, int'(laser_phase), k, expected_row);
       if (line != null) begin
+        if (k == 0) flash_change_pending = 0;
+        cover_fire = 1'b1;
+        cover_flash = line.cfg.flash;
+        cover_row = ROW_W'(expected_row);
+        cover_last_coarse = k >= line.cfg.coarse_shots() - line.cfg.rows() &&
+            k < line.cfg.coarse_shots();
+        cover_last_fine = k >= line.cfg.shots() - line.cfg.rows();
+        cover_fm3 = flash_fm3(line, k, expected_row);
+      end
+      if (line != null && line.solid) begin
+        if (row !== ROW_W'(expected_row))
+          sb.fail($sformatf(
+                  "cycle %0d: line %0d shot %0d of row %0d fired with o_row %0d",
+                  cycle,
+                  line.index,
+                  k,
+                  expected_row,
+                  row
+                  ));
+        if (sb.shot_gate_end + 1 > solid_until) solid_until = sb.shot_gate_end + 1;
+        row_shot(line, k);
+      end else if (line != null) begin
         if (row === ROW_W'(expected_row)) begin
           schedule(line.shots[k], 8 * cycle + laser_phase);
         end else begin
@@ -155,7 +211,10 @@ module tb_top;
         row_shot(line, k);
       end
     end
-    if (pending.exists(cycle)) begin
+    if (rst_n === 1'b1 && cycle <= solid_until) begin
+      spad_hit <= '1;
+      if (pending.exists(cycle)) pending.delete(cycle);
+    end else if (pending.exists(cycle)) begin
       spad_hit <= pending[cycle];
       pending.delete(cycle);
     end else begin
@@ -404,6 +463,21 @@ module tb_top;
   `include "tb_top_dma.svh"
   `include "tb_top_stat.svh"
   `include "tb_top_cover.svh"
+  `include "tb_top_flash.svh"
+
+clm_cover_flash u_cover_flash (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_change_pending(flash_change_pending),
+      .i_tvalid        (tvalid),
+      .i_held          (u_laser.held),
+      .i_fire          (cover_fire),
+      .i_flash         (cover_flash),
+      .i_row           (cover_row),
+      .i_last_coarse   (cover_last_coarse),
+      .i_last_fine     (cover_last_fine),
+      .i_fm3           (cover_fm3)
+  );
 
   // Reset and register helpers
   task automatic hold_reset(int cycles, bit apb_at_release = 0);
@@ -1478,6 +1552,15 @@ module tb_top;
   `CLM_TB_TEST("top_cnt_clr_accept", test_cnt_clr_accept)
   `CLM_TB_TEST("top_dma_outstanding", test_dma_outstanding)
   `CLM_TB_TEST("top_stat_random", test_stat_random)
+  `CLM_TB_TEST("top_flash_line", test_flash_line)
+  `CLM_TB_TEST("top_flash_dense", test_flash_dense)
+  `CLM_TB_TEST("top_flash_latency", test_flash_latency)
+  `CLM_TB_TEST("top_flash_backpressure", test_flash_backpressure)
+  `CLM_TB_TEST("top_flash_row", test_flash_row)
+  `CLM_TB_TEST("top_flash_dma", test_flash_dma)
+  `CLM_TB_TEST("top_flash_stat", test_flash_stat)
+  `CLM_TB_TEST("top_flash_mid_gate", test_flash_mid_gate)
+  `CLM_TB_TEST("top_flash_random", test_flash_random)
 
   initial begin
     int seed;
