@@ -243,6 +243,109 @@ top_stat_random  Four to six runs of one to three lines with random periods (0, 
                  most of them inside a running line, every draw printed
 ================ ==========================================================================
 
+Flash mode
+----------
+
+In flash mode the SPAD array model holds a scene for every pixel, so each
+row has its own returns, ambient, masks, T0 and hot SPADs (single SPADs
+that fire far more often than the rest). A flash line is drawn shot by shot
+with the hits of the row that the shot serves, and the model is run once per
+row on a line-mode event file of that row's own ``KC + KF`` shots, with
+``cfg row`` set. The scoreboard then expects every record in pixel order
+(row, channel, echo) with ``TLAST`` at the line's end, a zone load and a
+fine buffer per pixel, each carrying its row (``zone_row``, ``tap_row`` and
+the flash flag and row of ``fine_info``), and the tap words of one row
+before that row's zone load and before any tap of the next row. The beat's
+``ROW``, ``CHAN`` and ``ECHO`` are also checked against its place in the
+stream, apart from the model.
+
+At every laser fire the testbench reads ``o_row`` and drives that row's
+hits. A shot fired on another row than its own fails the test, and the
+array then drives a fresh draw of the row that ``o_row`` selects, as a real
+array would. The row select is checked on every test, in both modes:
+
+* ``o_row`` is 0 from the first cycle of reset, and after it.
+* It changes only to its target, the row of the line's next shot or 0 after
+  a line's last shot, and never while a gate of the last shot is open.
+* It shows its target within 16 cycles of the last gate's end. The
+  specification gives no such bound, and the testbench takes these cycles
+  for the front end's last beats and the register of ``o_row``.
+* The laser monitor holds a shot's slot until ``o_row`` has shown the
+  shot's row for ``ROW_SETTLE`` cycles, and then expects the slot in the
+  first cycle after the hold with the timer reloaded there. A fire that
+  comes before that, or with another row, fails.
+
+A held slot at the start of a line is the one case the monitor cannot tell
+in advance, because no port shows whether a line will start. It opens the
+slot when the row has settled and, if no fire comes, counts the slot as
+passed with the timer running on from its original cycle.
+
+A line with every SPAD firing in every sub-phase is too large for event
+files at the shot counts of ``top_flash_stat``. For such a line the
+testbench holds every SPAD input high from the line's first fire to its last
+gate's end and writes the expected results itself, from the specification:
+at holdoff 8 and ``BLANK`` 0 every gate cycle has one accept, so each coarse
+bin holds ``KC`` and the only peak is bin 0. The test keeps ``CFAR_K`` high
+enough that this peak stays under the threshold, which the testbench checks,
+so every record is invalid. These results go to the statistics model as the
+line's result files.
+
+======================= =========================================================================
+Test                    What it shows
+======================= =========================================================================
+top_flash_line          Two flash lines end to end, each pixel with its own T0, mask, CAL and
+                        scene, every record, zone load and fine buffer against the model. The
+                        registers first: ``BUILD.ROWS``, ``FLASH`` and its reset value,
+                        ``PIX_ROW`` with a row at or above ``ROWS``, every row's pixels through
+                        the channel block, an access after a ``PIX_ROW`` write in between, and
+                        ``CH_ALARM`` ignoring ``PIX_ROW``
+top_flash_dense         Every SPAD of every pixel in every sub-phase at N 1 and holdoff 8, both
+                        histograms against the model (the fine one through the zone that
+                        ``CFAR_K`` 0 makes valid in one and two zones), and every pixel's coarse
+                        histogram read out in flash layout
+top_flash_latency       Zone and record latency in flash mode at P = 960 and ``ROW_SETTLE`` 0.
+                        Row 0's last coarse shot has dither 255 and T0 1023, row 1's T0 0, so row
+                        1's taps come soon after row 0's gate and row 0's zone load must come
+                        first. A second pass runs without dither
+top_flash_backpressure  Ready at 50 %, then a sink stalled across a switch from line to flash
+                        mode and back with records queued: exactly two lines of the active mode
+                        start while it is stalled, the apply waits for the FIFO to empty, every
+                        record arrives once and in order, and line mode alone again holds after
+                        two lines
+top_flash_row           ``ROW_SETTLE`` 255, which holds every flash shot past its timer, then a
+                        switch from flash to line mode onto T0 0 without dither and one from
+                        line to flash mode, with the row select checks above
+top_flash_dma           A flash capture of several channels, every row of each. An ARM in a
+                        line-mode line with the switch to flash pending, one after a flash
+                        line's last coarse shot with the switch to line mode pending (the next,
+                        line-mode line is captured) and one in a flash line's coarse shots with
+                        that switch pending, each checked for its layout. An overrun and an
+                        error response in a region above row 0
+top_flash_stat          A flash line with every SPAD firing (FM-2) at KC 1 and KF 170, so that a
+                        channel sees 684 shots, past the 683 at which a line count of the old
+                        width wraps (2^26 singles with 16 SPADs, 2^19 accepts). Every snapshot,
+                        the counters and ``ST_AMBIENT`` against the statistics model
+top_flash_mid_gate      Staged writes of COINC, FLASH and a pixel of another row inside a flash
+                        gate, which leave the line unchanged, then a reset inside a gate with
+                        ``o_row`` away from 0, an access in the first cycle after it, and the
+                        flash registers at their reset values
+top_flash_random        Three to five runs, each in one mode or switching mode in mid-run, with
+                        random settings, ``ROW_SETTLE`` (0, 1 to 40 or 255), scenes with hot
+                        SPADs, and sink timing, every draw printed
+======================= =========================================================================
+
+The full form of ``top_flash_stat``, ``KC = KF = 255`` (2,040 shots, about
+2 million cycles for one line), runs with the plusarg ``+full`` and is not
+in the list, because it does not fit the CI time. The period counts (NORET
+past 16 bits needs 16,384 flash lines with every pixel dark) are left to the
+statistics unit test. In the ``rows1`` build every flash test runs its lines
+in line mode, since ``MODE`` reads 0 there.
+
+The dither pattern of the review's FM-3 case, 255 on one row and 0 on the
+next, cannot be drawn: after a dither of 255 the LFSR's next low byte is 127
+or 255. ``top_flash_latency`` takes 127, the nearest one can get, and its
+second pass has no dither at all.
+
 Targets
 -------
 
@@ -258,6 +361,12 @@ Capture of 32 channels at KC = KF = 1 and         top_dma_bandwidth       ch32
 P = 960 ends before any bank is reclaimed
 99 % of ranges within 1/16 fine bin of the double rng_lane_ranging        all
 model, every result bit-exact
+Zone decision of each pixel within 160 cycles of  top_flash_latency       all
+its row's gate end, in flash mode
+Last record within 640 cycles of the last fine    top_flash_latency       all
+gate end, in flash mode
+No record lost at 50 % ready and across mode      top_flash_backpressure  all
+changes, laser held after two lines of the mode
 ================================================= ======================= ==========
 
 Proofs
@@ -531,6 +640,12 @@ exactly the counts of the gate cycles after one cycle, the same cycle for
 every channel, and that this cycle lies inside every channel's gate. With
 these four tests ``make coverage`` hits all 76 bins of the points below.
 
+The flash-mode points are taken from the testbench's view of the block
+rather than bound into a unit: the shot that fires and its row (from the
+scoreboard), a mode change that the test has requested and not yet seen
+applied, a slot held by the laser monitor, and the stream's ``TVALID``. They
+sit in ``clm_cover_flash``, which the top-level testbench instantiates.
+
 ======================================== ======================================================== ===============
 Point                                    What it shows                                            Sampled in
 ======================================== ======================================================== ===============
@@ -584,6 +699,14 @@ clm_cover_stat.c_sat_alarm               A SAT alarm raised                     
 clm_cover_stat.c_alarm_clear             An alarm cleared by its W1C write                        clm_stat
 clm_cover_stat.c_restart_mid_period      A restart with lines of the period already counted       clm_stat
 clm_cover_stat.c_period_zero             A line written with STAT_PERIOD at 0                     clm_stat
+cg_flash.cp_last_coarse                  Each row's last coarse shot of a flash line              testbench
+cg_flash.cp_last_fine                    Each row's last fine shot of a flash line                testbench
+clm_cover_flash.c_change_queued          A mode change requested while records wait on the        testbench
+                                         stream
+clm_cover_flash.c_settle_hold            A slot held until o_row has shown the row for            testbench
+                                         ROW_SETTLE cycles
+clm_cover_flash.c_fm3_pattern            A row's last coarse shot on T0 0 after the previous      testbench
+                                         row's at dither 255 and T0 1023 on the same channel
 ======================================== ======================================================== ===============
 
 Planted faults
