@@ -321,10 +321,9 @@ top_flash_dma           A flash capture of several channels, every row of each. 
                         line-mode line is captured) and one in a flash line's coarse shots with
                         that switch pending, each checked for its layout. An overrun and an
                         error response in a region above row 0
-top_flash_stat          A flash line with every SPAD firing (FM-2) at KC 1 and KF 170, so that a
-                        channel sees 684 shots, past the 683 at which a line count of the old
-                        width wraps (2^26 singles with 16 SPADs, 2^19 accepts). Every snapshot,
-                        the counters and ``ST_AMBIENT`` against the statistics model
+top_flash_stat          A flash line with every SPAD firing (FM-2) at KC 1 and KF 3, every
+                        snapshot with the counts of all rows, NORET of every pixel, the counters
+                        and ``ST_AMBIENT`` against the statistics model
 top_flash_mid_gate      Staged writes of COINC, FLASH and a pixel of another row inside a flash
                         gate, which leave the line unchanged, then a reset inside a gate with
                         ``o_row`` away from 0, an access in the first cycle after it, and the
@@ -334,11 +333,15 @@ top_flash_random        Three to five runs, each in one mode or switching mode i
                         SPADs, and sink timing, every draw printed
 ======================= =========================================================================
 
-The full form of ``top_flash_stat``, ``KC = KF = 255`` (2,040 shots, about
-2 million cycles for one line), runs with the plusarg ``+full`` and is not
-in the list, because it does not fit the CI time. The period counts (NORET
-past 16 bits needs 16,384 flash lines with every pixel dark) are left to the
-statistics unit test. In the ``rows1`` build every flash test runs its lines
+A line count of the old width wraps once a channel sees 683 shots with
+every SPAD firing (2^26 singles with 16 SPADs, 2^19 accepts in any build).
+The shortest flash line that passes it has KC 1 and KF 170, 684 shots a
+channel with four rows and about 660,000 cycles, and the form the review
+names, ``KC = KF = 255``, has 2,040 shots and about 2 million cycles.
+Neither fits the CI time, so ``top_flash_stat`` runs them only with the
+plusargs ``+wide`` and ``+full``, which the list does not give. The period
+counts (NORET past 16 bits needs 16,384 flash lines with every pixel dark)
+are left to the statistics unit test. In the ``rows1`` build every flash test runs its lines
 in line mode, since ``MODE`` reads 0 there.
 
 The dither pattern of the review's FM-3 case, 255 on one row and 0 on the

@@ -127,9 +127,8 @@ module tb_top;
   // A solid line keeps every SPAD firing until its last gate has ended
   longint solid_until = -1;
 
-  // Mode of the lines, and a mode change requested and not yet applied
+  // A mode change requested and not yet applied
   bit flash_change_pending = 0;
-  bit flash_active = 0;
 
   // The fire of this cycle, for the cover points
   logic cover_fire = 1'b0;
@@ -158,7 +157,6 @@ module tb_top;
     if (rst_n !== 1'b1) begin
       solid_until = -1;
       flash_change_pending = 0;
-      flash_active = 0;
     end
     cover_fire = 1'b0;
     if (rst_n === 1'b1 && laser_fire === 1'b1) begin
@@ -1607,13 +1605,13 @@ clm_cover_flash u_cover_flash (
     if (sb.zone_latency_max >= 0) begin
       $display("MEASURE zone_latency %0d %0d", sb.zone_latency_max, ZONE_LIMIT);
       if (sb.zone_latency_max > ZONE_LIMIT) sb.fail("zone decision over its limit");
-    end else if (test_name == "top_zone_latency") begin
+    end else if (test_name == "top_zone_latency" || test_name == "top_flash_latency") begin
       sb.fail("zone latency not measured");
     end
     if (sb.ready_always && sb.record_latency_max >= 0) begin
       $display("MEASURE record_latency %0d %0d", sb.record_latency_max, RECORD_LIMIT);
       if (sb.record_latency_max > RECORD_LIMIT) sb.fail("last record over its limit");
-    end else if (test_name == "top_record_latency") begin
+    end else if (test_name == "top_record_latency" || test_name == "top_flash_latency") begin
       sb.fail("record latency not measured");
     end
     $display("shots %0d, zone loads %0d, fine buffers %0d, beats %0d, lines %0d, cycles %0d",

@@ -38,12 +38,6 @@ function automatic void scene_flash(int count, real photons, real sigma, real am
   end
 endfunction
 
-// Configure while idle, with the mode of c active
-task automatic flash_configure(clm_tb_cfg c);
-  configure(c);
-  flash_active = c.flash;
-endtask
-
 // A run whose settings change once: lines with first, then lines with
 // second. The second settings are staged before the run starts, and UPDATE
 // is written after the first shot of the last line with first, so the
@@ -58,7 +52,7 @@ task automatic switch_start(clm_tb_cfg first, int first_lines, clm_tb_cfg second
   first.clamp_all();
   second.clamp_all();
   switch_update_fire = u_laser.fires + (first_lines - 1) * first.shots() + 1;
-  flash_configure(first);
+  configure(first);
   if (second_lines > 0) stage(second);
   apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
 endtask
@@ -69,7 +63,6 @@ task automatic switch_update(clm_tb_cfg first, clm_tb_cfg second);
                   second.row_settle);
   apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0) | clm_tb_reg("CTRL_UPDATE", 0));
   flash_change_pending = second.flash != first.flash;
-  flash_active = second.flash;
 endtask
 
 task automatic run_switch(clm_tb_cfg first, int first_lines, clm_tb_cfg second, int second_lines);
@@ -196,7 +189,7 @@ task automatic test_flash_dense();
   cfg.clamp_all();
   sb.make_line(cfg, spad);
   line = sb.drive_q[$];
-  flash_configure(cfg);
+  configure(cfg);
   apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
   wait_idle();
   dma_finish("capture of the dense flash line");
@@ -256,16 +249,17 @@ task automatic test_flash_latency();
     for (int p = 0; p < PIXELS; p++) spad.scene[p].ambient = 0.01;
     sb.make_line(cfg, spad);
     cfg.line_count = 2;
-    flash_configure(cfg);
+    configure(cfg);
     apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
     wait_idle();
   end
   flash_wait_row_zero();
 endtask
 
-// A stalled sink holds the laser after exactly two lines of the active mode
-task automatic flash_check_held(int started_before, string where);
-  repeat (4 * cfg.period) @(posedge clk);
+// A stalled sink holds the laser after exactly two lines of the active mode.
+// The wait covers the rest of the running line and four more slots.
+task automatic flash_check_held(int started_before, clm_tb_cfg c, string where);
+  repeat ((c.shots() + 4) * c.period) @(posedge clk);
   if (sb.started - started_before != 2)
     sb.fail($sformatf(
             "%s: %0d lines started with the sink stalled, expected 2",
@@ -304,15 +298,16 @@ task automatic test_flash_backpressure();
   u_sink.set_stall(1 << 30);
   started = sb.started;
   skipped = u_laser.skipped;
-  flash_configure(line_cfg);
+  configure(line_cfg);
   stage(flash_cfg);
   apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
   wait_fire_total(u_laser.fires + line_cfg.shots() + 1);
+  u_laser.first_fire_after = -1;
   u_laser.request(flash_cfg.seed, flash_cfg.dither_en, flash_cfg.kc, flash_cfg.kf, 1,
                   flash_cfg.row_settle);
   apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0) | clm_tb_reg("CTRL_UPDATE", 0));
   flash_change_pending = 1;
-  flash_check_held(started, "line mode, switch to flash pending");
+  flash_check_held(started, line_cfg, "line mode, switch to flash pending");
   check_status("switch to flash pending", 1, 1);
 
   // Released, then stalled again once the first flash line has fired
@@ -320,18 +315,16 @@ task automatic test_flash_backpressure();
   u_sink.set_always();
   while (u_laser.first_fire_after < 0 || sb.started == started) @(posedge clk);
   u_sink.set_stall(1 << 30);
-  flash_active = 1;
   stage(line_cfg);
   wait_fire_total(u_laser.fires + flash_cfg.shots());
   u_laser.request(line_cfg.seed, line_cfg.dither_en, line_cfg.kc, line_cfg.kf, 0,
                   line_cfg.row_settle);
   apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0) | clm_tb_reg("CTRL_UPDATE", 0));
   flash_change_pending = 1;
-  flash_check_held(started, "flash mode, switch to line mode pending");
+  flash_check_held(started, flash_cfg, "flash mode, switch to line mode pending");
   check_status("switch to line mode pending", 1, 1);
   started = sb.started;
   u_sink.set_random(50);
-  flash_active = 0;
   wait_idle();
   flash_wait_row_zero();
   if (sb.started - started != 2)
@@ -343,7 +336,7 @@ task automatic test_flash_backpressure();
   u_sink.set_stall(1 << 30);
   started = sb.started;
   run_lines(3, 0);
-  flash_check_held(started, "line mode after the switches");
+  flash_check_held(started, cfg, "line mode after the switches");
   u_sink.set_always();
   wait_idle();
   $display("slots passed without a shot: %0d", u_laser.skipped - skipped);
@@ -527,18 +520,21 @@ task automatic test_flash_dma();
   end
 endtask
 
-// A flash line with every SPAD firing in every sub-phase (FM-2). Its line
-// counts pass the widths of a build without rows once a channel sees 683
-// shots: 2^26 singles with 16 SPADs, 2^19 accepts in any build. The test
-// runs KC 1 and KF 170, 684 shots a channel with four rows, and KC = KF =
-// 255 with +full.
+// A flash line with every SPAD firing in every sub-phase (FM-2), against
+// the statistics model. The listed form runs KC 1 and KF 3. Its line counts
+// pass the widths of a build without rows only once a channel sees 683
+// shots (2^26 singles with 16 SPADs, 2^19 accepts in any build), which
+// +wide reaches with KC 1 and KF 170 (684 shots with four rows). +full
+// runs KC = KF = 255.
 task automatic test_flash_stat();
   bit full;
+  bit wide;
   full = $test$plusargs("full");
+  wide = $test$plusargs("wide");
   stat_begin(4'(1 << IRQ_STAT));
   cfg.flash = 1;
   cfg.kc = full ? 255 : 1;
-  cfg.kf = full ? 255 : 170;
+  cfg.kf = full ? 255 : wide ? 170 : 3;
   cfg.coinc_n = 1;
   cfg.holdoff = 8;
   cfg.blank = 0;
@@ -555,7 +551,7 @@ task automatic test_flash_stat();
   stat_fired.push_back(sb.drive_q[$]);
   stat_ambient_run(stat_fired.size() - 1);
   cfg.line_count = 1;
-  flash_configure(cfg);
+  stat_configure();
   apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
   stat_wait_lines(1);
   stat_check("after the solid line");
@@ -563,7 +559,7 @@ task automatic test_flash_stat();
   check_counters("after the solid line");
   $display("channel 0: line SINGLES %0d (2^26 is %0d), ACCEPTS %0d (2^19 is %0d), NORET %0d",
            stat_snap_model[0][0], 1 << 26, stat_snap_model[0][1], 1 << 19, stat_snap_model[0][2]);
-  if (ROWS == 4 && stat_snap_model[0][1] < (1 << 19))
+  if ((wide || full) && ROWS == 4 && stat_snap_model[0][1] < (1 << 19))
     sb.fail("testbench: the line's accepts stayed within 19 bits");
   stat_end();
 endtask

@@ -1166,7 +1166,7 @@ task automatic stat_configure();
   stage(cfg);
   while (u_laser.next_slot - cycle < 16) @(posedge clk);
   apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
-  u_laser.apply(cfg.period, cfg.seed, cfg.dither_en, cfg.kc, cfg.kf);
+  u_laser.apply(cfg.period, cfg.seed, cfg.dither_en, cfg.kc, cfg.kf, cfg.flash, cfg.row_settle);
 endtask
 
 task automatic stat_random_run(int run, int forced);
