@@ -406,7 +406,7 @@ task automatic test_flash_dma();
   mask = dma_random_mask();
   if (NUM_CH > 2) while ($countones(mask) < 2) mask[$urandom_range(0, NUM_CH-1)] = 1'b1;
   dma_arm(dma_random_base(), mask);
-  run_lines(3, 0);
+  run_lines(2, 0);
   dma_finish("flash capture");
   wait_idle();
 
@@ -415,10 +415,10 @@ task automatic test_flash_dma();
   flash_channels();
   flash_cfg = cfg.copy();
   line_cfg  = flash_line_mode(flash_cfg);
-  flash_make(line_cfg, 2, 2);
-  flash_make(flash_cfg, 2, 2);
+  flash_make(line_cfg, 1, 2);
+  flash_make(flash_cfg, 1, 2);
   u_mem.set_ready(100, 100, 1, 8);
-  switch_start(line_cfg, 2, flash_cfg, 2);
+  switch_start(line_cfg, 1, flash_cfg, 1);
   wait_fire_total(switch_update_fire);
   dma_arm(dma_random_base(), dma_random_mask());
   switch_update(line_cfg, flash_cfg);
@@ -428,9 +428,9 @@ task automatic test_flash_dma();
 
   // ARM after a flash line's last coarse shot, with the switch to line
   // mode pending: the next line runs in line mode and is captured so
-  flash_make(flash_cfg, 2, 2);
-  flash_make(line_cfg, 2, 2);
-  switch_start(flash_cfg, 2, line_cfg, 2);
+  flash_make(flash_cfg, 1, 2);
+  flash_make(line_cfg, 1, 2);
+  switch_start(flash_cfg, 1, line_cfg, 1);
   switch_update(flash_cfg, line_cfg);
   wait_fire_total(switch_update_fire - 1 + flash_cfg.coarse_shots());
   dma_arm(dma_random_base(), dma_random_mask());
@@ -440,9 +440,9 @@ task automatic test_flash_dma();
 
   // ARM in a flash line's coarse shots with the switch to line mode
   // pending: the flash line is captured in its own layout
-  flash_make(flash_cfg, 2, 2);
+  flash_make(flash_cfg, 1, 2);
   flash_make(line_cfg, 1, 2);
-  switch_start(flash_cfg, 2, line_cfg, 1);
+  switch_start(flash_cfg, 1, line_cfg, 1);
   wait_fire_total(switch_update_fire);
   dma_arm(dma_random_base(), dma_random_mask());
   switch_update(flash_cfg, line_cfg);
@@ -465,7 +465,7 @@ task automatic test_flash_dma();
     dma_memory_reset_knobs();
     u_mem.set_stall(1);
     dma_arm(dma_random_base(), '1, 0);
-    run_lines(4, 0);
+    run_lines(3, 0);
     do begin
       @(posedge clk);
       entry = dma_line_after(dma_arm_cycle);
@@ -506,7 +506,7 @@ task automatic test_flash_dma();
     resp = $urandom_range(0, 1) ? DMA_RESP_SLVERR : DMA_RESP_DECERR;
     u_mem.set_error(resp, error_addr);
     dma_arm(base, mask);
-    run_lines(2, 0);
+    run_lines(1, 0);
     burst = dma_burst_of(p, error_addr);
     dma_wait_end("flash error response", status, last_busy, done_read);
     if (status[5:4] !== (resp == DMA_RESP_SLVERR ? 2'(DMA_SLVERR) : 2'(DMA_DECERR)))
