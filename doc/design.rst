@@ -12,6 +12,15 @@ and a register block holds the settings. Beside the ranging path, the
 readout copies the idle coarse banks of a chosen line to memory, and the
 statistics unit counts each channel's events over periods of lines.
 
+In flash mode the same slices read a receiver array of ``ROWS`` rows, one
+row per shot, and the sequencer drives the row on ``o_row``. Every shot
+carries its row, and each slice keeps per row only what a row needs of its
+own, which is a region of each coarse bank, a zone set and a fine buffer.
+The front ends and the lanes take the settings of the pixel they serve. The
+datapath is shared, so a pixel passes through the same steps as a channel
+of a line-mode line. Only the sequencer, the coarse and fine histograms, the
+record output and the readout look at the mode itself.
+
 Everything that can be seen at the ports, including the arithmetic behind
 each record field, is defined in the interface specification and is not
 repeated here.
@@ -21,13 +30,13 @@ repeated here.
                   +----------------- clm_chan, one per channel -----------------+
                   |                                                             |
     i_spad_hit -->| clm_fe --> clm_coinc --+--> clm_chist --tap--> clm_peak     |
-                  |   ^                    |                           |        |
-                  |   |                    +--> clm_fhist <-- zones ---+        |
-                  |   |                           |    ^                        |
-                  +---|---------------------------|----|------------------------+
-                      | shot              ready,  |    | reads,
-                      |                   bins    v    | done
-    o_laser_fire <-- clm_seq                   clm_rng, two lanes
+                  |   ^  |                 |                           |        |
+                  |   |  |                 +--> clm_fhist <-- zones ---+        |
+                  |   |  |                        |    ^                        |
+                  +---|--|------------------------|----|------------------------+
+                 shot |  | idle         ready,  |    | reads,
+    o_laser_fire,     |  v              bins    v    | done
+    o_row        <-- clm_seq                   clm_rng, two lanes
                       ^     ^                        |
             enable,   |     | credit,                | results
             apply     |     | line_written           v
@@ -46,10 +55,13 @@ Hierarchy
 =============================== =============== =========== ==============================================
 Instance                        Module          Count       Contents
 =============================== =============== =========== ==============================================
-u_regs                          clm_regs        1           APB slave, staging and active settings, interrupts
-u_seq                           clm_seq         1           Shot timer, line state, dither, fire delay, credits
+u_regs                          clm_regs        1           APB slave, staging and active settings,
+                                                            per-pixel settings, interrupts
+u_seq                           clm_seq         1           Shot timer, line and row state, dither, fire
+                                                            delay, row select, credits
 g_chan[c].u_chan                clm_chan        NUM_CH      u_fe, u_coinc, u_chist, u_peak, u_fhist
-u_chist.g_bank[b].u_ram         clm_ram_1rw     2 per slice Coarse banks, one per line parity
+u_chist.g_bank[b].u_ram         clm_ram_1rw     2 per slice Coarse banks, one per line parity, one SRAM
+                                                            macro per row region
 u_peak.u_sel                    clm_peak_sel    1 per slice Greedy selection machines
 u_peak.u_amb                    clm_peak_amb    1 per slice Ambient and threshold path
 u_rng.g_lane[l].g_used.u_lane   clm_rng_lane    1 or 2      Ranging lane, u_stage_a and u_stage_b
@@ -66,7 +78,10 @@ The peak candidate type and the lane's zone summary are defined in the
 packages clm_peak_pkg and clm_rng_pkg, next to clm_pkg.
 
 The one-channel build has a single lane and a single record bank, because
-lane 1 has no channel to serve.
+lane 1 has no channel to serve. The one-row build (``ROWS = 1``) has no
+flash mode. Its ``MODE`` bit is masked out of the staging register, the row
+fields keep their two bits and stay 0, and the coarse banks, the fine
+buffers and the record buffer keep their line-mode sizes.
 
 Clock and reset
 ---------------
@@ -83,16 +98,17 @@ internal state enters and leaves reset two cycles after the pin does.
 The ports cannot wait that long, because the interface specification closes
 them in the cycle after the pin is first sampled low. A second reset,
 ``port_rst_n = i_rst_n & rst_n``, therefore goes to the few flops that drive
-a handshake or the laser. It follows the pin on the way in and the last stage
-on the way out, so these flops close one cycle ahead of the rest of the
-block and open in the same cycle as it.
+a handshake, the laser or the row. It follows the pin on the way in and the
+last stage on the way out, so these flops close one cycle ahead of the rest
+of the block and open in the same cycle as it.
 
 ============== ========================= ==========================================================
 Reset          Source                    Flops
 ============== ========================= ==========================================================
 rst_n          last stage of rst_stage_r All internal state
-port_rst_n     i_rst_n and rst_n         ``pready_r`` (clm_regs), ``laser_r`` and ``laser_phase_r``
-                                         (clm_seq), ``tvalid_r`` and the queue pointers (clm_out)
+port_rst_n     i_rst_n and rst_n         ``pready_r`` (clm_regs), ``laser_r``, ``laser_phase_r``
+                                         and ``row_r`` (clm_seq), ``tvalid_r`` and the queue
+                                         pointers (clm_out)
 ============== ========================= ==========================================================
 
 With *k* the first edge that samples the pin low, the ports are closed from
@@ -116,46 +132,56 @@ Stream         Type             Source, sink            Content and timing
 Shot           shot_t           clm_seq, every clm_fe   One beat in the fire cycle F, together with the laser
                                                         pulse. ``sub`` is the fire sub-phase, and ``phase``
                                                         gives coarse or fine, the first and last shot of that
-                                                        phase and the line parity.
+                                                        phase, the line parity, the line's mode and the
+                                                        shot's row.
+Idle           level            every clm_fe, clm_seq   High while the front end has no shot waiting and cuts
+                                                        no gate cycle. clm_top passes the AND over the
+                                                        channels.
 Gate           gate_t           clm_fe, clm_coinc       768 contiguous beats, one per gate cycle, with the
                                                         gate cycle index, first and last flags, the masked
                                                         and blanked hits and the shot's phase.
 Event          event_t          clm_coinc, clm_chist    One beat per gate beat, three cycles later, carrying
                                 and clm_fhist           at most one accept as ``hit`` and ``sub``.
-Tap            valid, addr,     clm_chist, clm_peak     Each coarse word as it is written in the last coarse
-               data                                     shot, one every eight cycles from word 0 to word 95.
+Tap            valid, addr,     clm_chist, clm_peak     Each coarse word as it is written in a last coarse
+               row, data                                shot, one every eight cycles from word 0 to word 95,
+                                                        with the shot's row.
 Bank done      pulse            clm_chist, clm_peak     The cycle after the tap of word 95.
-Zone set       zone_set_t with  clm_peak, clm_fhist     One-cycle load after the decision. Valid zones come
-               a load pulse                             first in range order, each with its signed base.
+Zone set       zone_set_t with  clm_peak, clm_fhist     One-cycle load after the decision, with the row of
+               a load pulse                             the tap. Valid zones come first in range order, each
+               and row                                  with its signed base.
 Fine ready     fine_info_t      clm_fhist, lane         Level from the end of the last fine gate until the
-               with a level                             lane's done pulse, with the parity, zone set and
-                                                        guard sums of the finished buffer.
+               with a level                             lane's done pulse, with the mode, row, parity, zone
+                                                        set and guard sums of the finished buffer.
 Fine read      zone, two        lane, clm_fhist         Address in one cycle, four bins from each index in
                indices                                  the next. Port A reads data bins, port B the bins
                                                         leaving the dead-time window.
 Done           pulse            lane, clm_fhist         In the cycle the lane's last read of the channel
                                                         returns, which releases the buffer.
 Lane result    lane_res_t       lane, clm_out           One valid cycle per zone slot, zones of a channel in
-                                                        order and channels in lane order.
+                                                        order and channels in lane order, with the row.
 Credit         pulse            clm_out, clm_seq        The cycle after the last beat of a record is accepted.
 Line written   pulse            clm_out, clm_seq        The cycle after the last result of a line is written
                                                         to the record buffer.
 Line sent      pulse            clm_out, clm_regs       The cycle after a beat with ``o_tlast`` is accepted.
 Settings       cfg_t, walk_t,   clm_regs, all           Constant except in the cycle after an apply.
-               ch_cfg_t
+               ch_cfg_t per
+               pixel
 ============== ================ ======================= =====================================================
 
 The zone set goes from clm_peak to clm_fhist inside the channel and
 reaches the lanes only as part of ``fine_info``. Its load pulse and the
-ambient leave the slice for the statistics unit, and the testbench reads the
-zone set itself at ``g_chan[c].u_chan.zones``, as the verification access of
-the interface specification lists it.
+ambient leave the slice for the statistics unit. The testbench reads the
+zone set itself at ``g_chan[c].u_chan.zones``, with its row at ``zone_row``
+and the tap's row at ``tap_row`` beside it, as the verification access of
+the interface specification lists them.
 
 For one channel and one gate, let *n0* be the input cycle that holds gate
 fine bin 0 (``G >> 3`` in the interface specification, which is
 ``F + ((sub + T0) >> 3)``) and *E* the last cycle of the gate, which is
 *n0 + 767*, or *n0 + 768* when *G* is not a multiple of 8. The fixed
-latencies then place each item of the gate.
+latencies then place each item of the gate. In flash mode the same table
+holds for every shot, with the ``T0`` of the shot's pixel and the last
+coarse and fine shots of the shot's row.
 
 =============================================== ==========================
 Item                                            Cycle
@@ -167,7 +193,9 @@ Coarse word *w* written, and tapped in the      n0 + 8w + 16
 last coarse shot
 Bank done                                       n0 + 777
 Zone load after the last coarse shot            n0 + 794 + ZONES
-Fine ready rises after the last fine shot       n0 + 775
+Fine ready rises after the last fine shot,      n0 + 775
+when no other buffer of the channel is
+presented
 =============================================== ==========================
 
 Sequencer
@@ -180,16 +208,27 @@ zero, one cycle ahead of the slot. All decisions are taken in that cycle and
 registered, so the shot descriptor and ``o_laser_fire`` appear together in
 the slot cycle when the dither delay is zero. The timer's reset value is 958
 rather than 960, which makes up for the two reset stages and puts the first
-slot 961 cycles after the pin rises.
+slot 961 cycles after the pin rises. While a shot is held for its row
+(below), the timer waits at zero, and the slot and the reload follow in the
+cycle after the hold.
 
 A slot carries the next shot when a line is running. Otherwise it starts a
 line when the enable and the line count allow it, no update is pending, no
-apply took place in the cycle before, and at least ``NUM_CH`` record credits
-are left. The apply condition exists because the LFSR is reloaded with the
-new seed one cycle after the apply, so a slot whose look-ahead cycle falls
-right after an apply passes empty. The shot index runs over ``KC + KF``
-shots, the phase flags are decoded from it, and the parity flips after the
-last shot of each line.
+apply took place in the cycle before, and the credits for a whole line of
+the active mode are left. The apply condition exists because the LFSR is
+reloaded with the new seed one cycle after the apply, so a slot whose
+look-ahead cycle falls right after an apply passes empty.
+
+The line state holds the next shot as a phase (coarse or fine), a repeat
+count and a row. In line mode the row stays 0 and the repeat count runs over
+``KC`` coarse and then ``KF`` fine shots. In flash mode the row steps from 0
+to ``ROWS - 1`` at every shot and the repeat count steps when the row wraps,
+so a phase has ``ROWS * KC`` or ``ROWS * KF`` shots. ``first`` and ``last``
+are decoded from the repeat count alone, which makes them mark each row's
+own first and last shot of the phase. With four rows and ``KC = 2``, for
+example, coarse shots 0 to 3 carry ``first`` and shots 4 to 7 carry
+``last``. The parity flips after the last fine shot of the line, and between
+lines the state rests at row 0 of the first coarse shot.
 
 The dither LFSR advances with each shot. Its low byte, or zero with dither
 off, is split into a cycle delay (``d >> 3``, up to 31) and the fire
@@ -198,16 +237,44 @@ phase and sub-phase wait in one set of registers while a counter runs down.
 One set is enough, because the minimum period of 960 cycles is far longer
 than the delay.
 
-The sequencer holds ``2 * NUM_CH`` record credits, the capacity of the
-record buffer. A line takes ``NUM_CH`` at its start, and clm_out gives one
-back whenever the last beat of a record leaves. A separate count of open
-lines (started, but not yet completely written into the record buffer)
-gates the apply, which therefore waits for all records of the started lines
-to be written but not for them to be sent. For a counted run, the line that
-reaches the count is marked at its start. The sequencer pulses
-``o_enable_clr`` in the cycle after that line's last fine shot fires, and
-clm_regs clears ``CTRL.EN`` at the end of that cycle. ``BUSY`` is high
-while a line runs or any credit is out, and ``DONE`` marks its falling edge.
+The row on ``o_row`` follows a target, which is the row of the next shot
+while a line runs and row 0 between lines. The row moves to the target only
+in a cycle in which every front end is idle and the sequencer holds no shot
+that the front ends have not yet taken, that is no shot waiting out its
+dither delay and none fired in this or the previous cycle. A gate therefore
+never sees the row change. A counter of the cycles since the last move
+saturates at 255, which is also its reset value. A slot carries a shot only
+if in the slot cycle ``o_row`` shows the shot's row and the counter has
+reached ``ROW_SETTLE``. Otherwise the shot is held and the slot waits, while
+a slot that carries no shot is never held. The row flop takes the port
+reset, like the laser, so ``o_row`` is 0 from the first reset cycle.
+
+In a run that stays in line mode the row never leaves 0, the counter stays
+saturated and no shot is held. In flash mode every shot moves the row, so each shot waits for
+the gates of the shot before it. At the minimum period of 960 cycles, for
+example, a shot with the dither value 255 (a delay of 31 cycles and
+sub-phase 7) on a pixel with ``T0 = 1023`` leaves its front end idle from
+929 cycles after its slot, ``o_row`` moves in the next cycle, and the next
+slot stays 960 cycles after the last one for a ``ROW_SETTLE`` of up to 30.
+A longer settle pushes that slot out to ``930 + ROW_SETTLE`` cycles.
+Assertions check that the row never moves in the cycle after a busy one,
+and that every shot fires on its own row after the settle.
+
+The sequencer holds two lines of record credits of the active mode,
+``2 * NUM_CH`` in line mode and ``2 * PIXELS`` in flash mode. A line takes
+``NUM_CH`` or ``PIXELS`` at its start, and clm_out gives one back whenever
+the last beat of a record leaves. A separate count of open lines (started,
+but not yet completely written into the record buffer) gates the apply,
+which therefore waits for all records of the started lines to be written
+but not for them to be sent. An apply that changes the mode, which clm_regs
+flags with ``o_mode_change``, also waits until every credit is back, that
+is until the record buffer is empty, and loads the pool of the new mode in
+its cycle. The empty buffer is what lets clm_out take the line length from
+the active mode. For a counted run, the line that reaches the count is
+marked at its start. The sequencer pulses ``o_enable_clr`` in the cycle
+after that line's last fine shot fires, and clm_regs clears ``CTRL.EN`` at
+the end of that cycle. ``BUSY`` is high while a line runs or any credit is
+out, and ``DONE`` marks its falling edge.
 
 Front end
 ---------
@@ -224,6 +291,15 @@ they are registered, so the coincidence detector and the singles counter
 only see passed hits. The blanking mask compares the gate cycle with the
 cycle part of ``BLANK`` and, in the cycle that contains the limit, the
 sub-phase with its low bits. Beats outside the gate are all zero.
+
+The front end receives the settings of every pixel of its channel and
+picks those of the shot's row when the shot arrives. The pixel's ``T0``
+gives the wait and the shift, and its mask is latched with the shot, so a
+gate keeps the mask of its own row. Line mode always picks row 0. ``o_idle``
+is high when no shot is waiting and no gate cycle is being cut. Beats still
+in the output registers do not count, because they no longer read the
+inputs, so the sequencer may change the row as soon as the last gate cycle
+has been cut.
 
 A gate closes at the latest 898 cycles after its shot (with a wait of 128
 cycles for ``T0 = 1023``), while two shots are at least 929 cycles apart (the
@@ -263,28 +339,36 @@ the rule (``make formal``), at four SPADs and ``WIN_MAX`` 8.
 Coarse histogram
 ----------------
 
-clm_chist keeps one 96-word by 64-bit bank per line parity, each word holding
-eight 8-bit bins. Every coarse shot streams through the bank of its parity as
-a read-modify-write of one word per eight gate cycles. The old word is read
-in the cycle of the word's fourth bin, the eight increments are collected as
-a mask while the bins pass, and the sum is written two cycles after the last
-bin, in the second cycle of the next word. The first coarse shot of a line
-skips the read and adds to zero, which clears the bank without an extra
-pass.
+clm_chist keeps one bank of 64-bit words per line parity, each word holding
+eight 8-bit bins, and a histogram takes 96 words. With more than one row a
+bank holds one region per row. Each region lies on a 128 by 64 macro of its
+own, and the bank address is ``{row, word}``, so the row picks the macro and
+words 96 to 127 of each macro stay unused. A line-mode line uses region 0.
+The one-row build keeps a single 96-word bank on one macro.
+
+Every coarse shot streams through its row's region of the bank of its
+parity as a read-modify-write of one word per eight gate cycles. The old
+word is read in the cycle of the word's fourth bin, the eight increments are
+collected as a mask while the bins pass, and the sum is written two cycles
+after the last bin, in the second cycle of the next word. A coarse shot with
+``first`` set skips the read and adds to zero, which clears its region
+without an extra pass. In flash mode that is each row's first coarse shot,
+so every region is cleared by its own row.
 
 The accumulator therefore needs two of each eight bank cycles and leaves
 six free. The bank port is shared in a fixed order: the accumulator, then
 the zone scan, then the histogram readout. The readout is granted only when
 neither of the other two wants that bank.
 
-The words written in the last coarse shot leave on the tap in the cycle of
-their write, so the tap carries the complete final histogram, one word per
-eight cycles. A bank becomes readable for the readout in the cycle after the
-tap of its last word, because the zone finder never reads it back. It stays
-readable until the first
-coarse shot of the next line with the same parity takes it back, and a bank
-taken back while still readable raises ``o_bank_lost`` for the readout to
-report.
+The words written in a last coarse shot leave on the tap in the cycle of
+their write, with the shot's row, so the tap carries the complete final
+histogram of each row, one word per eight cycles. A bank becomes readable
+for the readout in the cycle after the tap of its last word of the last row
+(of row 0 in line mode), because the zone finder never reads it back. It
+stays readable until the first coarse gate of the next line with the same
+parity takes it back, which is always a row 0 gate. The regions of a bank
+therefore open and close together. A bank taken back while still readable
+raises ``o_bank_lost`` for the readout to report.
 
 Zone finder
 -----------
@@ -340,26 +424,44 @@ of word 95. The picks are compared with the threshold, and an odd-even
 transposition sort over ``ZONES`` passes puts the valid zones first in range
 order. The zone set is loaded ``18 + ZONES`` cycles after that tap.
 
+In flash mode each row's last coarse shot gives a tap of its own, and the
+rows take the one decision path in turn. clm_peak takes the tap's row with
+word 95 and sends it out as ``o_zone_row`` with the load, so clm_fhist
+stores the set as that row's. The ambient goes out with every load as well.
+Tap word 0 restarts the path and would throw away a decision still in
+progress, so an assertion checks that each row's zone set is loaded no later
+than the next row's first tap word. The next row's tap comes a shot period
+later, far beyond the 30 cycles that a decision takes.
+
 Fine histogram
 --------------
 
-clm_fhist keeps two buffers, one per line parity, of ``ZONES`` times 96
-8-bit bins, and these are flops and not RAM. A cycle can bring one increment
-for each zone, and the lane reads two groups of four bins per cycle, which
-would need too many RAM ports.
+clm_fhist keeps ``max(ROWS, 2)`` buffers of ``ZONES`` times 96 8-bit bins,
+and these are flops and not RAM. A cycle can bring one increment for each
+zone, and the lane reads two groups of four bins per cycle, which would need
+too many RAM ports. In line mode buffers 0 and 1 take the lines by parity.
+In flash mode buffer *r* takes row *r* and counts with row *r*'s zone set,
+so the zone sets are kept per row as they arrive from clm_peak, and line
+mode uses row 0's.
 
 Counting takes two stages. The first computes each zone's offset from the
 accept's gate bin and checks the zone and guard ranges. The second decodes
-the bin and increments it. The first beat of the first fine shot writes its
-own increments instead of adding them, which clears the whole buffer in one
-cycle. Each zone also keeps a running sum of its guard bins ``32 - H`` to
-31.
+the bin and increments it. All buffers share this one path, with one adder
+per zone, because only one shot counts at a time. The first beat of a fine
+shot with ``first`` set writes its own increments instead of adding them,
+which clears its buffer in one cycle. Each zone of each buffer also keeps a
+running sum of its guard bins ``32 - H`` to 31.
 
-At the last beat of the last fine shot the buffer is handed to the lanes.
-``o_ready`` rises with the parity, the zone set and the guard sums captured
-in ``o_info``, and it stays up until the lane's done pulse. Meanwhile the
-next line counts into the other buffer. The read ports register four bins
-from each index of the ready buffer, and indices past bin 95 read zero.
+At the last beat of a fine shot with ``last`` set the buffer is complete.
+If no buffer of the channel is presented, ``o_ready`` rises with the mode,
+row, parity, zone set and guard sums captured in ``o_info``, and it stays up
+until the lane's done pulse. Otherwise the buffer joins a queue of completed
+buffers behind the presented one. After a done pulse ``o_ready`` stays low
+for one cycle and then presents the head of the queue, so buffers are
+always presented oldest first. Meanwhile the next row or line counts into
+another buffer. The read ports register four bins from each index of the
+presented buffer, and indices past bin 95 read zero. Assertions check that
+no buffer is cleared or completed again while it is presented or queued.
 
 Ranging lanes
 -------------
@@ -370,6 +472,15 @@ channels at once, and the lane picks the returned bins of the channel it is
 serving. Each lane serves its channels strictly in order. It waits for the
 next channel in turn to be ready rather than taking whichever is ready first,
 which keeps its results in channel order for clm_out.
+
+In flash mode the lanes range pixels. Every channel presents its rows
+oldest first and a lane's pointer goes round its channels, so a lane serves
+row 0 of its channels in order, then row 1, and so on. The row travels with
+the zone through both stages, and stage B adds the ``CH_CAL`` of that pixel.
+Stage A marks a channel as served when it starts it, and the mark blocks
+the channel only while it still shows the row and parity of the buffer that
+was started, so the channel's next buffer is never taken for the one just
+served.
 
 The lanes have no busy output. ``STATUS.BUSY`` already stays high until
 the last record of every started line has left the stream, so a second flag
@@ -425,11 +536,14 @@ flight between issue and result, which matches the queue depth.
 Record output
 -------------
 
-clm_out writes each lane result into a two-line buffer at the slot of
-``{parity, channel, echo}`` and reads the slots back in stream order. A
-per-slot written flag tells the read pointer when its next slot is ready.
-The pointer waits there, so records leave in channel order however the two
-lanes interleave.
+clm_out writes each lane result into a buffer of two flash lines at the
+slot of ``{parity, row, channel, echo}``, which is slot
+``(parity * PIXELS + row * NUM_CH + channel) * ZONES + echo``, and reads the
+slots back in stream order. A per-slot written flag tells the read pointer
+when its next slot is ready. The pointer waits there, so records leave in
+pixel order however the two lanes interleave. A line-mode line uses only the
+row 0 slots of its parity's half. The pointer walks a line's rows up to the
+last row of the active mode and then jumps to the base of the other parity.
 
 One might expect a single buffer. Both lanes can deliver in the same cycle,
 though, so the buffer is split into one bank per lane, and since a lane's
@@ -442,24 +556,46 @@ one beat per cycle, and its head drives ``o_tdata`` and ``o_tlast`` straight
 from flops. Beats per parity are counted as they are written, which gives the
 line-written pulse, and accepted beats give the credit and line-sent pulses.
 
+The line length and the last row, which place the line-written pulse and
+``o_tlast``, come from the active mode. The mode cannot change while the
+buffer holds a record, because the sequencer applies a mode change only
+with every credit back, and an assertion checks it.
+
 Histogram readout
 -----------------
 
 clm_dma copies the coarse histograms of one line to memory. An arm takes
-the base and mask and waits for the next last coarse shot, whose parity
-names the bank to copy. From then on each masked channel waits for a rising
-edge of its ``readable`` flag for that bank. We look for the edge rather than
-the level, because with one coarse shot a line the bank can still be
-readable from two lines back when the line is chosen.
+the base and mask and waits for the next last coarse shot of a line, which
+is the coarse shot with ``last`` set in line mode and the last coarse shot
+of row ``ROWS - 1`` in flash mode. That shot's parity names the bank to copy
+and its mode the layout, so a line is copied in the mode it was measured in
+whatever the mode at the arm. From then on each masked channel waits for a
+rising edge of its ``readable`` flag for that bank. We look for the edge
+rather than the level, because with one coarse shot a line the bank can
+still be readable from two lines back when the line is chosen. In flash
+mode the flag rises after the last row's tap, so all rows of a channel
+become ready together.
 
-Two read streams do the copying, so a pair of channels is read at once, one
-64-bit word a cycle from each channel's own bank port. A stream that
-finishes its channel takes the lowest masked channel not yet taken, in the
-same cycle as its last grant, so it runs on without a gap. The region base
-``DMA_BASE + 768 * c`` and the beat where the region meets a 4 KB boundary
-are worked out for the next channel over four cycles after every take, and a
-stream only takes a channel once they have settled. The read data returns
-two cycles after the grant and is registered after the ``NUM_CH``:1 select.
+The unit copies pixels. In line mode a pixel is a channel, with its region
+at ``DMA_BASE + 768 * c``. In flash mode each masked channel has ``ROWS``
+pixels, and pixel ``p = row * NUM_CH + c`` is read from its row's region of
+the bank (bank address ``{row, word}``) into the region at
+``DMA_BASE + 768 * p``. Every row of the mask is pending from the arm, and
+the rows above 0 are dropped when the captured line turns out to be a
+line-mode line.
+
+Two read streams do the copying, so two pixels are read at once, one 64-bit
+word a cycle from each channel's own bank port. A stream that finishes its
+pixel takes the lowest pending pixel, which is the lowest row first and the
+lowest channel within it, in the same cycle as its last grant, so it runs on
+without a gap. A bank has a single port, so a stream never takes a pixel on
+the channel that the other stream is still reading. With one masked channel
+in flash mode, for example, one stream reads the rows in turn and the other
+stays idle. The region base and the beat where the region meets a 4 KB
+boundary are worked out for the next pixel over four cycles after every
+take, and a stream only takes a pixel once they have settled. The read data
+returns two cycles after the grant and is registered after the ``NUM_CH``:1
+select.
 
 Each stream pairs its even and odd words into a 128-bit beat and cuts the
 beats into bursts as they pass. A burst ends after 16 beats, at the end of
@@ -483,9 +619,11 @@ registered read port, as in clm_out, which keeps W at one beat a cycle.
 =========== ===================================================================
 Block       Work
 =========== ===================================================================
-Capture     Arm, choice of the line and its parity, readable edges, lost banks
-Allocator   Lowest untaken channel, its region base and 4 KB split point
-Streams     Two channels at a time, one word a cycle each, credit per stream
+Capture     Arm, choice of the line, its parity and mode, readable edges, lost
+            banks
+Allocator   Lowest pending pixel, its region base and 4 KB split point
+Streams     Two pixels at a time on different channels, one word a cycle each,
+            credit per stream
 Cutter      Beats from word pairs, burst ends at 16 beats, region end and 4 KB
 Buffer      64 x 128 bits, one half per stream, one write and one read a cycle
 AW          Complete bursts in turn, at most 8 outstanding
@@ -495,19 +633,21 @@ B           Response per accepted burst, first error and its address
 
 With free banks and a ready memory, the two streams fill the buffer at 128
 bits a cycle and W drains it as fast. The memory side adds only the drain
-of the last bursts after the last read. With an odd channel count the last
-channel is read by one stream alone, at half the rate.
+of the last bursts after the last read. With an odd number of pixels the
+last pixel is read by one stream alone, at half the rate.
 
 A fault stops the capture, and the first one decides ``ERR`` and
 ``DMA_ADDR``. An error response, or a lost flag on a masked channel that
-has had its edge but not all its reads, stops the streams and any new AW in
-the same cycle. An AW already offered stays until it is accepted, every
-accepted burst still sends its W beats, and the capture ends once the last
-response is taken. Complete bursts not yet offered are dropped. The
-overrun address is added up in the cycle after the fault, so an overrun
-with nothing outstanding ends two cycles after the lost flag. Reads of the
-bank can still be granted in the cycle of the lost flag, but their data
-never reaches AW.
+has had its edge but not all its reads (of every row in flash mode), stops
+the streams and any new AW in the same cycle. An AW already offered stays
+until it is accepted, every accepted burst still sends its W beats, and the
+capture ends once the last response is taken. Complete bursts not yet
+offered are dropped. The overrun address is added up in the cycle after the
+fault, so an overrun with nothing outstanding ends two cycles after the lost
+flag. It is the region of the lowest lost channel, and in flash mode the
+region of that channel's first row whose reads were not all granted. Reads
+of the bank can still be granted in the cycle of the lost flag, but their
+data never reaches AW.
 
 The AW, W and B valid and ready flops take the port reset, like the stream
 flops of clm_out. Everything else, including the status, takes the internal
@@ -520,10 +660,12 @@ Statistics
 
 clm_stat serves all channels. It works in line counts, one set per channel
 and line parity, and the period counts only ever take whole lines. The gate
-beats of each channel add their singles and accept to the line count of the
-beat's parity, and the lane results set a valid-echo flag and count the
-saturated echoes of their channel and parity. Both inputs are registered
-once on the way in, because they come from all over the block.
+beats of each channel add their singles and accepts to the line count of the
+beat's parity, whatever their row. Each lane result marks its row as ranged
+in the line counts of its channel and parity, sets that row's valid-echo
+flag when its echo is valid and counts its echo when it is saturated. Both inputs
+are registered once on the way in, because they come from all over the
+block.
 
 A line ends with clm_out's line-written pulse. Lines end in order and
 alternate parity, so the unit keeps the parity of the next line to end in a
@@ -534,12 +676,14 @@ A line is dropped when ``STAT_PERIOD`` is 0, and when it is written in the
 cycle of a ``STAT_PERIOD`` write without completing the old period.
 
 The counted line is folded into the period counts in the next cycle, and
-its line counts are cleared in the same cycle. A 42-bit add of the singles
+its line counts are cleared in the same cycle. A 44-bit add of the singles
 would take most of the clock period at the slow corner, so singles and
 accepts are each kept as a low part as wide as the line count and a 16-bit
 high part. The fold adds the line count to the low part and registers the carry,
 and the carry goes into the high part in the following cycle. NORET and SAT
-are narrow enough to take their line in one add. In the cycle after the
+are narrow enough to take their line in one add. The line's NORET is the
+number of its rows that were ranged without a valid echo, which is 0 or 1
+in line mode and up to ``ROWS`` in flash mode. In the cycle after the
 fold, a line that completed the period copies every channel's counts, high
 part plus pending carry, to the snapshots, ``PERIODS`` counts up and the
 period counts start again from zero.
@@ -571,19 +715,23 @@ after, and a set wins over a clear from an ``ALARM_NORET`` or ``ALARM_SAT``
 write in the same cycle. Every such crossing gives an interrupt event, also
 when the bit is still set from an earlier one, so software that only
 cleared ``IRQ_STATUS`` hears of it. ``ST_AMBIENT`` is a plain register
-loaded with ``a8`` at each zone load.
+loaded with ``a8`` at each zone load, which in flash mode makes it the
+latest row's.
 
 The counts wrap, but none can reach its width within a legal line or
-period. A line of 510 shots holds at most 50,135,040 singles and 391,680
-accepts, which fit the 26-bit and 19-bit line counts, and the period
-widths are those of the interface specification. Each channel holds about
-360 flops: 96 in the line counts, 113 in the period counts, 111 in the
-snapshot, 24 for the ambient and the rest in input and alarm registers.
-Synthesis of the unit alone gives 11,547 registers at 32 channels and
-meets 384 MHz with 9 ps of estimated slack there and 102 ps at 16 channels
+period. A flash line of four rows with 510 shots per pixel holds at most
+200,540,160 singles and 1,566,720 accepts, which fit the 28-bit and 21-bit
+line counts (``26 + ROW_BITS`` and ``19 + ROW_BITS`` bits). The line's SAT
+count holds ``ROWS * ZONES`` echoes, and the period widths are those of
+the interface specification, ``ROW_BITS`` wider than a line-mode line would
+need. In the default build each channel holds about 400 flops: 122 in the
+line counts, 121 in the period counts, 119 in the snapshot, 24 for the
+ambient and the rest in input and alarm registers. Synthesis of the unit
+alone gives 12,895 registers at 32 channels and meets 384 MHz with 59 ps of
+estimated slack there and 38 ps at 16 channels
 (``make synth-run-clm_stat-ch32`` and ``make synth-run-clm_stat-default``).
-The tightest path runs from the fold flags, which fan out to every channel,
-through the line count select into the low add.
+At 32 channels the tightest path runs from the fold flags, which fan out to
+every channel, through the line count select into the low add.
 
 The unit relies on two properties of its inputs, and assertions check
 both. No gate beat or lane result of a line's parity arrives in the cycle
@@ -600,8 +748,23 @@ word that APB writes and reads, masked to its defined bits, and an active
 copy that the units see. The clamp of each field is combinational on the
 staging word. At an apply, the clamped value loads the active copy and is
 written back to staging, merged with any write in the same cycle.
-``LINE_COUNT``, the walk table and the channel settings have no illegal
-values and are copied unclamped.
+``LINE_COUNT``, ``FLASH``, the walk table and the pixel settings have no
+illegal values and are copied unclamped.
+
+``CH_MASK``, ``CH_T0`` and ``CH_CAL`` have a staging and an active copy for
+every pixel. The channel block at ``0x400 + 32c`` is a window onto row
+``PIX_ROW``, so a write goes to the staging copy of pixel (``PIX_ROW``,
+*c*) and a read returns it. ``PIX_ROW`` is a plain register that acts from
+the next access. Its field has two bits, and a value at or above ``ROWS``
+stores ``ROWS - 1``. One apply copies every pixel's staging to its active
+copy. ``CH_ALARM``, ``SINGLES`` and ``ACCEPTS`` stay per channel and ignore
+``PIX_ROW``.
+
+``FLASH`` holds ``MODE`` and ``ROW_SETTLE``. In the one-row build its
+defined bits leave out ``MODE``, so the bit reads 0 and the mode never
+changes. ``o_mode_change`` is high while the staged ``MODE`` differs from
+the active one, and the sequencer then holds the apply until the record
+buffer is empty.
 
 ``UPDATE`` sets a pending flag, which the sequencer turns into an apply when
 it is safe. ``CNT_CLR`` becomes a one-cycle pulse to the counters. Interrupt
@@ -611,38 +774,45 @@ cycle. ``o_irq`` is registered.
 Storage
 -------
 
-The two RAM wrappers keep flops up to 4096 bits and use a 128 by 64 macro
+The two RAM wrappers keep flops up to 4096 bits and use 128 by 64 macros
 above that, and elaboration stops with an error for a size that no macro
-fits. Both flop versions behave like the macros, including a read output that
-holds its value through a write. The macro models in ``rtl/macros`` serve
-simulation only, and the layout uses the macro views of the PDK.
+arrangement fits. A deeper memory is built from one macro per 128 words,
+only the addressed macro is enabled, and the read data follows the macro of
+the last read. Both flop versions behave like the macros, including a read
+output that holds its value through a write. The macro models in
+``rtl/macros`` serve simulation only, and the layout uses the macro views of
+the PDK.
 
-================ =============== ============================== =========================
+================ =============== ============================== ===============================
 Storage          Unit            Size                           Implementation
-================ =============== ============================== =========================
-Coarse banks     clm_chist       2 per channel, 96 x 64         SRAM macro in all builds
-Record buffer    clm_out         1 bank per lane, 2 lines of    Flops in all shipped
-                                 ``ceil(NUM_CH / 2) * ZONES``   build, register-file
-                                 beats, rounded up to a power   macro from 21 channels
-                                 of two                         with three zones
-Fine histograms  clm_fhist       2 x ZONES x 96 x 8 bits        Flops
+================ =============== ============================== ===============================
+Coarse banks     clm_chist       2 per channel, ``ROWS``        SRAM macro per region in all
+                                 regions of 96 x 64, each on    builds
+                                 128 words
+Record buffer    clm_out         1 bank per lane, 2 flash lines Flops in the 1-channel,
+                                 of ``ROWS * ceil(NUM_CH / 2)   4-channel, one-zone and one-row
+                                 * ZONES`` beats, rounded up to builds, register-file macros in
+                                 a power of two                 the others, two stacked at 32
+                                                                channels and with three zones
+Fine histograms  clm_fhist       ``max(ROWS, 2)`` x ZONES x 96  Flops
+                                 x 8 bits
 Zone buffer      clm_rng_stage_b 2 x 64 x 16 bits               Flops
 Peak ring        clm_peak        64 or 128 x 10 bits            Flops
-================ =============== ============================== =========================
+================ =============== ============================== ===============================
 
-The largest shipped record bank, in the 32-channel build, is 64 words of 64
-bits, which is 4096 bits and still within the flop limit. The logarithm table
-``clm_ln_table`` is a constant case table written by ``rtl/gen_ln_table.py``.
+The record banks hold 128 words in the default build and 256 at 32
+channels and with three zones. The logarithm table ``clm_ln_table`` is a
+constant case table written by ``rtl/gen_ln_table.py``.
 
 No array read can pass the end of its array in any build (``make elab``), so
 synthesis never has to pick a value for a missing entry. The record banks get
-a power of two words for this, which costs 16 unused words per bank in the
+a power of two words for this, which costs 64 unused words per bank in the
 three-zone build. Where a pointer wraps before the end of its array (the
 record queue, the slot flags of clm_out and the lane's summary queue), where
-an index has codes beyond its array (the lane's channel and zone selects in
-some builds) or where it may run past bin 95 (the fine-histogram read ports),
-the read goes through a copy of the array padded with constant zeros to the
-full range of the index, which holds no state.
+an index has codes beyond its array (the lane's channel, row and zone
+selects in some builds) or where it may run past bin 95 (the fine-histogram
+read ports), the read goes through a copy of the array padded with constant
+zeros to the full range of the index, which holds no state.
 
 Latency budgets
 ---------------
@@ -667,6 +837,12 @@ cycles from the last issue to its result through stages A and B, and 4
 cycles through clm_out. It comes to 68, 100, 548, 164 and 420 cycles for the
 1-channel, 4-channel, 32-channel, one-zone and three-zone builds.
 
+In flash mode both estimates hold for each row, counted from that row's
+gates. The rows' last fine shots are at least a shot period apart, which is longer
+than a row's ranging takes in any shipped build, so the last row never
+waits for the one before and the last record of a flash line follows the
+last row's fine gates by the same estimate.
+
 Limits
 ------
 
@@ -682,3 +858,7 @@ Limits
   either bound.
 * A slot whose look-ahead cycle falls right after an apply passes without a
   shot, as described under the sequencer.
+* In flash mode every shot waits for the gates of the shot before it and for
+  ``ROW_SETTLE``, so a short period with a large ``T0``, dither and settle
+  spaces the shots more than one period apart, as in the example under the
+  sequencer.
