@@ -311,21 +311,17 @@ module clm_dma
 
   assign o_rd_bank = parity_r;
 
-  // Rows of each channel read so far, in row order
-  logic [NUM_CH-1:0][ROW_W:0] rows_read_r;
-  logic [ ROW_W-1:0]          last_row;
+  logic [ROW_W-1:0] last_row;
 
   assign last_row = flash_r ? ROW_W'(ROWS - 1) : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || arm) begin
-      read_r      <= '0;
-      ready_r     <= '0;
-      rows_read_r <= '0;
+      read_r  <= '0;
+      ready_r <= '0;
     end else begin
       for (int s = 0; s < STREAMS; s++) begin
         if (last_gnt[s]) begin
-          rows_read_r[ch_r[s]] <= rows_read_r[ch_r[s]] + 1'b1;
           if (row_r[s] == last_row) read_r[ch_r[s]] <= 1'b1;
         end
       end
@@ -772,7 +768,7 @@ module clm_dma
     if (fault_now) begin
       fault_err_r  <= err_now ? resp_err : DMA_OVERRUN;
       fault_addr_r <= acc_addr_r[acc_b_head_r];
-      ovr_offset_r <= region_offset(ROW_W'(rows_read_r[lowest(lost_hit)]), lowest(lost_hit));
+      ovr_offset_r <= region_offset('0, lowest(lost_hit));
     end else if (ovr_pend_r) begin
       fault_addr_r <= ovr_addr;
     end

@@ -523,12 +523,10 @@ module tb_clm_dma;
       end
       if (lost_ch >= 0 && fault_cycle < 0) begin
         // An error response in this cycle wins, and is taken by the memory
-        // block. The address is the region of the channel's first row not
-        // read in full.
+        // block. The address is the channel's own region, row 0's in flash.
         fault_cycle = now;
-        fault_err = DMA_OVERRUN;
-        fault_addr =
-            32'(region_of(cap_cfg, (words_granted[lost_ch] / int'(CH_WORDS)) * NUM_CH + lost_ch));
+        fault_err   = DMA_OVERRUN;
+        fault_addr  = 32'(region_of(cap_cfg, lost_ch));
         if (cap_rows > 1) captures_flash_overrun++;
       end
       for (int c = 0; c < NUM_CH; c++) begin
@@ -1000,7 +998,8 @@ module tb_clm_dma;
       b_latency_max = 6;
 
       // One channel, so that both streams want its bank in turn, and it is
-      // starved in its second row. The overrun names that row's region.
+      // starved in its second row. The overrun still names the channel's
+      // row 0 region.
       c = random_cfg(1);
       c.mask = '0;
       c.mask[NUM_CH-1] = 1'b1;
@@ -1015,7 +1014,7 @@ module tb_clm_dma;
       wait_idle();
       starve = '0;
       starve_from = 0;
-      if (end_status.err != DMA_OVERRUN || end_status.addr != c.base + 32'(768 * (2 * NUM_CH - 1)))
+      if (end_status.err != DMA_OVERRUN || end_status.addr != c.base + 32'(768 * (NUM_CH - 1)))
         fail(
             $sformatf(
             "starved second row ended with ERR %s at 0x%08h", end_status.err.name(), end_status.addr
