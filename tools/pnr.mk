@@ -3,7 +3,7 @@
 #   make pnr            synthesis, layout and the pass criteria
 #   make netlist-test   top_line on the synthesized netlist in poppy
 #   make netlist-reset  the synthesized netlist from X through reset in poppy
-#   make eqcheck        the routed netlist against the RTL in eqcheck
+#   make equiv          the routed netlist against the RTL in eqcheck
 
 PNR_BUILD ?= ch4
 PNR_CORES ?= $(shell nproc)
@@ -36,7 +36,7 @@ pnr_sim_verdict = \
     echo "$(2): FAILED, see $(1)"; exit 1; \
   fi
 
-.PHONY: pnr pnr-synth pnr-layout pnr-check netlist-test netlist-reset eqcheck
+.PHONY: pnr pnr-synth pnr-layout pnr-check netlist-test netlist-reset equiv
 
 pnr: pnr-check
 
@@ -85,8 +85,8 @@ netlist-reset: pnr-synth
 	$(call pnr_sim_verdict,$(PNR_DIR)/netlist-reset/run.log,netlist-reset $(PNR_BUILD))
 
 # The routed netlist of the last make pnr, against the RTL of the same build
-eqcheck:
-	@test -s $(PNR_RESULTS)/6_final.v || { echo "eqcheck: no routed netlist, run make pnr first"; exit 1; }
+equiv:
+	@test -s $(PNR_RESULTS)/6_final.v || { echo "equiv: no routed netlist, run make pnr first"; exit 1; }
 	@EQ_TIMEOUT=$(PNR_EQ_TIMEOUT) EQ_THREADS=$(PNR_CORES) tools/eqcheck_run.sh \
 	  $(PNR_BUILD) $(PNR_RESULTS)/6_final.v $(PNR_SYNTH_DIR)/stages $(PNR_DIR)/eqcheck \
 	  $(SYNTH_LIBS)

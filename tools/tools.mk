@@ -4,8 +4,11 @@
 # Every run starts from a random state over the whole testbench, drawn
 # from the test seed. The compile step only parses and elaborates, so a
 # build error is caught once per testbench and build.
+# The simulator starts several threads by default, which cost more CPU
+# time than they save on these testbenches, and the test runner counts
+# one core a run. Each run is held to one simulation and one build thread.
 SIM_CMD := poppy sim
-SIM_OPTS := --timescale 1ns/1ps
+SIM_OPTS := --timescale 1ns/1ps --threads 1 --build-threads 1
 export CLM_SIM_sim_COMPILE := $(SIM_CMD) --lint-only $(SIM_OPTS) {files} --top {top} {dpi}
 export CLM_SIM_sim_RUN := $(SIM_CMD) $(SIM_OPTS) {files} --top {top} {dpi} \
   --seed {seed} --two-state=random:{seed} --two-state-module {top} \
