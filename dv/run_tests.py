@@ -2,9 +2,10 @@
 """Runs the tests of dv/tests.txt in every simulator and build asked for."""
 
 import argparse
-import concurrent.futures
+import heapq
 import os
 import re
+import select
 import shlex
 import shutil
 import signal
@@ -23,6 +24,10 @@ BUILDS = [
 # Any of these in a log fails the run, whatever the exit code
 FAIL_LINE = re.compile(r"TEST FAILED|%Error|^\W*error:|assertion failed",
                        re.IGNORECASE | re.MULTILINE)
+
+# Guesses of one core's seconds, used to start the longest work first
+COMPILE_GUESS = {"dv/top": 900, "": 150}
+RUN_GUESS = {"dv/top": 60, "": 2}
 
 
 def parse_list(path):
@@ -65,12 +70,139 @@ def is_known(known, test, build, sim):
         for t, b, s in known)
 
 
+def split_sims(tests, sims):
+    """Simulators of each test and build when the builds share the work.
+
+    The default build runs every test in every simulator. In another build
+    the tests of one testbench alternate between the two simulators, and the
+    starting simulator moves on with the build, so both simulators run tests
+    of every testbench in every build. A testbench with one test in a build
+    runs it in both.
+    """
+    chosen = {}
+    for index, build in enumerate(BUILDS):
+        by_dir = {}
+        for name, tb_dir, builds, _ in tests:
+            if build in builds:
+                by_dir.setdefault(tb_dir, []).append(name)
+        for names in by_dir.values():
+            for k, name in enumerate(names):
+                if build == "default" or len(names) == 1:
+                    chosen[(name, build)] = list(sims)
+                else:
+                    chosen[(name, build)] = [sims[(k + index) % len(sims)]]
+    return chosen
+
+
 def expand(template, **fields):
     return re.sub(r"\{(\w+)\}",
                   lambda m: str(fields.get(m.group(1), m.group(0))), template)
 
 
+class Cores:
+    """Cores that the runner may use at once.
+
+    At most --jobs cores are used. Under make -j the runner also takes a
+    token of make's job server for every core past the one that make gave
+    it, so parallel stages of make ci share the machine without
+    oversubscribing it.
+    """
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.used = 0
+        self.own_free = True
+        self.lock = threading.Lock()
+        self.read_fd = self.write_fd = None
+        flags = os.environ.get("MAKEFLAGS", "")
+        found = re.search(r"--jobserver-auth=(\S+)", flags)
+        if not found:
+            return
+        auth = found.group(1)
+        try:
+            if auth.startswith("fifo:"):
+                fd = os.open(auth[5:], os.O_RDWR | os.O_NONBLOCK)
+                self.read_fd = self.write_fd = fd
+            else:
+                read_fd, write_fd = (int(x) for x in auth.split(","))
+                os.fstat(read_fd)
+                os.fstat(write_fd)
+                self.read_fd, self.write_fd = read_fd, write_fd
+        except (OSError, ValueError):
+            self.read_fd = self.write_fd = None
+
+    def take(self, count, wait):
+        """Takes one core, and up to count - 1 more if they come free soon.
+
+        A build that asks for several cores starts with fewer rather than
+        hold some while it waits for the rest, because two runners that
+        each held part of what they asked for could wait on each other.
+        """
+        while True:
+            with self.lock:
+                if self.used < self.jobs:
+                    break
+            wait()
+        grant = {"own": False, "tokens": b"", "count": 0}
+        deadline = None
+        while grant["count"] < count:
+            with self.lock:
+                if self.used + grant["count"] >= self.jobs:
+                    break
+                if self.own_free:
+                    self.own_free = False
+                    grant["own"] = True
+                    grant["count"] += 1
+                    continue
+            if self.read_fd is None:
+                # no job server, so the cores are ours alone
+                grant["count"] += 1
+                continue
+            token = self._read_token()
+            if token:
+                grant["tokens"] += token
+                grant["count"] += 1
+            elif grant["count"] == 0:
+                wait()
+            else:
+                deadline = deadline or time.time() + 10
+                if time.time() > deadline:
+                    break
+        with self.lock:
+            self.used += grant["count"]
+        return grant
+
+    def _read_token(self):
+        try:
+            ready, _, _ = select.select([self.read_fd], [], [], 0.2)
+            if ready:
+                return os.read(self.read_fd, 1)
+        except (BlockingIOError, InterruptedError):
+            pass
+        return b""
+
+    def give(self, grant):
+        with self.lock:
+            self.used -= grant["count"]
+            if grant["own"]:
+                self.own_free = True
+        if grant["tokens"]:
+            os.write(self.write_fd, grant["tokens"])
+        grant["tokens"] = b""
+
+    def give_all(self, grants):
+        for grant in list(grants):
+            if grant["tokens"] and self.write_fd is not None:
+                try:
+                    os.write(self.write_fd, grant["tokens"])
+                except OSError:
+                    pass
+                grant["tokens"] = b""
+
+
 LIVE = set()
+GRANTS = []
+CORES = None
 
 
 def stop(signum, _frame):
@@ -79,7 +211,18 @@ def stop(signum, _frame):
             os.killpg(process.pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
+    if CORES:
+        CORES.give_all(GRANTS)
     os._exit(128 + signum)
+
+
+# A compile or run gets its cores from the runner, so a make that it starts
+# (Verilator's build) must not take make's flags or job server
+CHILD_ENV = {
+    k: v
+    for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS",
+                                                "MAKELEVEL")
+}
 
 
 def run(command, log, timeout):
@@ -91,6 +234,7 @@ def run(command, log, timeout):
                                    stdout=out,
                                    stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL,
+                                   env=CHILD_ENV,
                                    start_new_session=True)
         LIVE.add(process)
         start = time.time()
@@ -107,21 +251,6 @@ def run(command, log, timeout):
             LIVE.discard(process)
 
 
-def compile_group(group, templates, out_dir, timeout):
-    tb_dir, build, sim = group
-    obj = out_dir / sim / build / Path(tb_dir).name / "obj"
-    obj.mkdir(parents=True, exist_ok=True)
-    log = obj / "compile.log"
-    log.write_text("")
-    fields = group_fields(tb_dir, build, obj)
-    code = run(expand(templates[sim][0], **fields), log, timeout)
-    if code is None:
-        return "compile time-out", log
-    if code != 0:
-        return f"compile exit {code}", log
-    return None, log
-
-
 def group_fields(tb_dir, build, obj):
     files = f"-f rtl/build_{build}.f -f {tb_dir}/files.f"
     dpi = f"{tb_dir}/dpi.c" if Path(tb_dir, "dpi.c").exists() else ""
@@ -135,6 +264,22 @@ def group_fields(tb_dir, build, obj):
     }
 
 
+def compile_group(group, template, out_dir, timeout, cores):
+    tb_dir, build, sim = group
+    obj = out_dir / sim / build / Path(tb_dir).name / "obj"
+    obj.mkdir(parents=True, exist_ok=True)
+    log = obj / "compile.log"
+    log.write_text("")
+    fields = group_fields(tb_dir, build, obj)
+    fields["build_jobs"] = cores
+    code = run(expand(template, **fields), log, timeout)
+    if code is None:
+        return "compile time-out", log
+    if code != 0:
+        return f"compile exit {code}", log
+    return None, log
+
+
 def clear_build(obj):
     """Drops a testbench build once its runs are over, keeping its log."""
     for entry in obj.iterdir():
@@ -146,9 +291,10 @@ def clear_build(obj):
             entry.unlink(missing_ok=True)
 
 
-def run_test(item, templates, out_dir, timeout, base_seed):
-    name, tb_dir, build, sim, plusargs = item
-    work = out_dir / sim / build / Path(tb_dir).name / name
+def run_test(item, template, out_dir, timeout):
+    name, tb_dir, build, sim, plusargs, base_seed, several = item
+    group_dir = out_dir / sim / build / Path(tb_dir).name
+    work = group_dir / (f"{name}.seed{base_seed}" if several else name)
     work.mkdir(parents=True, exist_ok=True)
     log = work / "run.log"
     log.write_text("")
@@ -162,11 +308,11 @@ def run_test(item, templates, out_dir, timeout, base_seed):
             return "gen.py failed", seed, log
     args = [f"+dir={work.resolve()}", f"+seed={seed}", f"+test={name}"]
     args += plusargs
-    fields = group_fields(tb_dir, build, work.parent / "obj")
+    fields = group_fields(tb_dir, build, group_dir / "obj")
     fields.update(seed=seed,
                   work=str(work.resolve()),
                   plusargs=" ".join(shlex.quote(a) for a in args))
-    code = run(expand(templates[sim][1], **fields), log, timeout)
+    code = run(expand(template, **fields), log, timeout)
     if code is None:
         return "time-out", seed, log
     text = log.read_text(errors="replace")
@@ -181,7 +327,130 @@ def run_test(item, templates, out_dir, timeout, base_seed):
     return None, seed, log
 
 
+def guess(table, tb_dir):
+    return table.get(tb_dir, table[""])
+
+
+class Scheduler:
+    """Starts compiles and runs as cores come free, longest work first.
+
+    A run waits for the build of its testbench. A compile whose command
+    names {build_jobs} gets up to --build-cores cores, any other compile
+    and every run one core.
+    """
+
+    def __init__(self, opts, templates, items, cores):
+        self.opts = opts
+        self.templates = templates
+        self.cores = cores
+        self.out_dir = Path(opts.out)
+        self.cond = threading.Condition()
+        self.ready = []
+        self.order = 0
+        self.active = 0
+        self.results = {}
+        self.groups = {}
+        for item in items:
+            self.groups.setdefault((item[1], item[2], item[3]), []).append(item)
+
+    def push(self, priority, task):
+        with self.cond:
+            self.order += 1
+            heapq.heappush(self.ready, (-priority, self.order, task))
+            self.cond.notify_all()
+
+    def wait(self):
+        with self.cond:
+            self.cond.wait(0.2)
+
+    def finish(self, item, result):
+        with self.cond:
+            self.results[item] = result
+            self.cond.notify_all()
+
+    def start(self):
+        for group, runs in self.groups.items():
+            longest = max(guess(RUN_GUESS, group[0]) for _ in runs)
+            compile_guess = guess(COMPILE_GUESS, group[0])
+            if "{build_jobs}" not in self.templates[group[2]][0]:
+                compile_guess = 1
+            self.push(compile_guess + longest, ("compile", group))
+        threading.Thread(target=self.loop, daemon=True).start()
+
+    def loop(self):
+        while True:
+            with self.cond:
+                while not self.ready:
+                    if len(self.results) == sum(
+                            len(r) for r in self.groups.values()):
+                        return
+                    self.cond.wait(0.5)
+                _, _, task = heapq.heappop(self.ready)
+            kind, what = task
+            count = 1
+            if kind == "compile" and \
+                    "{build_jobs}" in self.templates[what[2]][0]:
+                count = self.opts.build_cores
+            grant = self.cores.take(count, self.wait)
+            GRANTS.append(grant)
+            with self.cond:
+                self.active += 1
+            threading.Thread(target=self.work,
+                             args=(kind, what, grant),
+                             daemon=True).start()
+
+    def work(self, kind, what, grant):
+        try:
+            if kind == "compile":
+                self.compile(what, grant["count"])
+            else:
+                item, left = what
+                result = run_test(item, self.templates[item[3]][1],
+                                  self.out_dir, self.opts.timeout)
+                self.finish(item, result)
+                with self.cond:
+                    left[0] -= 1
+                    last = left[0] == 0
+                if last and not self.opts.keep:
+                    clear_build(left[1])
+        finally:
+            self.cores.give(grant)
+            GRANTS.remove(grant)
+            with self.cond:
+                self.active -= 1
+                self.cond.notify_all()
+
+    def compile(self, group, count):
+        error, log = compile_group(group, self.templates[group[2]][0],
+                                   self.out_dir, self.opts.timeout, count)
+        runs = self.groups[group]
+        if error is not None:
+            for item in runs:
+                self.finish(item, (error, "-", log))
+            if not self.opts.keep:
+                clear_build(log.parent)
+            return
+        # A build takes up to 250 MB, and all of them at once do not fit
+        # on a small disk
+        left = [len(runs), log.parent]
+        for item in runs:
+            self.push(guess(RUN_GUESS, group[0]), ("run", (item, left)))
+
+    def drain(self):
+        """Waits until every job has handed its cores back."""
+        with self.cond:
+            while self.active:
+                self.cond.wait(1)
+
+    def result(self, item):
+        with self.cond:
+            while item not in self.results:
+                self.cond.wait(1)
+            return self.results[item]
+
+
 def main():
+    global CORES
     signal.signal(signal.SIGTERM, stop)
     signal.signal(signal.SIGINT, stop)
     parser = argparse.ArgumentParser()
@@ -193,12 +462,25 @@ def main():
     parser.add_argument("--dirs", default="", help="testbench folders")
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--build-cores",
+                        type=int,
+                        default=4,
+                        help="cores of one multi-core compile")
     parser.add_argument("--seed", type=int, default=0)
+    parser.add_argument("--seeds",
+                        default="",
+                        help="several values of --seed in one call")
+    parser.add_argument("--split",
+                        action="store_true",
+                        help="share the tests of each build other than "
+                        "default between two simulators")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--keep",
                         action="store_true",
                         help="keep each testbench build after its runs")
     opts = parser.parse_args()
+    opts.jobs = max(1, opts.jobs)
+    opts.build_cores = max(1, min(opts.build_cores, opts.jobs))
 
     sims = (opts.sims or os.environ.get("CLM_SIMS", "")).split()
     templates = {}
@@ -211,12 +493,23 @@ def main():
         templates[sim] = (compile_cmd, run_cmd)
     if not sims:
         sys.exit("no simulator given")
+    if opts.split and len(sims) != 2:
+        sys.exit("--split needs exactly two simulators")
+    seeds = [int(s) for s in opts.seeds.replace(",", " ").split()]
+    seeds = seeds or [opts.seed]
 
+    # One core a run, so the reference model's numeric library must not
+    # start a thread for every core of the machine
+    for name in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+        CHILD_ENV[name] = "1"
+
+    tests = read_tests(opts.list)
+    chosen = split_sims(tests, sims) if opts.split else {}
     want_tests = set(opts.tests.replace(",", " ").split())
     want_builds = set(opts.builds.replace(",", " ").split())
     want_dirs = {d.rstrip("/") for d in opts.dirs.replace(",", " ").split()}
     items = []
-    for name, tb_dir, builds, plusargs in read_tests(opts.list):
+    for name, tb_dir, builds, plusargs in tests:
         if want_tests and name not in want_tests:
             continue
         if want_dirs and tb_dir not in want_dirs:
@@ -224,77 +517,43 @@ def main():
         for build in builds:
             if want_builds and build not in want_builds:
                 continue
-            for sim in sims:
-                items.append((name, tb_dir, build, sim, tuple(plusargs)))
+            for sim in chosen.get((name, build), sims):
+                for seed in seeds:
+                    items.append((name, tb_dir, build, sim, tuple(plusargs),
+                                  seed, len(seeds) > 1))
     if not items:
         print("no test selected")
         print("0 passed, 0 failed")
         return 1
 
     known = read_known(opts.known)
-    out_dir = Path(opts.out)
     start = time.time()
-    # Quick builds first, so their runs can start
-    groups = sorted({(i[1], i[2], i[3]) for i in items},
-                    key=lambda g: (g[2] == "verilator", g[2], g[0], g[1]))
-    # Builds use two cores each, so half as many run at once. Runs have
-    # their own pool and start as soon as their testbench is built.
-    builders = concurrent.futures.ThreadPoolExecutor(max(1, opts.jobs // 2))
-    with builders, concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
+    CORES = Cores(opts.jobs)
+    scheduler = Scheduler(opts, templates, items, CORES)
+    scheduler.start()
+    passed = failed = expected = 0
+    for item in items:
+        name, _, build, sim, _, base_seed, several = item
+        error, seed, log = scheduler.result(item)
+        xfail = is_known(known, name, build, sim)
+        if error is None and not xfail:
+            status, passed = "PASS", passed + 1
+        elif error is None:
+            status, failed = "XPASS", failed + 1
+            error = "listed as a known failure"
+        elif xfail:
+            status, expected = "XFAIL", expected + 1
+        else:
+            status, failed = "FAIL", failed + 1
+        line = f"{status:5} {name} {build} {sim} seed={seed}"
+        if several:
+            line += f" SEED={base_seed}"
+        if status != "PASS":
+            line += f" ({error}; {log})"
+        print(line, flush=True)
+    scheduler.drain()
 
-        def build_and_submit(group):
-            error, log = compile_group(group, templates, out_dir, opts.timeout)
-            runs = {}
-            if error is None:
-                for item in items:
-                    if (item[1], item[2], item[3]) == group:
-                        runs[item] = pool.submit(run_test, item, templates,
-                                                 out_dir, opts.timeout,
-                                                 opts.seed)
-            if not opts.keep:
-                # A build takes up to 250 MB, and all of them at once do
-                # not fit on a small disk
-                left = [len(runs)]
-                lock = threading.Lock()
-
-                def done(_future):
-                    with lock:
-                        left[0] -= 1
-                        last = left[0] == 0
-                    if last:
-                        clear_build(log.parent)
-
-                if runs:
-                    for future in runs.values():
-                        future.add_done_callback(done)
-                else:
-                    clear_build(log.parent)
-            return error, log, runs
-
-        built = {g: builders.submit(build_and_submit, g) for g in groups}
-        passed = failed = expected = 0
-        for item in items:
-            name, tb_dir, build, sim, _ = item
-            error, log, runs = built[(tb_dir, build, sim)].result()
-            seed = "-"
-            if error is None:
-                error, seed, log = runs[item].result()
-            xfail = is_known(known, name, build, sim)
-            if error is None and not xfail:
-                status, passed = "PASS", passed + 1
-            elif error is None:
-                status, failed = "XPASS", failed + 1
-                error = "listed as a known failure"
-            elif xfail:
-                status, expected = "XFAIL", expected + 1
-            else:
-                status, failed = "FAIL", failed + 1
-            line = f"{status:5} {name} {build} {sim} seed={seed}"
-            if status != "PASS":
-                line += f" ({error}; {log})"
-            print(line, flush=True)
-
-    print(f"{expected} known failures")
+    print(f"{len(items)} runs, {expected} known failures")
     print(f"run time {time.time() - start:.0f} s")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

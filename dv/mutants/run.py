@@ -7,10 +7,14 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import Cores  # noqa: E402
+
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 COPY = ["rtl", "dv", "include", "tools", "Makefile"]
@@ -323,9 +327,21 @@ def main():
         print(f"run time {time.time() - start:.0f} s")
         return status
     results = []
+    cores = Cores(opts.jobs)
+    lock = threading.Lock()
+
+    # Each row runs one job at a time, on a core of make's job server when
+    # there is one
+    def run_on_core(row):
+        with lock:
+            grant = cores.take(1, lambda: time.sleep(0.2))
+        try:
+            return run_row(row, opts.timeout, opts.baseline)
+        finally:
+            cores.give(grant)
+
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        futures = [pool.submit(run_row, r, opts.timeout, opts.baseline)
-                   for r in rows]
+        futures = [pool.submit(run_on_core, r) for r in rows]
         for future in concurrent.futures.as_completed(futures):
             row, status, detail, seconds = future.result()
             if opts.baseline and status == "survived":
