@@ -239,8 +239,9 @@ def run(command, log, timeout):
         LIVE.add(process)
         start = time.time()
         try:
-            code = process.wait(timeout=timeout)
-            out.write(f"\nexit {code} after {time.time() - start:.1f} s\n")
+            code, cpu = wait_child(process, start + timeout)
+            out.write(f"\nexit {code} after {time.time() - start:.1f} s, "
+                      f"CPU {cpu:.1f} s\n")
             return code
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
@@ -249,6 +250,20 @@ def run(command, log, timeout):
             return None
         finally:
             LIVE.discard(process)
+
+
+def wait_child(process, deadline):
+    """Exit code and CPU time of a child and everything it waited for."""
+    delay = 0.02
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.time() > deadline:
+            raise subprocess.TimeoutExpired(process.args, 0)
+        time.sleep(delay)
+        delay = min(2 * delay, 0.5)
 
 
 def group_fields(tb_dir, build, obj):
