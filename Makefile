@@ -15,7 +15,9 @@ SEED ?= 0
 TIMEOUT ?= 3600
 FORMAL_TIMEOUT ?= 600
 JOBS ?= $(shell nproc)
+BUILD_CORES ?= 4
 COVER_MIN ?= 90
+REGRESS_SEEDS ?= 0 1 2
 OUT := build
 
 # Synthesis targets
@@ -32,42 +34,74 @@ FORMAL_TARGETS := $(patsubst $(FORMAL_ROOT)/%.sby,formal-%,$(SBY_FILES))
 LINT_WAIVERS := rtl/clm_lint.vlt
 
 # Verilator, for the test runner
-# A DPI source is compiled as C first, because Verilator would take it as C++
+# A DPI source is compiled as C first, because Verilator would take it as C++.
+# The generated C++ is built in many units, on as many cores as the runner
+# gives the build ({build_jobs}). It is compiled at -O0, which takes about a
+# third of the compiler time of -Os, while the runs are short. ccache, where
+# it is installed, keeps Verilator's own library from being compiled again
+# for every testbench and build.
 VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
+VLT_OPT ?= -O0
+VLT_GROUPS ?= 16
+VLT_CACHE := $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR ?= $(abspath $(OUT))/ccache
 VLT_DPI := { test -z '{dpi}' || cc -c -O2 -fPIC -I$(VLT_ROOT)/include/vltstd \
   -o {dpi_obj} {dpi}; }
-VLT_COMPILE := $(VLT_DPI) && verilator --binary --assert --timing -Wno-fatal \
+vlt_compile = $(VLT_DPI) && verilator --binary --assert --timing -Wno-fatal \
   -Werror-USERERROR -Werror-USERFATAL \
-  --x-assign unique --x-initial unique --timescale 1ns/1ps --build-jobs 2 \
+  --x-assign unique --x-initial unique --timescale 1ns/1ps \
+  --build-jobs {build_jobs} --output-groups $(VLT_GROUPS) \
+  -MAKEFLAGS 'OPT_FAST=$(1) OPT_SLOW=-O0 $(if $(VLT_CACHE),OBJCACHE=$(VLT_CACHE))' \
   {files} {dpi_obj} --top-module {top} -Mdir {obj} -o sim
-export CLM_SIM_verilator_COMPILE := $(VLT_COMPILE)
+export CLM_SIM_verilator_COMPILE := $(call vlt_compile,$(VLT_OPT))
 export CLM_SIM_verilator_RUN := {obj}/sim +verilator+rand+reset+2 \
   +verilator+seed+{seed} {plusargs}
-export CLM_SIM_coverage_COMPILE := $(VLT_COMPILE) --coverage-line --coverage-user
+export CLM_SIM_coverage_COMPILE := $(call vlt_compile,$(VLT_OPT)) \
+  --coverage-line --coverage-user
 export CLM_SIM_coverage_RUN := {obj}/sim +verilator+rand+reset+2 \
   +verilator+seed+{seed} +verilator+coverage+file+{work}/coverage.dat \
   {plusargs}
 
-RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --seed $(SEED) \
-  --timeout $(TIMEOUT) \
+RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --build-cores $(BUILD_CORES) \
+  --seed $(SEED) --timeout $(TIMEOUT) \
   --list $(TEST_LIST) --known $(KNOWN_LIST) \
   $(if $(TESTS),--tests '$(TESTS)') $(if $(BUILDS),--builds '$(BUILDS)') \
   $(if $(KEEP),--keep)
 
-.PHONY: all ci lint elab test model-test formal mutants coverage clean
-.PHONY: lint-files lint-format lint-refused $(FORMAL_TARGETS)
+.PHONY: all ci ci-stages ci-test lint elab test regress model-test formal
+.PHONY: mutants coverage clean lint-files lint-format lint-refused
+.PHONY: $(FORMAL_TARGETS)
 
 all: lint elab
 
+# Stages of CI, run side by side. The test runner and the planted-fault
+# runner take tokens of make's job server for their parallel jobs, so the
+# stages share the cores that make -j gives, and the long builds and runs
+# start first.
+CI_STAGES := ci-test coverage mutants formal lint elab model-test
+
 # The test summary is printed last, because CI reads its closing line
 ci:
+	@rm -f $(OUT)/ci/test.log
 	@status=0; \
-	$(MAKE) -k lint elab formal || status=1; \
-	$(MAKE) mutants || status=1; \
-	$(MAKE) coverage || status=1; \
-	$(MAKE) model-test || status=1; \
-	$(MAKE) test || status=1; \
+	$(MAKE) -k --output-sync=target ci-stages || status=1; \
+	if [ -f $(OUT)/ci/test.log ]; then \
+	  cat $(OUT)/ci/test.log; \
+	else \
+	  echo "test: no result"; echo "0 passed, 1 failed"; status=1; \
+	fi; \
 	exit $$status
+
+ci-stages: $(CI_STAGES)
+
+# Outside the default build, the tests of each testbench alternate between
+# the two simulators (see dv/run_tests.py, --split)
+ci-test:
+	@mkdir -p $(OUT)/ci
+	@$(RUN_TESTS) --sims '$(SIMS)' $(if $(filter 2,$(words $(SIMS))),--split) \
+	  --out $(OUT)/test > $(OUT)/ci/test.log 2>&1 \
+	  && echo "ci-test: $$(tail -1 $(OUT)/ci/test.log)" \
+	  || { echo "ci-test: $$(tail -1 $(OUT)/ci/test.log), listed at the end"; exit 1; }
 
 # Lint
 lint: lint-files lint-format lint-refused $(addprefix lint-verilator-,$(BUILDS)) \
@@ -132,6 +166,11 @@ elab-%: rtl/build_%.f
 test:
 	@$(RUN_TESTS) --sims '$(SIMS)' --out $(OUT)/test
 
+# Every test in every build and simulator at each seed of REGRESS_SEEDS,
+# outside CI. The testbench builds are shared by the seeds.
+regress:
+	@$(RUN_TESTS) --sims '$(SIMS)' --seeds '$(REGRESS_SEEDS)' --out $(OUT)/regress
+
 # Self-checks of the reference models against cases worked out by hand
 model-test:
 	@python3 dv/model/test_model.py
@@ -153,7 +192,8 @@ $(FORMAL_TARGETS): formal-%: $(FORMAL_ROOT)/%.sby
 
 # Planted faults, each in a copy of the tree, against the tests named in its row
 mutants:
-	@python3 dv/mutants/run.py --jobs 4 $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)')
+	@python3 dv/mutants/run.py --jobs $(if $(filter 1 2 3,$(JOBS)),$(JOBS),4) \
+	  $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)')
 
 # Line and branch coverage of the top-level tests, default build, and the
 # cover points of dv/cover. Only the line and branch floor fails the target,
@@ -161,7 +201,8 @@ mutants:
 coverage:
 	@rm -rf $(OUT)/coverage
 	@status=0; \
-	python3 dv/run_tests.py --jobs $(JOBS) --seed $(SEED) --timeout $(TIMEOUT) \
+	python3 dv/run_tests.py --jobs $(JOBS) --build-cores $(BUILD_CORES) \
+	  --seed $(SEED) --timeout $(TIMEOUT) \
 	  --list $(TEST_LIST) --known $(KNOWN_LIST) --dirs '$(COVER_DIRS)' \
 	  $(if $(TESTS),--tests '$(TESTS)') \
 	  --builds default --sims coverage --out $(OUT)/coverage \
