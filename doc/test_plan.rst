@@ -14,8 +14,13 @@ against a one-position-per-step model by k-induction.
 
 Every test runs from a random initial state with assertions on, in the
 simulator and in Verilator, and stops on a cycle watchdog. ``make test`` runs
-the list in ``dv/tests.txt``, and each figure below is printed by the test as
-a ``MEASURE`` line.
+the list in ``dv/tests.txt`` in every build and both simulators, and each
+figure below is printed by the test as a ``MEASURE`` line. ``make ci`` runs
+every test of the list in every build too, but outside the default build the
+tests of each testbench alternate between the two simulators, so each
+simulator still runs some tests of every testbench in every build. A
+testbench with a single test runs it in both. ``make regress`` runs the whole
+list in every build and both simulators at three seeds.
 
 Unit tests
 ----------
@@ -189,7 +194,7 @@ registers, in the order they happened, and gives the period counts, the
 snapshots, ``PERIODS``, the alarm bits and the ``STAT`` events after each.
 It also gives the ambient of every zone decision from the coarse histogram.
 Both models are checked against cases worked out by hand in
-``make model-test``, which ``make ci`` runs before the tests.
+``make model-test``, which ``make ci`` runs beside the tests.
 
 The ports do not show the cycle in which a line is written into the output
 FIFO, so the testbench reads the statistics registers only between lines: from

@@ -98,11 +98,12 @@ make -j$(nproc) ci
 |--------------------|---------------------------------------------------------------------------------------|
 | `make lint`        | file list check, Verible format check, refusal of an unsupported build, Verilator `-Wall` and slang on every build |
 | `make elab`        | synthesis lint of every build, refusing latches, loops and undriven or multiply driven nets |
-| `make test`        | every test of `dv/tests.txt`, in the simulator and in Verilator                      |
+| `make test`        | every test of `dv/tests.txt` in every build, in the simulator and in Verilator        |
+| `make regress`     | `make test` at the three seeds of `REGRESS_SEEDS` (0, 1 and 2), outside CI            |
 | `make model-test`  | the reference models' self-checks against cases worked out by hand (`dv/model/test_model.py`) |
 | `make formal`      | every proof `dv/formal/*/*.sby`                                                       |
 | `make mutants`     | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the tree           |
-| `make ci`          | lint, elab, formal, mutants, coverage and model-test, then test                       |
+| `make ci`          | lint, elab, formal, mutants, coverage, model-test and the tests, side by side         |
 | `make coverage`    | line and branch coverage of the top-level tests in the default build, at least 90 %, and the test plan's cover points, hit and missed |
 | `make synth`       | synthesis and timing of `clm_top` at `SYNTH_BUILD` (default `ch4`)                    |
 | `make synth-full`  | synthesis and timing of `clm_top` in the default build                                |
@@ -110,7 +111,7 @@ make -j$(nproc) ci
 | `make pnr`         | synthesis and layout of `clm_top` at `PNR_BUILD` (default `ch4`), then the pass criteria |
 | `make netlist-test` | `top_line` on the synthesized netlist at `PNR_BUILD`                                 |
 | `make netlist-reset` | the synthesized netlist from an unknown state through reset                         |
-| `make eqcheck`     | the routed netlist of the last `make pnr` against its RTL                             |
+| `make equiv`       | the routed netlist of the last `make pnr` against its RTL                             |
 
 A subset runs with `TESTS`, `BUILDS` and `SIMS`, for example
 `make test TESTS=top_line BUILDS=ch1 SIMS=verilator`. The simulators are
@@ -118,6 +119,25 @@ named `sim` (the team's simulator) and `verilator`. Logs are written under
 `build/test/`. Each testbench build is deleted once its runs are over, with
 its compile log kept, because the builds of a whole run would need more than
 10 GB. `KEEP=1` keeps them.
+
+The runner `dv/run_tests.py` keeps `JOBS` cores busy (all of them by
+default). Each run takes one core, and so does a build in the simulator,
+while a Verilator build takes `BUILD_CORES` (4) and compiles its generated
+C++ in parallel units at `-O0`. The longest work starts first, which is the
+Verilator build of the top-level testbench, and the runs of a testbench start
+as soon as its build is done. Under `make -j` the runner also takes a token
+of make's job server for each core past its first, so that parallel targets
+never use more cores than make was given.
+
+`make ci` runs all of its stages side by side under `make -j$(nproc)`, and
+prints the test results last, so its closing line is the test summary. Any
+stage that fails fails `make ci`. In CI the default build runs every test in
+both simulators. In each other build the tests of one testbench alternate
+between the simulators in the order of `dv/tests.txt`, and the simulator
+that takes the first test moves on by one from build to build, so each
+simulator runs tests of every testbench in every build. A testbench with one
+test in a build runs it in both simulators. `make test` and `make regress`
+run every test in both simulators in every build.
 
 Each test runs with one seed per build, which the runner derives from the
 test name and the build and prints on the test's result line (`seed=...`).
@@ -213,16 +233,17 @@ seed per test.
 | Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +9 ps estimated, +198 ps ideal clock, 52k cells | `make synth-run-clm_stat-ch32` |
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.3 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
 | Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 275,649 nets routed, no router DRC violation, setup +556.2 ps (WC) and +1,050.5 ps (BC), hold +40.5 ps (WC) and +7.5 ps (BC), each of the 878 ports with a minimum and a maximum delay | `make pnr` |
-| Routed netlist against the RTL, ch4 | proof | proved equivalent, with the 10 macros compared at their pins and an x of the RTL taken as any value | `make eqcheck` |
+| Routed netlist against the RTL, ch4 | proof | proved equivalent, with the 10 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 record beats of two lines checked against the model, from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
-`make ci` makes 1,082 test runs (61 tests, all but one in every build, in
-both simulators), the coverage run, the reference models' own checks,
-thirteen proofs and 40 planted faults. A whole `.ci/run` on a clean clone
-took 67 minutes (4,042 s) on eight cores with no other job, 43 minutes of
-it in the test runs. In that run 1,081 runs passed and `top_stat_random`
-failed in ch1 in the simulator, which is now listed as a known failure.
+`make ci` makes 682 test runs (61 tests, all but one in every build, every
+test in both simulators in the default build and in one or both elsewhere),
+the coverage runs, the reference models' own checks, thirteen proofs and 40
+planted faults. `make test` and each seed of `make regress` make 1,082 test
+runs. In the last whole CI run before the tests were shared between the
+simulators, `top_stat_random` failed in ch1 in the simulator, which is now
+listed as a known failure.
 
 ## Known issues
 
@@ -374,5 +395,9 @@ failed in ch1 in the simulator, which is now listed as a known failure.
   check of the design in that run passed. The scene draw should place one
   unsaturated return on purpose. The run is listed in
   `dv/known_failures.txt`, so CI expects it to fail.
-- Every test runs at one seed per build and simulator in `make test`. Other
-  seeds are run by hand with `SEED`, and `make ci` runs none of them.
+- Every test runs at one seed per build and simulator in `make test`, and
+  outside the default build `make ci` runs many tests in one simulator
+  only. `make regress` runs every test in every build and both simulators
+  at seeds 0, 1 and 2, outside CI, with the same list of known failures.
+  That list names runs at seed 0, so a listed run that passes at another
+  seed is reported as XPASS and fails `make regress`.
