@@ -35,14 +35,13 @@ LINT_WAIVERS := rtl/clm_lint.vlt
 
 # Verilator, for the test runner
 # A DPI source is compiled as C first, because Verilator would take it as C++.
-# The generated C++ is built in many units, on as many cores as the runner
-# gives the build ({build_jobs}). It is compiled at -O0, which takes about a
+# The generated C++ is built in as many units as the runner gives the build
+# cores ({build_jobs}). It is compiled at -O0, which takes about a
 # third of the compiler time of -Os, while the runs are short. ccache, where
 # it is installed, keeps Verilator's own library from being compiled again
 # for every testbench and build.
 VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 VLT_OPT ?= -O0
-VLT_GROUPS ?= 16
 VLT_CACHE := $(shell command -v ccache 2>/dev/null)
 export CCACHE_DIR ?= $(abspath $(OUT))/ccache
 VLT_DPI := { test -z '{dpi}' || cc -c -O2 -fPIC -I$(VLT_ROOT)/include/vltstd \
@@ -50,7 +49,7 @@ VLT_DPI := { test -z '{dpi}' || cc -c -O2 -fPIC -I$(VLT_ROOT)/include/vltstd \
 vlt_compile = $(VLT_DPI) && verilator --binary --assert --timing -Wno-fatal \
   -Werror-USERERROR -Werror-USERFATAL \
   --x-assign unique --x-initial unique --timescale 1ns/1ps \
-  --build-jobs {build_jobs} --output-groups $(VLT_GROUPS) \
+  --build-jobs {build_jobs} \
   -MAKEFLAGS 'OPT_FAST=$(1) OPT_SLOW=-O0 $(if $(VLT_CACHE),OBJCACHE=$(VLT_CACHE))' \
   {files} {dpi_obj} --top-module {top} -Mdir {obj} -o sim
 export CLM_SIM_verilator_COMPILE := $(call vlt_compile,$(VLT_OPT))

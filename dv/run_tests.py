@@ -350,8 +350,9 @@ class Scheduler:
     """Starts compiles and runs as cores come free, longest work first.
 
     A run waits for the build of its testbench. A compile whose command
-    names {build_jobs} gets up to --build-cores cores, any other compile
-    and every run one core.
+    names {build_jobs} gets up to --build-cores cores for the top-level
+    testbench and half of them for another, any other compile and every
+    run one core.
     """
 
     def __init__(self, opts, templates, items, cores):
@@ -405,7 +406,11 @@ class Scheduler:
             count = 1
             if kind == "compile" and \
                     "{build_jobs}" in self.templates[what[2]][0]:
+                # A small testbench spends much of its build in the
+                # single-threaded front end, so it gets half the cores
                 count = self.opts.build_cores
+                if guess(COMPILE_GUESS, what[0]) < 600:
+                    count = max(1, count // 2)
             grant = self.cores.take(count, self.wait)
             GRANTS.append(grant)
             with self.cond:
