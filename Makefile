@@ -36,27 +36,29 @@ LINT_WAIVERS := rtl/clm_lint.vlt
 # Verilator, for the test runner
 # A DPI source is compiled as C first, because Verilator would take it as C++.
 # The generated C++ is built in as many units as the runner gives the build
-# cores ({build_jobs}). It is compiled at -O0, which takes about a
-# third of the compiler time of -Os, while the runs are short. ccache, where
-# it is installed, keeps Verilator's own library from being compiled again
-# for every testbench and build.
+# cores ({build_jobs}). The unit testbenches are compiled at -O0, which took
+# a third of the compiler time of -Os, and their runs last seconds. The
+# top-level testbench keeps an optimization level, because at -O0 its runs
+# took about three times as long. ccache, where it is installed, keeps
+# Verilator's own library from being compiled again for every build.
 VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 VLT_OPT ?= -O0
+VLT_TOP_OPT ?= -O1
 VLT_CACHE := $(shell command -v ccache 2>/dev/null)
 export CCACHE_DIR ?= $(abspath $(OUT))/ccache
 VLT_DPI := { test -z '{dpi}' || cc -c -O2 -fPIC -I$(VLT_ROOT)/include/vltstd \
   -o {dpi_obj} {dpi}; }
-vlt_compile = $(VLT_DPI) && verilator --binary --assert --timing -Wno-fatal \
+VLT_COMPILE := $(VLT_DPI) && verilator --binary --assert --timing -Wno-fatal \
   -Werror-USERERROR -Werror-USERFATAL \
   --x-assign unique --x-initial unique --timescale 1ns/1ps \
   --build-jobs {build_jobs} \
-  -MAKEFLAGS 'OPT_FAST=$(1) OPT_SLOW=-O0 $(if $(VLT_CACHE),OBJCACHE=$(VLT_CACHE))' \
+  -MAKEFLAGS "OPT_FAST=$$(test {top} = tb_top && echo '$(VLT_TOP_OPT)' || echo '$(VLT_OPT)') \
+  OPT_SLOW=-O0 $(if $(VLT_CACHE),OBJCACHE=$(VLT_CACHE))" \
   {files} {dpi_obj} --top-module {top} -Mdir {obj} -o sim
-export CLM_SIM_verilator_COMPILE := $(call vlt_compile,$(VLT_OPT))
+export CLM_SIM_verilator_COMPILE := $(VLT_COMPILE)
 export CLM_SIM_verilator_RUN := {obj}/sim +verilator+rand+reset+2 \
   +verilator+seed+{seed} {plusargs}
-export CLM_SIM_coverage_COMPILE := $(call vlt_compile,$(VLT_OPT)) \
-  --coverage-line --coverage-user
+export CLM_SIM_coverage_COMPILE := $(VLT_COMPILE) --coverage-line --coverage-user
 export CLM_SIM_coverage_RUN := {obj}/sim +verilator+rand+reset+2 \
   +verilator+seed+{seed} +verilator+coverage+file+{work}/coverage.dat \
   {plusargs}
