@@ -35,12 +35,14 @@ LINT_WAIVERS := rtl/clm_lint.vlt
 
 # Verilator, for the test runner
 # A DPI source is compiled as C first, because Verilator would take it as C++.
-# The generated C++ is built in as many units as the runner gives the build
-# cores ({build_jobs}). The unit testbenches are compiled at -O0, which took
-# a third of the compiler time of -Os, and their runs last seconds. The
-# top-level testbench keeps an optimization level, because at -O0 its runs
-# took about three times as long. ccache, where it is installed, keeps
-# Verilator's own library from being compiled again for every build.
+# The generated C++ is built in four units for each core that the runner
+# gives the build ({build_jobs}), because with one unit a core the unit that
+# holds the largest files finished long after the others. The unit
+# testbenches are compiled at -O0, which took a third of the compiler time
+# of -Os, and their runs last seconds. The top-level testbench keeps an
+# optimization level, because at -O0 its runs took about three times as
+# long. ccache, where it is installed, keeps Verilator's own library from
+# being compiled again for every build.
 VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 VLT_OPT ?= -O0
 VLT_TOP_OPT ?= -O1
@@ -51,7 +53,7 @@ VLT_DPI := { test -z '{dpi}' || cc -c -O2 -fPIC -I$(VLT_ROOT)/include/vltstd \
 VLT_COMPILE := $(VLT_DPI) && verilator --binary --assert --timing -Wno-fatal \
   -Werror-USERERROR -Werror-USERFATAL \
   --x-assign unique --x-initial unique --timescale 1ns/1ps \
-  --build-jobs {build_jobs} \
+  --build-jobs {build_jobs} --output-groups {build_units} \
   -MAKEFLAGS "OPT_FAST=$$(test {top} = tb_top && echo '$(VLT_TOP_OPT)' || echo '$(VLT_OPT)') \
   OPT_SLOW=-O0 $(if $(VLT_CACHE),OBJCACHE=$(VLT_CACHE))" \
   {files} {dpi_obj} --top-module {top} -Mdir {obj} -o sim

@@ -286,7 +286,8 @@ def compile_group(group, template, out_dir, timeout, cores):
     log = obj / "compile.log"
     log.write_text("")
     fields = group_fields(tb_dir, build, obj)
-    fields["build_jobs"] = cores
+    # Four units a core, so that no single large unit is left at the end
+    fields.update(build_jobs=cores, build_units=4 * cores)
     code = run(expand(template, **fields), log, timeout)
     if code is None:
         return "compile time-out", log

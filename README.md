@@ -123,8 +123,8 @@ its compile log kept, because the builds of a whole run would need more than
 The runner `dv/run_tests.py` keeps `JOBS` cores busy (all of them by
 default). Each run takes one core, and so does a build in the simulator.
 A Verilator build of the top-level testbench takes `BUILD_CORES` (4) and one
-of a unit testbench half as many, and each compiles its generated C++ in as
-many parallel units, at `-O1` for the top-level testbench and at `-O0` for
+of a unit testbench half as many, and each compiles its generated C++ in
+four parallel units a core, at `-O1` for the top-level testbench and at `-O0` for
 the unit testbenches, whose runs are short. The longest work starts first,
 which is the Verilator build of the top-level testbench, and the runs of a
 testbench start as soon as its build is done. Under `make -j` the runner also takes a token
