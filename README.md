@@ -121,15 +121,18 @@ its compile log kept, because the builds of a whole run would need more than
 10 GB. `KEEP=1` keeps them.
 
 The runner `dv/run_tests.py` keeps `JOBS` cores busy (all of them by
-default). Each run takes one core, and so does a build in the simulator.
-A Verilator build of the top-level testbench takes `BUILD_CORES` (4) and one
+default). Each run takes one core, and so does a build in the simulator. A
+Verilator build of the top-level testbench takes `BUILD_CORES` (4) and one
 of a unit testbench half as many, and each compiles its generated C++ in
-four parallel units a core, at `-O1` for the top-level testbench and at `-O0` for
-the unit testbenches, whose runs are short. The longest work starts first,
-which is the Verilator build of the top-level testbench, and the runs of a
-testbench start as soon as its build is done. Under `make -j` the runner also takes a token
-of make's job server for each core past its first, so that parallel targets
-never use more cores than make was given.
+four parallel units a core, at `-O1` for the top-level testbench and at
+`-O0` for the unit testbenches, whose runs are short. The longest work
+starts first, which is the Verilator build of the top-level testbench, and
+the runs of a testbench start as soon as its build is done. Under `make -j`
+the runner, and the runner of the planted faults, take a token of make's job
+server for each core past their first, so that parallel targets never use
+more cores than make was given. `make regress` builds each testbench once
+for its three seeds and keeps the logs of each seed apart
+(`build/regress/.../top_line.seed1/`).
 
 `make ci` runs all of its stages side by side under `make -j$(nproc)`, and
 prints the test results last, so its closing line is the test summary. Any
