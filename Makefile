@@ -39,10 +39,11 @@ LINT_WAIVERS := rtl/clm_lint.vlt
 # gives the build ({build_jobs}), because with one unit a core the unit that
 # holds the largest files finished long after the others. The unit
 # testbenches are compiled at -O0, which took a third of the compiler time
-# of -Os, and their runs last seconds. The top-level testbench keeps an
-# optimization level, because at -O0 its runs took about three times as
-# long. ccache, where it is installed, keeps Verilator's own library from
-# being compiled again for every build.
+# of -Os, and their runs last seconds. The top-level testbench is compiled at
+# -O1. Its build then takes about 1.6 times the CPU time of -O0, but its runs
+# at -O0 took 1.7 to 2.8 times as long, and each build serves many runs.
+# ccache, where it is installed, keeps Verilator's own library from being
+# compiled again for every build.
 VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 VLT_OPT ?= -O0
 VLT_TOP_OPT ?= -O1
