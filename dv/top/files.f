@@ -11,5 +11,6 @@ dv/top/tb_top.sv
 dv/sva/clm_chist_sva.sv
 dv/sva/clm_fhist_sva.sv
 dv/sva/clm_peak_sva.sv
+dv/sva/clm_coinc_model.sv
 dv/sva/clm_coinc_sva.sv
 dv/sva/clm_out_sva.sv

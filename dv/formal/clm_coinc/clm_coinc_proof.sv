@@ -105,100 +105,25 @@ module clm_coinc_proof
     end
   end
 
-  // Model, one fine bin per step
-  logic [SPADS-1:0][WIN_MAX-1:0] fresh_r;
-  logic [      5:0]              blocked_r;
-  logic [SPADS-1:0][WIN_MAX-1:0] fresh_nxt;
-  logic [      5:0]              blocked_nxt;
-  logic                          model_hit;
-  logic [SUB_W-1:0]              model_sub;
-  logic                          model_double;
+  // Model
+  logic   [  SPADS-1:0][WIN_MAX-1:0] fresh_in;
+  logic   [        5:0]              blocked_in;
+  logic                              model_double;
+  event_t [LATENCY-1:0]              expect_line;
 
-  always_comb begin
-    logic [SPADS-1:0][WIN_MAX-1:0] fresh;
-    logic [      5:0]              blocked;
-    int                            count;
-
-    fresh        = i_first ? '0 : fresh_r;
-    blocked      = i_first ? '0 : blocked_r;
-    model_hit    = 1'b0;
-    model_sub    = '0;
-    model_double = 1'b0;
-
-    for (int p = 0; p < SUB; p++) begin
-      for (int s = 0; s < SPADS; s++) begin
-        fresh[s] = {fresh[s][WIN_MAX-2:0], i_hits[s][p]};
-        for (int d = 0; d < WIN_MAX; d++) begin
-          if (d >= int'(i_window)) begin
-            fresh[s][d] = 1'b0;
-          end
-        end
-      end
-
-      if (blocked != '0) begin
-        blocked = blocked - 1'b1;
-        fresh   = '0;
-      end else begin
-        count = 0;
-        for (int s = 0; s < SPADS; s++) begin
-          count = count + int'(fresh[s] != '0);
-        end
-        if (count >= int'(i_coinc_n)) begin
-          if (model_hit) begin
-            model_double = 1'b1;
-          end else begin
-            model_hit = 1'b1;
-            model_sub = SUB_W'(p);
-          end
-          blocked = i_holdoff - 1'b1;
-          fresh   = '0;
-        end
-      end
-    end
-
-    if (!i_valid) begin
-      model_hit = 1'b0;
-      model_sub = '0;
-    end
-
-    fresh_nxt   = fresh;
-    blocked_nxt = blocked;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      fresh_r   <= fresh_nxt;
-      blocked_r <= blocked_nxt;
-    end
-  end
-
-  // Expected events, delayed to the detector output
-  event_t model_event;
-  event_t expect_r[LATENCY];
-
-  always_comb begin
-    model_event        = '0;
-    model_event.valid  = i_valid;
-    model_event.first  = i_first;
-    model_event.last   = i_last;
-    model_event.coarse = i_coarse;
-    model_event.phase  = i_phase;
-    model_event.hit    = model_hit;
-    model_event.sub    = model_sub;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 0; i < LATENCY; i++) begin
-        expect_r[i] <= '0;
-      end
-    end else begin
-      expect_r[0] <= model_event;
-      for (int i = 1; i < LATENCY; i++) begin
-        expect_r[i] <= expect_r[i-1];
-      end
-    end
-  end
+  clm_coinc_model #(
+      .LATENCY(LATENCY)
+  ) u_model (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_cfg    (cfg),
+      .i_gate   (gate),
+      .o_fresh  (fresh_in),
+      .o_blocked(blocked_in),
+      .o_double (model_double),
+      .o_line   (expect_line),
+      .o_event  ()
+  );
 
   // Accept counter follows the events a cycle later
   logic [31:0] accepts_r;
@@ -217,8 +142,6 @@ module clm_coinc_proof
   typedef logic [SPADS-1:0][SUB-1:0] hits_t;
 
   hits_t                          hits_in;
-  logic  [      5:0]              blocked_in;
-  logic  [SPADS-1:0][WIN_MAX-1:0] fresh_in;
   hits_t                          hits_d1_r;
   hits_t                          hits_d2_r;
   hits_t                          hits_d3_r;
@@ -227,9 +150,7 @@ module clm_coinc_proof
   logic  [SPADS-1:0][WIN_MAX-1:0] fresh_d1_r;
   logic  [SPADS-1:0][WIN_MAX-1:0] fresh_d2_r;
 
-  assign hits_in    = i_valid ? i_hits : '0;
-  assign blocked_in = i_first ? '0 : blocked_r;
-  assign fresh_in   = i_first ? '0 : fresh_r;
+  assign hits_in = i_valid ? i_hits : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -267,17 +188,17 @@ module clm_coinc_proof
 
   always_comb begin
     if (!init_r && i_rst_n) begin
-      assert (u_dut.beat1_r.valid == expect_r[0].valid);
-      assert (u_dut.beat1_r.first == expect_r[0].first);
-      assert (u_dut.beat1_r.last == expect_r[0].last);
-      assert (u_dut.beat1_r.coarse == expect_r[0].coarse);
-      assert (u_dut.beat1_r.phase == expect_r[0].phase);
+      assert (u_dut.beat1_r.valid == expect_line[0].valid);
+      assert (u_dut.beat1_r.first == expect_line[0].first);
+      assert (u_dut.beat1_r.last == expect_line[0].last);
+      assert (u_dut.beat1_r.coarse == expect_line[0].coarse);
+      assert (u_dut.beat1_r.phase == expect_line[0].phase);
       assert (u_dut.beat1_r.hits == hits_d1_r);
-      assert (u_dut.beat2_r.valid == expect_r[1].valid);
-      assert (u_dut.beat2_r.first == expect_r[1].first);
-      assert (u_dut.beat2_r.last == expect_r[1].last);
-      assert (u_dut.beat2_r.coarse == expect_r[1].coarse);
-      assert (u_dut.beat2_r.phase == expect_r[1].phase);
+      assert (u_dut.beat2_r.valid == expect_line[1].valid);
+      assert (u_dut.beat2_r.first == expect_line[1].first);
+      assert (u_dut.beat2_r.last == expect_line[1].last);
+      assert (u_dut.beat2_r.coarse == expect_line[1].coarse);
+      assert (u_dut.beat2_r.phase == expect_line[1].phase);
       assert (u_dut.beat2_r.hits == hits_d2_r);
       assert (u_dut.hist_r[0] == (u_dut.beat1_r.first ? '0 : hits_d2_r));
       if (u_dut.beat2_r.valid) begin
@@ -285,7 +206,7 @@ module clm_coinc_proof
         assert (fresh_d2_r == fresh_expect);
       end
       if (u_dut.beat2_r.valid && !u_dut.beat2_r.first) begin
-        assert (expect_r[2].valid && !expect_r[2].last);
+        assert (expect_line[2].valid && !expect_line[2].last);
       end
     end
   end
@@ -293,7 +214,7 @@ module clm_coinc_proof
   // Checks
   always_comb begin
     if (!init_r && i_rst_n) begin
-      assert (dut_event == expect_r[LATENCY-1]);
+      assert (dut_event == expect_line[LATENCY-1]);
       assert (!model_double);
     end
     if (counted_r && i_rst_n) begin
