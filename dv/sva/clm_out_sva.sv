@@ -64,32 +64,20 @@ module clm_out_sva
   end
 
   // Stream order model
-  logic            out_parity_r;
-  logic [CH_W-1:0] out_chan_r;
-  logic [     1:0] out_echo_r;
+  logic            out_parity;
+  logic [CH_W-1:0] out_chan;
+  logic [     1:0] out_echo;
   logic            out_last;
 
-  assign out_last = (out_chan_r == CH_W'(NUM_CH - 1)) && (out_echo_r == 2'(ZONES - 1));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_port_rst_n) begin
-      out_parity_r <= 1'b0;
-      out_chan_r   <= '0;
-      out_echo_r   <= '0;
-    end else if (i_tvalid && i_tready) begin
-      if (out_echo_r == 2'(ZONES - 1)) begin
-        out_echo_r <= '0;
-        if (out_chan_r == CH_W'(NUM_CH - 1)) begin
-          out_chan_r   <= '0;
-          out_parity_r <= ~out_parity_r;
-        end else begin
-          out_chan_r <= out_chan_r + 1'b1;
-        end
-      end else begin
-        out_echo_r <= out_echo_r + 1'b1;
-      end
-    end
-  end
+  clm_out_order_model u_order (
+      .i_clk       (i_clk),
+      .i_port_rst_n(i_port_rst_n),
+      .i_beat      (i_tvalid && i_tready),
+      .o_parity    (out_parity),
+      .o_chan      (out_chan),
+      .o_echo      (out_echo),
+      .o_last      (out_last)
+  );
 
   // Checks
   a_tvalid_hold :
@@ -107,19 +95,19 @@ module clm_out_sva
 
   a_beat_order :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
-      i_tvalid |-> head.chan == 5'(out_chan_r) && head.echo == out_echo_r && i_tlast == out_last)
+      i_tvalid |-> head.chan == 5'(out_chan) && head.echo == out_echo && i_tlast == out_last)
   else $error("clm_out: beat out of stream order");
 
   a_beat_written :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
-      i_tvalid && (32'(out_chan_r) < NUM_CH) && (32'(out_echo_r) < ZONES)
-      |-> written_r[out_parity_r][out_chan_r][out_echo_r])
+      i_tvalid && (32'(out_chan) < NUM_CH) && (32'(out_echo) < ZONES)
+      |-> written_r[out_parity][out_chan][out_echo])
   else $error("clm_out: beat sent before its result was written");
 
   a_beat_payload :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
-      i_tvalid && (32'(out_chan_r) < NUM_CH) && (32'(out_echo_r) < ZONES)
-      |-> head == payload_r[out_parity_r][out_chan_r][out_echo_r])
+      i_tvalid && (32'(out_chan) < NUM_CH) && (32'(out_echo) < ZONES)
+      |-> head == payload_r[out_parity][out_chan][out_echo])
   else $error("clm_out: beat payload differs from the result written to its slot");
 
 endmodule

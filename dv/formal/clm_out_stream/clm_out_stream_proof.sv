@@ -175,32 +175,20 @@ module clm_out_stream_proof
   end
 
   // Stream order model
-  logic            out_parity_r;
-  logic [CH_W-1:0] out_chan_r;
-  logic [     1:0] out_echo_r;
+  logic            out_parity;
+  logic [CH_W-1:0] out_chan;
+  logic [     1:0] out_echo;
   logic            out_last;
 
-  assign out_last = (out_chan_r == CH_W'(NUM_CH - 1)) && (out_echo_r == 2'(ZONES - 1));
-
-  always_ff @(posedge i_clk) begin
-    if (!port_rst_n) begin
-      out_parity_r <= 1'b0;
-      out_chan_r   <= '0;
-      out_echo_r   <= '0;
-    end else if (tvalid && i_tready) begin
-      if (out_echo_r == 2'(ZONES - 1)) begin
-        out_echo_r <= '0;
-        if (out_chan_r == CH_W'(NUM_CH - 1)) begin
-          out_chan_r   <= '0;
-          out_parity_r <= ~out_parity_r;
-        end else begin
-          out_chan_r <= out_chan_r + 1'b1;
-        end
-      end else begin
-        out_echo_r <= out_echo_r + 1'b1;
-      end
-    end
-  end
+  clm_out_order_model u_order (
+      .i_clk       (i_clk),
+      .i_port_rst_n(port_rst_n),
+      .i_beat      (tvalid && i_tready),
+      .o_parity    (out_parity),
+      .o_chan      (out_chan),
+      .o_echo      (out_echo),
+      .o_last      (out_last)
+  );
 
   // Stream state of the previous cycle
   logic              stall_r = 1'b0;
@@ -232,11 +220,11 @@ module clm_out_stream_proof
 `ifdef ORDER_CHECKS
   always_comb begin
     if (!init_r && tvalid) begin
-      assert (head.chan == 5'(out_chan_r));
-      assert (head.echo == out_echo_r);
+      assert (head.chan == 5'(out_chan));
+      assert (head.echo == out_echo);
       assert (tlast == out_last);
-      if (out_chan_r == track_chan_r && out_echo_r == track_echo_r) begin
-        assert (head == track_beat_r[out_parity_r]);
+      if (out_chan == track_chan_r && out_echo == track_echo_r) begin
+        assert (head == track_beat_r[out_parity]);
       end
     end
   end
