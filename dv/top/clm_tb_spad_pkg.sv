@@ -67,6 +67,9 @@ package clm_tb_spad_pkg;
     // Fixed hits on every shot of the listed kind, packed as spad and offset
     int fixed_coarse[$];
     int fixed_fine[$];
+    // Fixed hits on the first fine shot of a line only
+    int fixed_first_fine[$];
+    int fine_shot = 0;
     bit solid = 0;
 
     function void add_return(real pos, real sigma, real photons);
@@ -82,6 +85,7 @@ package clm_tb_spad_pkg;
       return_photons.delete();
       fixed_coarse.delete();
       fixed_fine.delete();
+      fixed_first_fine.delete();
       solid = 0;
       case ($urandom_range(
           0, 9
@@ -137,6 +141,7 @@ package clm_tb_spad_pkg;
       sc = scene[chan];
       first = t0 > 16 ? t0 - 16 : 0;
       last = t0 + GATE_BINS + 16;
+      sc.fine_shot = coarse ? 0 : sc.fine_shot + 1;
 
       if (sc.solid) begin
         for (int s = 0; s < SPADS; s++)
@@ -177,6 +182,13 @@ package clm_tb_spad_pkg;
         int fixed;
         fixed = coarse ? sc.fixed_coarse[i] : sc.fixed_fine[i];
         raw[fixed>>OFFSET_BITS].push_back(fixed & ((1 << OFFSET_BITS) - 1));
+      end
+      if (!coarse && sc.fine_shot == 1) begin
+        foreach (sc.fixed_first_fine[i]) begin
+          int fixed;
+          fixed = sc.fixed_first_fine[i];
+          raw[fixed>>OFFSET_BITS].push_back(fixed & ((1 << OFFSET_BITS) - 1));
+        end
       end
 
       // Crosstalk and afterpulses of the primary counts

@@ -4,6 +4,7 @@ localparam int STAT_RETURN = 0;
 localparam int STAT_DARK = 1;
 localparam int STAT_SATURATED = 2;
 localparam int STAT_KINDS = 3;
+localparam int STAT_WEAK = 3;
 // Cycles after the last beat of a line before its counts are taken as
 // settled. The line is written into the output FIFO before that beat leaves,
 // and the snapshot and STAT follow within two cycles.
@@ -434,6 +435,11 @@ endfunction
 // so its echo is seldom saturated. Its coarse shots also have a hit in the
 // first and in the last gate cycle. A saturating channel sees its returns in
 // every shot.
+//
+// A weak channel has the same coarse hits, no ambient, and a single hit in the
+// first fine shot. With KF of 2 or more that bin counts fewer accepts than
+// live shots, so the echo is valid and not saturated at any seed. A drawn
+// return cannot promise that, and with KF of 1 every valid echo saturates.
 function automatic void stat_scene_channel(int c, int kind);
   clm_tb_scene sc;
   int gate;
@@ -442,12 +448,16 @@ function automatic void stat_scene_channel(int c, int kind);
   sc   = spad.scene[c];
   gate = $urandom_range(300, 2500);
   case (kind)
-    STAT_RETURN: begin
-      sc.ambient   = 2.0e-4;
+    STAT_RETURN, STAT_WEAK: begin
       sc.dead_bins = 4;
       stat_fixed(sc, c, gate, 0);
       stat_fixed(sc, c, gate + 8, 0);
-      sc.add_return(real'(cfg.t0[c] + gate) + 4.5, 1.0, 0.8);
+      if (kind == STAT_WEAK) begin
+        sc.fixed_first_fine.push_back(cfg.t0[c] + gate + 4);
+      end else begin
+        sc.ambient = 2.0e-4;
+        sc.add_return(real'(cfg.t0[c] + gate) + 4.5, 1.0, 0.8);
+      end
       first = cfg.t0[c] + $urandom_range(0, 7);
       last  = cfg.t0[c] + GATE_BINS - 1 - $urandom_range(0, 7);
       sc.fixed_coarse.push_back(($urandom_range(0, SPADS - 1) << OFFSET_BITS) | first);
@@ -1167,14 +1177,17 @@ task automatic stat_random_run(int run, int forced);
   longint stall;
   string text;
 
-  // Run shape
+  // Run shape. The first two runs need the forced channel's echoes, so that
+  // channel is never masked in them, and the second run keeps KF at 2 or more
+  // for its weak channel.
   lines = run == 0 ? $urandom_range(2, 3) : $urandom_range(1, 3);
   cfg.kc = $urandom_range(1, 3);
-  cfg.kf = $urandom_range(1, 4);
+  cfg.kf = $urandom_range(run == 1 ? 2 : 1, 4);
   cfg.seed = $urandom_range(1, 65535);
   cfg.dither_en = $urandom_range(0, 1);
   length = cfg.kc + cfg.kf;
   foreach (cfg.mask[c]) cfg.mask[c] = $urandom_range(0, 9) == 0 ? 0 : (1 << SPADS) - 1;
+  if (run <= 1) cfg.mask[forced] = (1 << SPADS) - 1;
   $display("run %0d: %0d lines, KC %0d KF %0d P %0d SEED %04h DITHER_EN %0d", run, lines, cfg.kc,
            cfg.kf, cfg.period, cfg.seed, cfg.dither_en);
   text = "  masked off:";
@@ -1234,14 +1247,21 @@ task automatic stat_random_run(int run, int forced);
   first_line = stat_fired.size();
   for (int i = 0; i < lines; i++) begin
     scene_clear();
-    text = $sformatf("  line %0d, channels returning (R), dark (D) and saturated (S):",
-                     stat_fired.size());
+    text = $sformatf(
+        "  line %0d, channels returning (R), weak (W), dark (D) and saturated (S):",
+        stat_fired.size()
+    );
     for (int c = 0; c < NUM_CH; c++) begin
       if (i > 0 && $urandom_range(0, 3) == 0) kinds[c] = stat_draw_kind();
       if (run == 0 && c == forced) kinds[c] = i % 2 == 0 ? STAT_DARK : STAT_SATURATED;
-      if (run == 1 && i == 0 && c == forced) kinds[c] = STAT_RETURN;
+      if (run == 1 && i == 0 && c == forced) kinds[c] = STAT_WEAK;
       stat_scene_channel(c, kinds[c]);
-      text = {text, kinds[c] == STAT_RETURN ? " R" : kinds[c] == STAT_DARK ? " D" : " S"};
+      case (kinds[c])
+        STAT_RETURN: text = {text, " R"};
+        STAT_WEAK: text = {text, " W"};
+        STAT_DARK: text = {text, " D"};
+        default: text = {text, " S"};
+      endcase
     end
     $display("%s", text);
     sb.make_line(cfg, spad);
