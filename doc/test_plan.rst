@@ -223,6 +223,15 @@ and seldom saturated, and its coarse shots have a hit in the first and in the
 last gate cycle. A dark channel has no hits, or has its SPADs masked off. A
 saturating channel sees one or two returns in every shot.
 
+A drawn return can still saturate, and with ``KF`` = 1 every valid echo does,
+so ``top_stat_random`` places one of each kind on purpose. In its first run
+the forced channel is dark and saturating in turn, and in the first line of
+the second run it is a weak channel. That is a return channel with no ambient
+whose return is one hit in the first fine shot, and the run keeps ``KF`` at 2
+or more. The bin then counts one accept against at least two live shots, so
+the echo is valid and never saturated. The forced channel is never masked in
+these two runs.
+
 ================ ==========================================================================
 Test             What it shows
 ================ ==========================================================================
@@ -278,7 +287,10 @@ slot, where the proof follows one tracked slot, and it also checks that no
 beat leaves before its result has been written. The readout properties are
 bound into the readout's unit testbench only. There they check every channel
 of every build and both read streams, with the same tracker of accepted bursts
-as the proof (``dv/sva/clm_dma_track.sv``).
+as the proof (``dv/sva/clm_dma_track.sv``). In the same way the detector's
+bind and proof take their model from ``dv/sva/clm_coinc_model.sv``, and the
+packer's bind and proofs take the slot of the next beat from
+``dv/sva/clm_out_order_model.sv``, so each model is written once.
 
 ================ ================================================================== =================
 Proof            Property                                                           Kind, depth

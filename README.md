@@ -134,7 +134,7 @@ A test passes only if the simulator exits with 0 and its log holds
 per test, build and simulator, and closes with the line `N passed, N failed`.
 Known failures are listed in `dv/known_failures.txt`. They still run and are
 reported as XFAIL, and a listed test that passes fails the run, so the list
-stays current. It holds one run today.
+stays current. It is empty today.
 
 ## Layout
 
@@ -222,7 +222,11 @@ both simulators), the coverage run, the reference models' own checks,
 thirteen proofs and 40 planted faults. A whole `.ci/run` on a clean clone
 took 67 minutes (4,042 s) on eight cores with no other job, 43 minutes of
 it in the test runs. In that run 1,081 runs passed and `top_stat_random`
-failed in ch1 in the simulator, which is now listed as a known failure.
+failed in ch1 in the simulator, because no echo of its scenes was valid and
+unsaturated. Its scenes now place such an echo on purpose (test plan,
+Statistics). After that change it passed in every build in the simulator,
+in ch1, ch4 and default in Verilator, and at `SEED=1` and `SEED=2` in ch1
+and default in both simulators (`make test TESTS=top_stat_random`).
 
 ## Known issues
 
@@ -305,12 +309,11 @@ failed in ch1 in the simulator, which is now listed as a known failure.
   of the readout through a probe module, so they must follow any change of
   those signals. The cover of a capture's end fixes every grant,
   ready and response, so it shows one reachable end and not every kind.
-- The concurrent checks bound to the coincidence detector and the record
-  packer (`dv/sva/clm_coinc_sva.sv`, `dv/sva/clm_out_sva.sv`) keep their
-  own copies of the reference models that the proof harnesses of those
-  units use, and the front-end and tap-timing proofs share a block of
-  environment code by copy. One module each should serve both sides, as
-  `dv/sva/clm_dma_track.sv` does for the readout.
+- The front-end and tap-timing proofs share a block of environment code by
+  copy. One module should serve both, as the detector's model
+  (`dv/sva/clm_coinc_model.sv`) and the packer's stream order
+  (`dv/sva/clm_out_order_model.sv`) now serve both their proofs and their
+  bound checks.
 - Of the 25 faults planted in copies of the RTL for the proofs (test plan,
   Proofs), 21 end in FAIL with a trace and 4 were not found. The accumulator
   proof cannot find f06, a readout grant on a busy accumulator bank, because
@@ -368,11 +371,5 @@ failed in ch1 in the simulator, which is now listed as a known failure.
 - While a channel waits for its lane, its fine-histogram read port shows the
   reads of the channel being ranged. The reads are harmless, but they let a
   read-coverage check pass on reads meant for another channel.
-- `top_stat_random` fails in ch1 in the simulator at its seed, on its own
-  check that the drawn scenes gave at least one valid echo without SAT:
-  with one channel every valid echo of that seed's scenes saturated. Every
-  check of the design in that run passed. The scene draw should place one
-  unsaturated return on purpose. The run is listed in
-  `dv/known_failures.txt`, so CI expects it to fail.
 - Every test runs at one seed per build and simulator in `make test`. Other
   seeds are run by hand with `SEED`, and `make ci` runs none of them.
