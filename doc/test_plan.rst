@@ -14,8 +14,13 @@ against a one-position-per-step model by k-induction.
 
 Every test runs from a random initial state with assertions on, in the
 simulator and in Verilator, and stops on a cycle watchdog. ``make test`` runs
-the list in ``dv/tests.txt``, and each figure below is printed by the test as
-a ``MEASURE`` line.
+the list in ``dv/tests.txt`` in every build and both simulators, and each
+figure below is printed by the test as a ``MEASURE`` line. ``make ci`` runs
+every test of the list in every build too, but outside the default build the
+tests of each testbench alternate between the two simulators, so each
+simulator still runs some tests of every testbench in every build. A
+testbench with a single test runs it in both. ``make regress`` runs the whole
+list in every build and both simulators at three seeds.
 
 Unit tests
 ----------
@@ -189,7 +194,7 @@ registers, in the order they happened, and gives the period counts, the
 snapshots, ``PERIODS``, the alarm bits and the ``STAT`` events after each.
 It also gives the ambient of every zone decision from the coarse histogram.
 Both models are checked against cases worked out by hand in
-``make model-test``, which ``make ci`` runs before the tests.
+``make model-test``, which ``make ci`` runs beside the tests.
 
 The ports do not show the cycle in which a line is written into the output
 FIFO, so the testbench reads the statistics registers only between lines: from
@@ -222,6 +227,15 @@ peak and a weak return that only some fine shots detect, so its echo is valid
 and seldom saturated, and its coarse shots have a hit in the first and in the
 last gate cycle. A dark channel has no hits, or has its SPADs masked off. A
 saturating channel sees one or two returns in every shot.
+
+A drawn return can still saturate, and with ``KF`` = 1 every valid echo does,
+so ``top_stat_random`` places one of each kind on purpose. In its first run
+the forced channel is dark and saturating in turn, and in the first line of
+the second run it is a weak channel. That is a return channel with no ambient
+whose return is one hit in the first fine shot, and the run keeps ``KF`` at 2
+or more. The bin then counts one accept against at least two live shots, so
+the echo is valid and never saturated. The forced channel is never masked in
+these two runs.
 
 ================ ==========================================================================
 Test             What it shows
@@ -390,7 +404,10 @@ slot, where the proof follows one tracked slot, and it also checks that no
 beat leaves before its result has been written. The readout properties are
 bound into the readout's unit testbench only. There they check every channel
 of every build and both read streams, with the same tracker of accepted bursts
-as the proof (``dv/sva/clm_dma_track.sv``).
+as the proof (``dv/sva/clm_dma_track.sv``). In the same way the detector's
+bind and proof take their model from ``dv/sva/clm_coinc_model.sv``, and the
+packer's bind and proofs take the slot of the next beat from
+``dv/sva/clm_out_order_model.sv``, so each model is written once.
 
 ================ ================================================================== =================
 Proof            Property                                                           Kind, depth
