@@ -644,8 +644,8 @@ until it is accepted, every accepted burst still sends its W beats, and the
 capture ends once the last response is taken. Complete bursts not yet
 offered are dropped. The overrun address is added up in the cycle after the
 fault, so an overrun with nothing outstanding ends two cycles after the lost
-flag. It is the region of the lowest lost channel, and in flash mode the
-region of that channel's first row whose reads were not all granted. Reads
+flag. It is the base of the lowest lost channel's region, which in flash
+mode is that channel's row 0 region, whichever rows are still unread. Reads
 of the bank can still be granted in the cycle of the lost flag, but their
 data never reaches AW.
 
