@@ -225,10 +225,10 @@ it in the test runs. In that run 1,081 runs passed and `top_stat_random`
 failed in ch1 in the simulator, because no echo of its scenes was valid and
 unsaturated. Its scenes now place such an echo on purpose (test plan,
 Statistics). After that change it passed in every build in the simulator,
-in ch1, ch4, ch32, spads12, win8 and default in Verilator, and at `SEED=1`
-and `SEED=2` in ch1 and default in both simulators
-(`make test TESTS=top_stat_random`). Its Verilator runs in spads4, zones1
-and zones3 were not finished at that time.
+in ch1, ch4, ch32, spads12, win8, zones1 and default in Verilator, and at
+`SEED=1` and `SEED=2` in ch1 and default in both simulators
+(`make test TESTS=top_stat_random`). Its Verilator runs in spads4 and zones3
+were not finished at that time.
 
 ## Known issues
 
