@@ -9,7 +9,7 @@ bind clm_fe clm_cover_fe u_cover (
     .i_hit     (hit_r),
     .i_hit_prev(hit_prev_r),
     .i_keep    (keep),
-    .i_mask    (i_ch_cfg.mask)
+    .i_pix_cfg (i_pix_cfg)
 );
 
 bind clm_coinc clm_cover_coinc u_cover (

@@ -2,16 +2,25 @@
 module clm_cover_fe
   import clm_pkg::*;
 (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input logic                      i_active,
-    input logic                      i_start,
-    input logic [SUB_W-1:0]          i_shift,
-    input logic [SPADS-1:0][SUB-1:0] i_hit,
-    input logic [SPADS-1:0][SUB-1:0] i_hit_prev,
-    input logic [  SUB-1:0]          i_keep,
-    input logic [SPADS-1:0]          i_mask
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input logic                         i_active,
+    input logic                         i_start,
+    input logic    [SUB_W-1:0]          i_shift,
+    input logic    [SPADS-1:0][SUB-1:0] i_hit,
+    input logic    [SPADS-1:0][SUB-1:0] i_hit_prev,
+    input logic    [  SUB-1:0]          i_keep,
+    input ch_cfg_t [ ROWS-1:0]          i_pix_cfg
 );
+
+  // A SPAD enabled in every row is enabled in the gate's row, whose mask
+  // the front end keeps inside
+  logic [SPADS-1:0] mask;
+
+  always_comb begin
+    mask = '1;
+    for (int r = 0; r < ROWS; r++) mask &= i_pix_cfg[r].mask;
+  end
 
   // Hits of the beat before and after blanking
   logic [SPADS-1:0][SUB-1:0] shifted;
@@ -25,7 +34,7 @@ module clm_cover_fe
     for (int s = 0; s < SPADS; s++) begin
       shifted[s]   = SUB'({i_hit[s], i_hit_prev[s]} >> i_shift);
       from_next[s] = SUB'({i_hit[s], SUB'(0)} >> i_shift);
-      if (i_mask[s]) begin
+      if (mask[s]) begin
         blanked_hit = blanked_hit | (|(shifted[s] & ~i_keep));
         moved_hit   = moved_hit | (|(from_next[s] & i_keep));
       end
