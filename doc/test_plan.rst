@@ -328,7 +328,7 @@ top_flash_mid_gate      Staged writes of COINC, FLASH and a pixel of another row
                         gate, which leave the line unchanged, then a reset inside a gate with
                         ``o_row`` away from 0, an access in the first cycle after it, and the
                         flash registers at their reset values
-top_flash_random        Three to five runs, each in one mode or switching mode in mid-run, with
+top_flash_random        Three or four runs, each in one mode or switching mode in mid-run, with
                         random settings, ``ROW_SETTLE`` (0, 1 to 40 or 255), scenes with hot
                         SPADs, and sink timing, every draw printed
 ======================= =========================================================================

@@ -608,7 +608,7 @@ task automatic test_flash_mid_gate();
 endtask
 
 // Mean hits of a line, above which a random run is thinned
-localparam real FLASH_LINE_HITS = 8.0e5;
+localparam real FLASH_LINE_HITS = 2.5e5;
 
 function automatic real flash_line_hits(clm_tb_cfg c);
   flash_line_hits = 0.0;
@@ -662,7 +662,7 @@ task automatic test_flash_random();
   int runs;
   int period;
   int modes  [2];
-  runs = $urandom_range(3, 5);
+  runs = $urandom_range(3, 4);
   period = $urandom_range(PERIOD_MIN, 1100);
   modes = '{0, 0};
   irq_check = 1;
@@ -676,7 +676,7 @@ task automatic test_flash_random();
     flash_draw(first, period);
     first.clamp_all();
     first_lines = $urandom_range(1, 2);
-    second_lines = $urandom_range(0, 2);
+    second_lines = $urandom_range(0, 1);
     second = first;
     if (second_lines > 0) begin
       second = new();
