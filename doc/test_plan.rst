@@ -280,6 +280,13 @@ in advance, because no port shows whether a line will start. It opens the
 slot when the row has settled and, if no fire comes, counts the slot as
 passed with the timer running on from its original cycle.
 
+The testbench memory takes a flash capture's layout from the captured
+line, once its last coarse shot has fired, and then expects one region per
+masked pixel. The order of the regions is not specified, so it checks each
+region's bursts in address order, and at most two regions with bursts left
+at a time, as the two bank ports allow. After an overrun in flash mode
+``DMA_ADDR`` must be the base of a masked channel's row 0 region.
+
 A line with every SPAD firing in every sub-phase is too large for event
 files at the shot counts of ``top_flash_stat``. For such a line the
 testbench holds every SPAD input high from the line's first fire to its last
