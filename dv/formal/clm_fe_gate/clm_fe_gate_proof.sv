@@ -4,7 +4,7 @@
 // the gate in cycle F + ((sub + T0) >> 3) + 3 + j, for j from 0 to 767, and
 // nothing else on the gate stream. Each beat must carry the input fine bins
 // 8F + sub + T0 + 8j to + 7, masked and blanked. Hits, settings and shot
-// times are free, apart from no shot while the model still expects beats.
+// times are free, apart from no shot while beats are still expected.
 module clm_fe_gate_proof
   import clm_pkg::*;
 (
@@ -16,7 +16,6 @@ module clm_fe_gate_proof
     input logic    [SPADS-1:0][SUB-1:0] i_hit
 );
 
-  localparam int unsigned OFFSET_W = T0_W + 1;
   localparam int unsigned COUNT_W = 11;
 
   typedef logic [SPADS-1:0][SUB-1:0] hits_t;
@@ -44,48 +43,37 @@ module clm_fe_gate_proof
     warm_r <= !init_r;
   end
 
-  // Model, cycles counted from the cycle after the shot
-  logic   [OFFSET_W-1:0] offset;
-  logic   [ COUNT_W-1:0] wait_cycles;
-  logic                  busy_r;
-  logic   [ COUNT_W-1:0] count_r;
-  logic   [ COUNT_W-1:0] wait_r;
-  logic   [   SUB_W-1:0] shift_r;
-  phase_t                phase_r;
-  logic                  beat_out;
-  logic   [ COUNT_W-1:0] beat;
-  logic                  gate_done;
+  // Shot tracker, beat j expected at count wait + 2 + j
+  logic                 busy;
+  logic   [COUNT_W-1:0] count;
+  logic   [COUNT_W-1:0] wait_cycles;
+  logic   [  SUB_W-1:0] shift;
+  phase_t               phase;
+  logic                 beat_out;
+  logic   [COUNT_W-1:0] beat;
 
-  assign offset = OFFSET_W'(i_shot.sub) + OFFSET_W'(i_ch_cfg.t0);
-  assign wait_cycles = COUNT_W'(offset >> SUB_W);
-  assign beat_out    = busy_r && (count_r >= wait_r + 2) && (count_r <= wait_r + 2 + (GATE_CYCLES - 1));
-  assign beat = count_r - wait_r - 2;
-  assign gate_done = busy_r && (count_r == wait_r + 2 + (GATE_CYCLES - 1));
+  clm_shot_track #(
+      .COUNT_W(COUNT_W),
+      .LAST   (2 + GATE_CYCLES - 1)
+  ) u_track (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_shot  (i_shot),
+      .i_ch_cfg(i_ch_cfg),
+      .o_busy  (busy),
+      .o_count (count),
+      .o_wait  (wait_cycles),
+      .o_shift (shift),
+      .o_phase (phase)
+  );
+
+  assign beat_out = busy && (count >= wait_cycles + 2)
+      && (count <= wait_cycles + 2 + (GATE_CYCLES - 1));
+  assign beat = count - wait_cycles - 2;
 
   always_comb begin
     if (init_r) begin
       assume (!i_rst_n);
-    end
-    if (busy_r && !gate_done) begin
-      assume (!i_shot.fire);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r  <= 1'b0;
-      count_r <= '0;
-    end else if (i_shot.fire) begin
-      busy_r  <= 1'b1;
-      count_r <= '0;
-      wait_r  <= wait_cycles;
-      shift_r <= offset[SUB_W-1:0];
-      phase_r <= i_shot.phase;
-    end else if (gate_done) begin
-      busy_r  <= 1'b0;
-      count_r <= '0;
-    end else if (busy_r) begin
-      count_r <= count_r + 1'b1;
     end
   end
 
@@ -113,7 +101,7 @@ module clm_fe_gate_proof
       for (int p = 0; p < SUB; p++) begin
         int unsigned bin;
         int unsigned gate_bin;
-        bin = int'(shift_r) + p;
+        bin = int'(shift) + p;
         gate_bin = SUB * int'(beat) + p;
         expect_hits[s][p] = ((bin < SUB) ? hit_d3_r[s][bin] : hit_d2_r[s][bin-SUB])
             && mask_r[s] && (gate_bin >= int'(blank_r));
@@ -129,7 +117,7 @@ module clm_fe_gate_proof
         assert (gate.coarse == COARSE_W'(beat));
         assert (gate.first == (beat == '0));
         assert (gate.last == (beat == COUNT_W'(GATE_CYCLES - 1)));
-        assert (gate.phase == phase_r);
+        assert (gate.phase == phase);
         assert (gate.hits == expect_hits);
       end else begin
         assert (gate == '0);
@@ -137,29 +125,30 @@ module clm_fe_gate_proof
     end
   end
 
-  // Invariants for the induction, the unit's counters against the model
+  // Invariants for the induction, the unit's counters against the tracker
+  // The gate counter is tied to the count, and the gate closes after exactly
+  // GATE_CYCLES beats, so the gate length holds at any depth of the step.
   always_comb begin
     if (!init_r && i_rst_n) begin
       assert (u_dut.hit_r == hit_d1_r);
       if (warm_r) begin
         assert (u_dut.hit_prev_r == hit_d2_r);
       end
-      assert (u_dut.pending_r == (busy_r && (count_r <= wait_r)));
+      assert (u_dut.pending_r == (busy && (count <= wait_cycles)));
       if (u_dut.pending_r) begin
-        assert (COUNT_W'(u_dut.wait_r) == wait_r - count_r);
+        assert (COUNT_W'(u_dut.wait_r) == wait_cycles - count);
       end
-      assert (u_dut.active_r == (busy_r && (count_r >= wait_r + 1)
-                                 && (count_r <= wait_r + GATE_CYCLES)));
+      assert (u_dut.active_r == (busy && (count >= wait_cycles + 1)
+                                 && (count <= wait_cycles + GATE_CYCLES)));
       if (u_dut.active_r) begin
-        assert (u_dut.coarse_r == COARSE_W'(count_r - wait_r - 1));
+        assert (u_dut.coarse_r == COARSE_W'(count - wait_cycles - 1));
       end else begin
         assert (u_dut.coarse_r == '0);
       end
-      if (busy_r) begin
-        assert (u_dut.shift_r == shift_r);
-        assert (u_dut.phase_r == phase_r);
-        assert (wait_r <= COUNT_W'(((SUB - 1) + (2 ** T0_W - 1)) >> SUB_W));
-        assert (count_r <= wait_r + 2 + (GATE_CYCLES - 1));
+      assert (u_dut.stop == (busy && (count == wait_cycles + GATE_CYCLES)));
+      if (busy) begin
+        assert (u_dut.shift_r == shift);
+        assert (u_dut.phase_r == phase);
       end
     end
   end

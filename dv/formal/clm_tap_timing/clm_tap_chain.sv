@@ -18,6 +18,7 @@ module clm_tap_chain
     output logic                             o_fe_pending,
     output logic    [         10:0]          o_fe_wait,
     output logic                             o_fe_active,
+    output logic                             o_fe_stop,
     output logic    [ COARSE_W-1:0]          o_fe_coarse,
     output phase_t                           o_fe_phase,
     output gate_t                            o_gate,
@@ -87,6 +88,7 @@ module clm_tap_chain
   assign o_fe_pending = u_fe.pending_r;
   assign o_fe_wait    = 11'(u_fe.wait_r);
   assign o_fe_active  = u_fe.active_r;
+  assign o_fe_stop    = u_fe.stop;
   assign o_fe_coarse  = u_fe.coarse_r;
   assign o_fe_phase   = u_fe.phase_r;
   assign o_gate       = gate;

@@ -12,7 +12,7 @@ smtbmc yices
 # banks are the one-word RAM model of the proofs, since no bank data reaches
 # the tap timing.
 read_slang --ignore-assertions --unroll-limit=100000 -D SYNTHESIS clm_pkg.sv clm_ram_1rw_track.sv clm_fe.sv clm_coinc.sv clm_chist.sv clm_tap_chain.sv --top clm_tap_chain
-read_slang -D SYNTHESIS -D FORMAL clm_pkg.sv clm_tap_timing_proof.sv --top clm_tap_timing_proof
+read_slang -D SYNTHESIS -D FORMAL clm_pkg.sv clm_shot_track.sv clm_tap_timing_proof.sv --top clm_tap_timing_proof
 prep -flatten -top clm_tap_timing_proof
 
 [files]
@@ -21,5 +21,6 @@ prep -flatten -top clm_tap_timing_proof
 ../../../rtl/clm_coinc.sv
 ../../../rtl/clm_chist.sv
 ../common/clm_ram_1rw_track.sv
+../common/clm_shot_track.sv
 clm_tap_chain.sv
 clm_tap_timing_proof.sv

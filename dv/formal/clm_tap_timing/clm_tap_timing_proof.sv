@@ -4,7 +4,7 @@
 // a last coarse shot in cycle F, word w must be tapped in cycle
 // F + ((sub + T0) >> 3) + 16 + 8w for w from 0 to 95, and no other tap may
 // come. Any other shot gives no tap. Hits, settings, shot phases and readout
-// requests are free, apart from no shot while the model still waits for taps.
+// requests are free, apart from no shot while taps are still expected.
 module clm_tap_timing_proof
   import clm_pkg::*;
 (
@@ -20,7 +20,6 @@ module clm_tap_timing_proof
     input logic    [CH_ADDR_W-1:0]          i_dma_addr
 );
 
-  localparam int unsigned OFFSET_W = T0_W + 1;
   localparam int unsigned COUNT_W = 11;
   // Counted from the cycle after the shot, gate beat j leaves the front end
   // at wait + 2 + j, and a word is tapped 6 cycles after its last beat.
@@ -33,6 +32,7 @@ module clm_tap_timing_proof
   logic                   fe_pending;
   logic   [  COUNT_W-1:0] fe_wait;
   logic                   fe_active;
+  logic                   fe_stop;
   logic   [ COARSE_W-1:0] fe_coarse;
   phase_t                 fe_phase;
   gate_t                  gate;
@@ -63,6 +63,7 @@ module clm_tap_timing_proof
       .o_fe_pending(fe_pending),
       .o_fe_wait   (fe_wait),
       .o_fe_active (fe_active),
+      .o_fe_stop   (fe_stop),
       .o_fe_coarse (fe_coarse),
       .o_fe_phase  (fe_phase),
       .o_gate      (gate),
@@ -85,49 +86,40 @@ module clm_tap_timing_proof
     init_r <= 1'b0;
   end
 
-  // Model, cycles counted from the cycle after the shot
-  logic   [ OFFSET_W-1:0] offset;
-  logic                   busy_r;
-  logic   [  COUNT_W-1:0] count_r;
-  logic   [  COUNT_W-1:0] wait_r;
-  logic                   tapped_r;
-  phase_t                 phase_r;
-  logic                   done;
+  // Shot tracker, word w expected at count wait + TAP_FIRST + 8w
+  logic                   busy;
+  logic   [  COUNT_W-1:0] count;
+  logic   [  COUNT_W-1:0] wait_cycles;
+  phase_t                 phase;
+  logic                   tapped;
   logic   [  COUNT_W-1:0] since_first;
   logic                   tap_expect;
   logic   [CH_ADDR_W-1:0] tap_word;
 
-  assign offset = OFFSET_W'(i_shot.sub) + OFFSET_W'(i_ch_cfg.t0);
-  assign done = busy_r && (count_r == wait_r + COUNT_W'(TAP_LAST));
-  assign since_first = count_r - wait_r - COUNT_W'(TAP_FIRST);
-  assign tap_expect = busy_r && tapped_r && (count_r >= wait_r + COUNT_W'(TAP_FIRST))
-      && (count_r <= wait_r + COUNT_W'(TAP_LAST)) && (since_first[SUB_W-1:0] == '0);
+  clm_shot_track #(
+      .COUNT_W(COUNT_W),
+      .LAST   (TAP_LAST)
+  ) u_track (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_shot  (i_shot),
+      .i_ch_cfg(i_ch_cfg),
+      .o_busy  (busy),
+      .o_count (count),
+      .o_wait  (wait_cycles),
+      .o_shift (),
+      .o_phase (phase)
+  );
+
+  assign tapped = phase.coarse && phase.last;
+  assign since_first = count - wait_cycles - COUNT_W'(TAP_FIRST);
+  assign tap_expect = busy && tapped && (count >= wait_cycles + COUNT_W'(TAP_FIRST))
+      && (count <= wait_cycles + COUNT_W'(TAP_LAST)) && (since_first[SUB_W-1:0] == '0);
   assign tap_word = CH_ADDR_W'(since_first >> SUB_W);
 
   always_comb begin
     if (init_r) begin
       assume (!i_rst_n);
-    end
-    if (busy_r && !done) begin
-      assume (!i_shot.fire);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r  <= 1'b0;
-      count_r <= '0;
-    end else if (i_shot.fire) begin
-      busy_r   <= 1'b1;
-      count_r  <= '0;
-      wait_r   <= COUNT_W'(offset >> SUB_W);
-      tapped_r <= i_shot.phase.coarse && i_shot.phase.last;
-      phase_r  <= i_shot.phase;
-    end else if (done) begin
-      busy_r  <= 1'b0;
-      count_r <= '0;
-    end else if (busy_r) begin
-      count_r <= count_r + 1'b1;
     end
   end
 
@@ -168,32 +160,30 @@ module clm_tap_timing_proof
 
   always_comb begin
     if (!init_r && i_rst_n) begin
-      assert (fe_pending == (busy_r && (count_r <= wait_r)));
+      assert (fe_pending == (busy && (count <= wait_cycles)));
       if (fe_pending) begin
-        assert (fe_wait == wait_r - count_r);
+        assert (fe_wait == wait_cycles - count);
       end
-      assert (fe_active == (busy_r && (count_r >= wait_r + 1)
-                            && (count_r <= wait_r + GATE_CYCLES)));
+      assert (fe_active == (busy && (count >= wait_cycles + 1)
+                            && (count <= wait_cycles + GATE_CYCLES)));
       if (fe_active) begin
-        assert (fe_coarse == COARSE_W'(count_r - wait_r - 1));
+        assert (fe_coarse == COARSE_W'(count - wait_cycles - 1));
       end else begin
         assert (fe_coarse == '0);
       end
-      if (busy_r) begin
-        assert (fe_phase == phase_r);
-        assert (tapped_r == (phase_r.coarse && phase_r.last));
-        assert (wait_r <= COUNT_W'(((SUB - 1) + (2 ** T0_W - 1)) >> SUB_W));
-        assert (count_r <= wait_r + COUNT_W'(TAP_LAST));
+      assert (fe_stop == (busy && (count == wait_cycles + GATE_CYCLES)));
+      if (busy) begin
+        assert (fe_phase == phase);
       end
       for (int k = 0; k < STAGES; k++) begin
         logic [COUNT_W-1:0] beat;
-        beat = count_r - wait_r - COUNT_W'(2 + k);
-        if (busy_r && in_gate(count_r, wait_r, k)) begin
+        beat = count - wait_cycles - COUNT_W'(2 + k);
+        if (busy && in_gate(count, wait_cycles, k)) begin
           assert (stage_valid[k]);
           assert (stage_coarse[k] == COARSE_W'(beat));
           assert (stage_first[k] == (beat == '0));
           assert (stage_last[k] == (beat == COUNT_W'(GATE_CYCLES - 1)));
-          assert (stage_phase[k] == phase_r);
+          assert (stage_phase[k] == phase);
         end else begin
           assert (!stage_valid[k]);
           assert (stage_coarse[k] == '0);
@@ -204,21 +194,21 @@ module clm_tap_timing_proof
       end
       begin
         logic [COUNT_W-1:0] beat;
-        beat = count_r - wait_r - COUNT_W'(2 + STAGES);
-        assert (sum_valid == (busy_r && in_gate(
-            count_r, wait_r, STAGES
-        ) && phase_r.coarse && (beat[SUB_W-1:0] == '1)));
+        beat = count - wait_cycles - COUNT_W'(2 + STAGES);
+        assert (sum_valid == (busy && in_gate(
+            count, wait_cycles, STAGES
+        ) && phase.coarse && (beat[SUB_W-1:0] == '1)));
         if (sum_valid) begin
           assert (sum_addr == CH_ADDR_W'(beat >> SUB_W));
-          assert (sum_last == phase_r.last);
+          assert (sum_last == phase.last);
         end
-        beat = count_r - wait_r - COUNT_W'(3 + STAGES);
-        assert (wr_valid == (busy_r && in_gate(
-            count_r, wait_r, STAGES + 1
-        ) && phase_r.coarse && (beat[SUB_W-1:0] == '1)));
+        beat = count - wait_cycles - COUNT_W'(3 + STAGES);
+        assert (wr_valid == (busy && in_gate(
+            count, wait_cycles, STAGES + 1
+        ) && phase.coarse && (beat[SUB_W-1:0] == '1)));
         if (wr_valid) begin
           assert (wr_addr == CH_ADDR_W'(beat >> SUB_W));
-          assert (wr_last == phase_r.last);
+          assert (wr_last == phase.last);
         end
       end
     end

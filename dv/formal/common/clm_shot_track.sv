@@ -1,0 +1,77 @@
+// Shot tracker of the front-end and tap-timing proofs, counting from the shot
+module clm_shot_track
+  import clm_pkg::*;
+#(
+    parameter int unsigned COUNT_W = 11,
+    parameter int unsigned LAST    = 0
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  shot_t                 i_shot,
+    input  ch_cfg_t               i_ch_cfg,
+    output logic                  o_busy,
+    output logic    [COUNT_W-1:0] o_count,
+    output logic    [COUNT_W-1:0] o_wait,
+    output logic    [  SUB_W-1:0] o_shift,
+    output phase_t                o_phase
+);
+
+  localparam int unsigned OFFSET_W = T0_W + 1;
+  localparam int unsigned WAIT_MAX = ((SUB - 1) + (2 ** T0_W - 1)) >> SUB_W;
+
+  // Shot offset
+  logic [OFFSET_W-1:0] offset;
+
+  assign offset = OFFSET_W'(i_shot.sub) + OFFSET_W'(i_ch_cfg.t0);
+
+  // The count starts at 0 in the cycle after the shot and stops at
+  // wait + LAST, where wait is the cycle part of the offset.
+  logic                 busy_r;
+  logic   [COUNT_W-1:0] count_r;
+  logic   [COUNT_W-1:0] wait_r;
+  logic   [  SUB_W-1:0] shift_r;
+  phase_t               phase_r;
+  logic                 done;
+
+  assign done = busy_r && (count_r == wait_r + COUNT_W'(LAST));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r  <= 1'b0;
+      count_r <= '0;
+    end else if (i_shot.fire) begin
+      busy_r  <= 1'b1;
+      count_r <= '0;
+      wait_r  <= COUNT_W'(offset >> SUB_W);
+      shift_r <= offset[SUB_W-1:0];
+      phase_r <= i_shot.phase;
+    end else if (done) begin
+      busy_r  <= 1'b0;
+      count_r <= '0;
+    end else if (busy_r) begin
+      count_r <= count_r + 1'b1;
+    end
+  end
+
+  // No shot until the tracked one is done
+  always_comb begin
+    if (busy_r && !done) begin
+      assume (!i_shot.fire);
+    end
+  end
+
+  // Range of the count, for the induction
+  always_comb begin
+    if (i_rst_n && busy_r) begin
+      assert (wait_r <= COUNT_W'(WAIT_MAX));
+      assert (count_r <= wait_r + COUNT_W'(LAST));
+    end
+  end
+
+  assign o_busy  = busy_r;
+  assign o_count = count_r;
+  assign o_wait  = wait_r;
+  assign o_shift = shift_r;
+  assign o_phase = phase_r;
+
+endmodule
