@@ -151,6 +151,15 @@ $(FORMAL_TARGETS): formal-%: $(FORMAL_ROOT)/%.sby
 	  echo "FAIL  $< (see $$work.log)"; exit 1; \
 	fi
 
+# Planted faults of the proofs, each in a copy of the RTL, after a baseline run
+# of every check on the unchanged RTL. Not part of ci, because of its run time.
+# The deepest checks take up to 10 minutes on a loaded machine.
+FAULT_TIMEOUT ?= 1200
+.PHONY: formal-faults
+formal-faults:
+	@python3 dv/formal/faults/run.py --jobs 2 --timeout $(FAULT_TIMEOUT) \
+	  --work $(OUT)/formal_faults
+
 # Planted faults, each in a copy of the tree, against the tests named in its row
 mutants:
 	@python3 dv/mutants/run.py --jobs 4 $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)')

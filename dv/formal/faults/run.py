@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Runs the proofs on copies of the RTL with the faults of faults.tsv."""
+"""Runs the proofs' checks on the unchanged RTL and on copies with the faults of faults.tsv."""
 
 import argparse
 import concurrent.futures
@@ -14,8 +14,11 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 FORMAL = ROOT / "dv" / "formal"
-TABLE = Path(__file__).resolve().parent / "faults.tsv"
-FIELDS = ["id", "job", "run", "file", "old", "new", "fault"]
+HERE = Path(__file__).resolve().parent
+TABLE = HERE / "faults.tsv"
+ONE_SHOT = HERE / "clm_one_shot.sv"
+FIELDS = ["id", "job", "run", "expect", "file", "old", "new", "fault"]
+RUN_FORM = re.compile(r"prove|(bmc|abc) (\d+)( one-shot)?")
 
 
 def read_table():
@@ -26,32 +29,48 @@ def read_table():
         values = line.split("\t")
         if len(values) != len(FIELDS):
             sys.exit(f"{TABLE.name}:{number}: expected {len(FIELDS)} fields")
-        rows.append(dict(zip(FIELDS, values)))
+        row = dict(zip(FIELDS, values))
+        if not RUN_FORM.fullmatch(row["run"]):
+            sys.exit(f"{TABLE.name}:{number}: unknown run '{row['run']}'")
+        if row["expect"] not in ("found", "escapes"):
+            sys.exit(f"{TABLE.name}:{number}: expect must be found or escapes")
+        rows.append(row)
     return rows
 
 
 def job_text(sby, run):
-    """A bounded check of the proof's own assertions and assumptions."""
+    """The proof job itself, or a bounded check of its own assertions and assumptions."""
     text = sby.read_text()
-    match = re.fullmatch(r"(bmc|abc) (\d+)", run)
-    if not match:
-        sys.exit(f"unknown run '{run}'")
+    match = RUN_FORM.fullmatch(run)
+    if run == "prove":
+        return text
     text = re.sub(r"\[options\]\n.*?(?=\n\[)",
                   f"[options]\nmode bmc\ndepth {match.group(2)}\n", text,
                   count=1, flags=re.S)
     if match.group(1) == "abc":
+        # Yosys's sim writes the trace of a deep failure far sooner than a
+        # replay through the SMT solver
         text = re.sub(r"\[engines\]\n.*?(?=\n\[)", "[engines]\nabc bmc3\n",
                       text, count=1, flags=re.S)
+        text = text.replace("[options]\n", "[options]\nvcd_sim on\n", 1)
+    if match.group(3):
+        # The harness is read last, so its read and prep lines name it as top
+        top = re.search(r"^prep .*-top (\S+)", text, flags=re.M).group(1)
+        text = text.replace(f"--top {top}\n",
+                            f"{ONE_SHOT.name} --top clm_one_shot -D HARNESS={top}\n")
+        text = re.sub(r"^(prep .*-top )\S+", r"\1clm_one_shot", text, flags=re.M)
+        text = text.replace("[files]\n", f"[files]\n{ONE_SHOT.name}\n")
     return text
 
 
-def make_copy(dest, row):
+def plant(dest, row):
     """Copies the RTL and the proof folders, then plants the row's fault."""
     if dest.exists():
         shutil.rmtree(dest)
     shutil.copytree(ROOT / "rtl", dest / "rtl")
     for folder in (Path(row["job"]).parent, Path("common")):
         shutil.copytree(FORMAL / folder, dest / "dv" / "formal" / folder)
+    shutil.copy(ONE_SHOT, dest / "dv" / "formal" / Path(row["job"]).parent)
     if row["old"] is None:
         return None
     path = dest / row["file"]
@@ -66,20 +85,29 @@ def make_copy(dest, row):
     return None
 
 
+def stop(process):
+    # The proof tool stops its solvers on SIGTERM, which run in process
+    # groups of their own, so SIGKILL comes only if it does not exit.
+    os.killpg(process.pid, signal.SIGTERM)
+    try:
+        process.wait(timeout=30)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+
+
 def run_row(row, timeout, work_root):
     dest = work_root / row["id"]
-    error = make_copy(dest, row)
+    error = plant(dest, row)
     if error:
         return row, "ERROR", error, 0.0
     sby = dest / "dv" / "formal" / row["job"]
-    job = sby.with_name(f"{sby.stem}_fault.sby")
+    job = sby.with_name(f"{sby.stem}_check.sby")
     job.write_text(job_text(sby, row["run"]))
     work = dest / "run"
     log = dest / "sby.log"
     start = time.time()
     with open(log, "w") as out:
-        # The solvers run in the job's own process group, so a time-out
-        # stops them as well
         process = subprocess.Popen(["sby", "-f", "-d", str(work), job.name],
                                    cwd=job.parent, stdout=out,
                                    stderr=subprocess.STDOUT,
@@ -87,19 +115,41 @@ def run_row(row, timeout, work_root):
         try:
             process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+            stop(process)
             return row, "TIMEOUT", f"after {timeout} s", time.time() - start
     elapsed = time.time() - start
     status_file = work / "status"
     status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
     traces = sorted(work.glob("engine_*/trace*.vcd"))
-    note = str(traces[0].relative_to(work_root)) if traces else "no trace"
+    base = [t for t in traces if "induct" not in t.name]
+    if base:
+        note = str(base[0].relative_to(work_root))
+    elif traces:
+        note = f"induction step only, {traces[0].relative_to(work_root)}"
+    else:
+        note = "no trace"
+    text = log.read_text()
+    steps = (re.findall(r"was asserted in frame (\d+)", text)
+             or re.findall(r"Checking assertions in step (\d+)", text))
+    if status == "FAIL" and base and steps:
+        note = f"step {steps[-1]}, {note}"
     # Keep the log, status and trace, and drop the rest of the work folder
     shutil.rmtree(dest / "rtl", ignore_errors=True)
     for model in work.glob("model"):
         shutil.rmtree(model, ignore_errors=True)
     return row, status, note, elapsed
+
+
+def verdict(row, result, note):
+    """Returns the outcome's name and whether it is the expected one."""
+    if row["old"] is None:
+        return ("baseline passed", True) if result == "PASS" else ("baseline FAILED", False)
+    if result in ("TIMEOUT", "ERROR"):
+        return "undecided", False
+    found = result == "FAIL" and note != "no trace" and "induction step only" not in note
+    if row["expect"] == "found":
+        return ("found", True) if found else ("NOT FOUND", False)
+    return ("FOUND, listed as an escape", False) if found else ("escapes as listed", True)
 
 
 def main():
@@ -109,8 +159,6 @@ def main():
     parser.add_argument("--ids", default="", help="fault ids, all if empty")
     parser.add_argument("--work", default="build/formal_faults",
                         help="folder for the copies, under the tree")
-    parser.add_argument("--clean", action="store_true",
-                        help="also run each kind of job on the unchanged RTL")
     opts = parser.parse_args()
 
     rows = read_table()
@@ -119,34 +167,32 @@ def main():
         rows = sorted((r for r in rows if r["id"] in wanted),
                       key=lambda r: wanted.index(r["id"]))
 
-    # The unchanged RTL passes the same assertions in the proofs themselves
-    # (make formal), so a clean run is made only when asked for.
-    items = list(rows)
-    if opts.clean:
-        clean = {}
-        for row in rows:
-            key = (row["job"], row["run"])
-            if key not in clean:
-                name = f"clean_{Path(row['job']).stem}_{row['run'].replace(' ', '')}"
-                clean[key] = dict(row, id=name, old=None, fault="none (clean RTL)")
-        items = list(clean.values()) + items
+    # Every check that a fault runs is run once on the unchanged RTL first,
+    # where it must pass
+    baselines = {}
+    for row in rows:
+        key = (row["job"], row["run"])
+        if key not in baselines:
+            name = f"base_{Path(row['job']).stem}_{row['run'].replace(' ', '_')}"
+            baselines[key] = dict(row, id=name, old=None, fault="unchanged RTL")
+    items = list(baselines.values()) + rows
 
     work_root = ROOT / opts.work
     work_root.mkdir(parents=True, exist_ok=True)
+    counts = {}
     status = 0
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
         futures = [pool.submit(run_row, item, opts.timeout, work_root) for item in items]
         for future in futures:
             row, result, note, elapsed = future.result()
-            if row["old"] is None:
-                good = result == "PASS"
-            else:
-                good = result == "FAIL" and note != "no trace"
+            outcome, good = verdict(row, result, note)
+            counts[outcome] = counts.get(outcome, 0) + 1
             if not good:
                 status = 1
-            print(f"{row['id']:6} {Path(row['job']).stem:26} {row['run']:7} "
-                  f"{result:8} {elapsed:6.0f} s  {row['fault']} ({note})",
+            print(f"{row['id']:6} {Path(row['job']).stem:26} {row['run']:16} "
+                  f"{result:8} {elapsed:5.0f} s  {outcome:18} {row['fault']} ({note})",
                   flush=True)
+    print(", ".join(f"{n} {name}" for name, n in sorted(counts.items())))
     print("every run ended as expected" if status == 0 else
           "some run did not end as expected")
     return status
