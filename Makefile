@@ -153,8 +153,8 @@ $(FORMAL_TARGETS): formal-%: $(FORMAL_ROOT)/%.sby
 
 # Planted faults of the proofs, each in a copy of the RTL, after a baseline run
 # of every check on the unchanged RTL. Not part of ci, because of its run time.
-# The deepest checks take up to 10 minutes on a loaded machine.
-FAULT_TIMEOUT ?= 1200
+# The deepest checks took up to 20 minutes on a loaded machine.
+FAULT_TIMEOUT ?= 2400
 .PHONY: formal-faults
 formal-faults:
 	@python3 dv/formal/faults/run.py --jobs 2 --timeout $(FAULT_TIMEOUT) \
