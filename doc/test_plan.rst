@@ -393,12 +393,25 @@ comes in ``n0 + 776``. That is 9 cycles after the gate's last cycle *E* when
 ``E = n0 + 767``, and 8 cycles after it when ``E = n0 + 768``. The front-end
 proof covers the front end alone, with the data of every beat. Both inductions
 need lemmas that name the units' registers: the front end's wait and gate
-counters in both, and in the tap-timing proof also the detector's two beat
-registers and the accumulator's input, sum and write registers. The lemmas
-must follow any change of those registers. Both proofs take the settings at
-the unit ports. In a channel the settings pass through one more register first
-(``clm_chan``), which does not move the gate, because the settings change only
-between lines.
+counters and its gate-end signal (``stop``) in both, and in the tap-timing
+proof also the detector's two beat registers and the accumulator's input, sum
+and write registers. The lemmas must follow any change of those registers.
+Both proofs take the settings at the unit ports. In a channel the settings pass
+through one more register first (``clm_chan``), which does not move the gate,
+because the settings change only between lines.
+
+Both proofs count the cycles from the shot with the same shot tracker
+(``dv/formal/common/clm_shot_track.sv``). It holds the count, the wait of the
+shot (the cycle part of ``sub + T0``), its shift and its phase, and it also
+carries the environment's rule that no shot comes while the tracked one runs.
+Each proof gives the tracker the count at which it goes idle. The gate length
+rests on two of the lemmas. While the gate is open, the gate counter equals the
+count less the wait and 1, and the front end raises ``stop`` exactly when the
+count reaches the wait plus 768. So the induction proves the length at depth 4,
+with no trace of 775 cycles. On a gate one beat short its step fails, but its
+base case starts from reset and cannot reach the end of a gate in 4 steps, so
+the proofs themselves end UNKNOWN there (f26 and f27 below). The fault is found
+with a trace from reset by the deep check of the fault runs.
 
 Some of the path from the gate end to the zone load still rests on argument
 rather than proof:
@@ -421,69 +434,92 @@ rather than proof:
 Faults planted in the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-To show that the proofs can fail, ``dv/formal/faults/run.py`` plants the
-one-line faults of ``dv/formal/faults/faults.tsv`` one at a time, each in a
-copy of the RTL under ``build/formal_faults``, and runs a bounded check of
-the proof's own assertions and assumptions on the copy. These are
-deliberate test faults, applied to copies only. The proofs themselves are
-k-inductions or PDR runs, and a k-induction whose base case is only a few
-cycles deep ends UNKNOWN rather than FAIL on a fault that needs a longer
-trace, which is why the fault runs are bounded checks at the depth in the
-table. ``bmc`` is the SMT solver of the proofs and ``bmc3`` is ABC's bounded
-check, which reaches deep traces sooner. The unchanged RTL passes the same
-assertions in ``make formal``, so a failure comes from the fault (the
-runner's ``--clean`` option also runs each kind of check on the unchanged
-RTL, which was not done for this table because of its run time). A fault
-counts as found only if its run ends in FAIL and leaves a trace.
+To show that the proofs can fail, ``make formal-faults`` plants the one-line
+faults of ``dv/formal/faults/faults.tsv`` one at a time, each in a copy of the
+RTL under ``build/formal_faults``, and runs a check of the proof's own
+assertions and assumptions on the copy. These are deliberate test faults,
+applied to copies only. The proofs themselves are k-inductions or PDR runs, and
+a k-induction whose base case is only a few cycles deep ends UNKNOWN rather
+than FAIL on a fault that needs a longer trace, so most fault runs are bounded
+checks at the depth in the table. ``bmc`` is the SMT solver of the proofs and
+``bmc3`` is ABC's bounded check, which reaches deep traces sooner. A run named
+``prove`` is the proof job itself. The target runs outside ``make ci``. The run
+of the table took 53 minutes (3,187 s) with two checks at a time on a machine
+shared with other jobs.
+
+Before the faults, the runner makes every kind of check that the table uses
+once on the unchanged RTL, and each of these baseline runs must pass, so the
+failure of a fault run comes from its fault. A fault counts as found only if
+its run ends in FAIL with a trace from reset. A failing induction step alone
+finds nothing, because its first state need not be reachable. Each row says
+whether its fault is expected to be found or to escape. The target fails if a
+baseline run does not pass, if a run is not decided within its time limit
+(``FAULT_TIMEOUT``), if a fault expected to be found is not, or if a fault
+listed as an escape is found, which keeps the list current. The table's run
+had a limit of 1,200 s, which stopped f16 a few steps short of its depth, and
+so that run of the target failed. The longest checks that ended took 1,054 s
+(f14) and 623 s (the zone-bound baseline), so the limit is now 2,400 s.
 
 The first check to fail is often an invariant of the induction (a lemma)
 rather than the end property, because the invariant sees the fault earlier.
 Either one ends the proof in FAIL.
 
-===== ================ ============================================================ ========= ==========================================
-Fault Proof            Planted fault                                                Run       Outcome
-===== ================ ============================================================ ========= ==========================================
-f01   clm_chist_incr   Word sum subtracts the accepts (``clm_chist``)               bmc, 30   FAIL at step 11, bank write count
-f02   clm_chist_incr   Increment mask cleared in the wrong slots                    bmc, 30   FAIL at step 11, bank write count
-f03   clm_chist_incr   No lazy clear at the first coarse shot                       bmc, 30   FAIL at step 11, bank write count
-f04   clm_chist_incr   Old word read from the other bank                            bmc, 30   FAIL at step 27, bank write count
-f05   clm_chist_incr   Word written after its fourth bin instead of its last        bmc, 30   FAIL at step 7, write time (lemma)
-f06   clm_chist_incr   Readout granted while the accumulator uses the bank          bmc3, 120 not found, stopped at step 47
-f07   clm_chist_incr   Bank readable from the first tap word of the last shot       bmc3, 120 FAIL at step 12, readable bank (lemma)
-f08   clm_fhist_incr   Bin incremented by two (``clm_fhist``)                       bmc, 12   FAIL at step 4, tracked bin (lemma)
-f09   clm_fhist_incr   Buffer cleared at every fine shot                            bmc, 12   FAIL at step 5, tracked bin (lemma)
-f10   clm_fhist_incr   Accepts counted into the other buffer                        bmc, 12   FAIL at step 3, tracked bin (lemma)
-f11   clm_fhist_incr   Reads from the buffer being counted                          bmc, 12   FAIL at step 4, port B read
-f12   clm_fhist_incr   Last bin of a zone never counted                             bmc, 12   FAIL at step 4, tracked bin (lemma)
-f13   clm_fhist_incr   Zone offset one bin late                                     bmc, 12   FAIL at step 4, tracked bin (lemma)
-f14   clm_peak_bound   Threshold never ready, so no decision (``clm_peak_amb``)     bmc3, 960 FAIL at step 912, decision bound
-f15   clm_peak_bound   Zone set loaded in every sort pass (``clm_peak``)            bmc3, 960 FAIL at step 781, load at no other time
-f16   clm_peak_bound   Decision taken when either path is ready                     bmc3, 960 not found, PASS to step 960
-f17   clm_peak_bound   Serialiser restarted by every tap word                       bmc3, 960 FAIL at step 10, serialiser (lemma)
-f18   clm_fe_gate      Gate starts a cycle early (``clm_fe``)                       bmc, 12   FAIL at step 2, wait counter (lemma)
-f19   clm_fe_gate      Alignment drops the sub-bin part of T0                       bmc, 12   FAIL at step 2, shift (lemma)
-f20   clm_fe_gate      Blanking limit bin itself blanked                            bmc, 12   FAIL at step 4, beat hits
-f21   clm_fe_gate      Gate one beat short                                          bmc3, 800 not found, stopped at step 33 of about 775
-f22   clm_tap_timing   Gate starts a cycle late (``clm_fe``)                        bmc, 24   FAIL at step 2, wait counter (lemma)
-f23   clm_tap_timing   Event gate cycle taken a stage early (``clm_coinc``)         bmc, 24   FAIL at step 7, event stage (lemma)
-f24   clm_tap_timing   Words tapped in every coarse shot (``clm_chist``)            bmc, 24   FAIL at step 17, tap time
-f25   clm_tap_timing   Gate one beat short (``clm_fe``)                             bmc3, 800 not found, stopped at step 35 of about 775
-===== ================ ============================================================ ========= ==========================================
+A gate one beat short (f21, f25) is first seen 769 steps after reset. A bounded
+check of the whole harness does not get there in time, because the reset, the
+shot time, T0 and the hits are free in every step. ABC's check of the front-end
+harness reached step 24 in 41 s and took longer with every step. The
+``one-shot`` checks therefore wrap the harness in
+``dv/formal/faults/clm_one_shot.sv``, which drives reset in the first step, one
+shot in the second, T0 = 0 and no hits. The check still searches the shot's
+sub-bin and phase and all other settings, and every trace it finds is a trace
+of the harness from reset that meets all of its assumptions. The two faults are
+also run through the proofs themselves (f26, f27), where only the induction
+step fails.
 
-Four faults were not found. No depth would find f06 with this proof. The proof
-checks a readout only from a readable bank, and the accumulator never uses a
-readable bank, so a grant on a busy bank changes no value that the proof
-checks. The unit's own assertion ``a_dma_free`` checks the grant in simulation
-instead. Fault f16 passed the bounded check to step 960, past a whole pass and
-its decision. With it the zone set still loads once and within the bound, and
-only the data that the decision uses can change, which the zone-bound proof
-does not check. Faults f21 and f25 shorten the gate by one beat, so their
-first wrong cycle comes about 775 cycles after the shot. The front-end and
-tap-timing proofs are k-inductions 4 steps deep, which end UNKNOWN on such a
-fault, and the bounded checks had reached steps 33 and 35 when they were
-stopped after 7 and 5 minutes on a loaded machine. Both proofs assert that
-beat 767 is the last beat and that nothing follows it, but it is not shown
-here that they fail when the gate length changes.
+===== ================ ============================================================ ================== ============================================
+Fault Proof            Planted fault                                                Run                Outcome
+===== ================ ============================================================ ================== ============================================
+f01   clm_chist_incr   Word sum subtracts the accepts (``clm_chist``)               bmc, 30            FAIL at step 11, bank write count
+f02   clm_chist_incr   Increment mask cleared in the wrong slots                    bmc, 30            FAIL at step 11, bank write count
+f03   clm_chist_incr   No lazy clear at the first coarse shot                       bmc, 30            FAIL at step 11, bank write count
+f04   clm_chist_incr   Old word read from the other bank                            bmc, 30            FAIL at step 27, bank write count
+f05   clm_chist_incr   Word written after its fourth bin instead of its last        bmc, 30            FAIL at step 7, write time (lemma)
+f06   clm_chist_incr   Readout granted while the accumulator uses the bank          bmc3, 40           escapes, PASS to step 40
+f07   clm_chist_incr   Bank readable from the first tap word of the last shot       bmc3, 40           FAIL at step 12, readable bank (lemma)
+f08   clm_fhist_incr   Bin incremented by two (``clm_fhist``)                       bmc, 12            FAIL at step 4, tracked bin (lemma)
+f09   clm_fhist_incr   Buffer cleared at every fine shot                            bmc, 12            FAIL at step 5, tracked bin (lemma)
+f10   clm_fhist_incr   Accepts counted into the other buffer                        bmc, 12            FAIL at step 3, tracked bin (lemma)
+f11   clm_fhist_incr   Reads from the buffer being counted                          bmc, 12            FAIL at step 4, port B read
+f12   clm_fhist_incr   Last bin of a zone never counted                             bmc, 12            FAIL at step 4, tracked bin (lemma)
+f13   clm_fhist_incr   Zone offset one bin late                                     bmc, 12            FAIL at step 4, tracked bin (lemma)
+f14   clm_peak_bound   Threshold never ready, so no decision (``clm_peak_amb``)     bmc3, 960          FAIL at step 912, decision bound
+f15   clm_peak_bound   Zone set loaded in every sort pass (``clm_peak``)            bmc3, 960          FAIL at step 781, load at no other time
+f16   clm_peak_bound   Decision taken when either path is ready                     bmc3, 960          undecided at 1,200 s, step 956 passed
+f17   clm_peak_bound   Serialiser restarted by every tap word                       bmc3, 960          FAIL at step 10, serialiser (lemma)
+f18   clm_fe_gate      Gate starts a cycle early (``clm_fe``)                       bmc, 12            FAIL at step 2, wait counter (lemma)
+f19   clm_fe_gate      Alignment drops the sub-bin part of T0                       bmc, 12            FAIL at step 2, shift (lemma)
+f20   clm_fe_gate      Blanking limit bin itself blanked                            bmc, 12            FAIL at step 4, beat hits
+f21   clm_fe_gate      Gate one beat short                                          bmc3, 800 one-shot FAIL at step 769, gate end (lemma)
+f22   clm_tap_timing   Gate starts a cycle late (``clm_fe``)                        bmc, 24            FAIL at step 2, wait counter (lemma)
+f23   clm_tap_timing   Event gate cycle taken a stage early (``clm_coinc``)         bmc, 24            FAIL at step 7, event stage (lemma)
+f24   clm_tap_timing   Words tapped in every coarse shot (``clm_chist``)            bmc, 24            FAIL at step 17, tap time
+f25   clm_tap_timing   Gate one beat short (``clm_fe``)                             bmc3, 800 one-shot FAIL at step 769, gate end (lemma)
+f26   clm_fe_gate      Gate one beat short, run through the proof itself            prove, 4           UNKNOWN, base case passed, step failed
+f27   clm_tap_timing   Gate one beat short, run through the proof itself            prove, 4           UNKNOWN, base case passed, step failed
+===== ================ ============================================================ ================== ============================================
+
+Fault f06 escapes every check, and f16 was not decided. No depth would find f06
+with this proof. The proof checks a readout only from a readable bank, and the
+accumulator never uses a readable bank, so a grant on a busy bank changes no
+value that the proof checks. The unit's own assertion ``a_dma_free`` checks the
+grant in simulation instead. Fault f16 passed the bounded check up to step 956,
+past a whole pass and its decision, when it was stopped at 1,200 s. With it the
+zone set still loads once and within the bound, and only the data that the
+decision uses can change, which the zone-bound proof does not check, so it is
+listed as an escape. The gate one beat short is found by the one-shot checks
+(f21, f25) and escapes the proofs themselves (f26, f27), which is what a
+k-induction with a 4-step base case gives. All ten baseline runs passed on the
+unchanged RTL.
 
 Cover points
 ------------

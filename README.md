@@ -101,6 +101,7 @@ make -j$(nproc) ci
 | `make test`        | every test of `dv/tests.txt`, in the simulator and in Verilator                      |
 | `make model-test`  | the reference models' self-checks against cases worked out by hand (`dv/model/test_model.py`) |
 | `make formal`      | every proof `dv/formal/*/*.sby`                                                       |
+| `make formal-faults` | the proofs' planted faults of `dv/formal/faults/faults.tsv`, each in a copy of the RTL, after every check on the unchanged RTL (not part of `make ci`) |
 | `make mutants`     | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the tree           |
 | `make ci`          | lint, elab, formal, mutants, coverage and model-test, then test                       |
 | `make coverage`    | line and branch coverage of the top-level tests in the default build, at least 90 %, and the test plan's cover points, hit and missed |
@@ -195,13 +196,13 @@ seed per test.
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
 | Stream held stable under backpressure, closed after a port reset (record packer, 2 channels) | proof | proved (property-directed reachability) | `make formal` |
 | Beat order, TLAST and payload of the record packer | proof | bounded check to depth 12 only, about one line | `make formal` |
-| Front-end gate beats in time, in order and with the aligned, masked and blanked hits, after any shot | proof | proved by k-induction, depth 4 | `make formal` |
-| Tap word w of the last coarse shot in cycle n0 + 16 + 8w and no other tap (front end, detector and accumulator together) | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers | `make formal` |
+| Front-end gate beats in time, in order and with the aligned, masked and blanked hits, after any shot, and the gate closed after its 768th beat | proof | proved by k-induction, depth 4, with lemmas that tie the gate counter and the gate end to the count from the shot | `make formal` |
+| Tap word w of the last coarse shot in cycle n0 + 16 + 8w and no other tap (front end, detector and accumulator together) | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers and the front end's gate end | `make formal` |
 | One increment per accept in the coarse accumulator, across bank swaps | proof | proved by k-induction, depth 16, one tracked bin, one-word RAM model | `make formal` |
 | One increment per accept in every fine bin of each zone that holds it, across buffer swaps | proof | proved by k-induction, depth 3, one tracked bin | `make formal` |
 | Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser | `make formal` |
 | Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
-| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | 21 of 25 failed with a trace. f06 and f16 change nothing that their proofs check, and f21 and f25 (gate one beat short) were stopped undecided (known issues) | `python3 dv/formal/faults/run.py` |
+| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, f21 and f25 (gate one beat short) in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on f21 and f25 (known issues) | `make formal-faults` |
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
 | Planted faults | 30, at most two waived | 40 rows (30 drawn, 2 left with their lines, 12 added by a later draw), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.7 % of lines (2202 of 2208), 99.1 % of branches (1120 of 1130), no exclusion | `make coverage` |
@@ -308,23 +309,27 @@ failed in ch1 in the simulator, which is now listed as a known failure.
 - The concurrent checks bound to the coincidence detector and the record
   packer (`dv/sva/clm_coinc_sva.sv`, `dv/sva/clm_out_sva.sv`) keep their
   own copies of the reference models that the proof harnesses of those
-  units use, and the front-end and tap-timing proofs share a block of
-  environment code by copy. One module each should serve both sides, as
-  `dv/sva/clm_dma_track.sv` does for the readout.
-- Of the 25 faults planted in copies of the RTL for the proofs (test plan,
-  Proofs), 21 end in FAIL with a trace and 4 were not found. The accumulator
-  proof cannot find f06, a readout grant on a busy accumulator bank, because
-  the accumulator proof checks readouts of readable banks only, which the
-  accumulator never uses. The unit's assertion `a_dma_free` checks the grant
-  in simulation instead. Fault f16 (a zone decision taken when either of its
-  two paths is ready) passed a bounded check of the zone-bound proof to step
-  960, because the set still loads once and in time, and the proof does not
-  check the data that the decision uses. The two faults that shorten the
-  gate by one beat (f21, f25) were not found, because their first wrong
-  cycle comes about 775 cycles after the shot, and the bounded checks were
-  stopped for time far short of that. The fault runs have no make target.
-  Their bounded checks were not also run on the unchanged RTL, which passes
-  the same assertions in the proofs themselves.
+  units use. One module each should serve both sides, as
+  `dv/sva/clm_dma_track.sv` does for the readout and
+  `dv/formal/common/clm_shot_track.sv` does for the front-end and
+  tap-timing proofs.
+- Of the 27 fault runs of the proofs (test plan, Proofs), 23 end in FAIL
+  with a trace from reset, 3 escape as listed and 1 was not decided, so the
+  last run of `make formal-faults` failed. The accumulator proof cannot find
+  f06, a readout grant on a busy accumulator bank, because the accumulator
+  proof checks readouts of readable banks only, which the accumulator never
+  uses. The unit's assertion `a_dma_free` checks the grant in simulation
+  instead. Fault f16 (a zone decision taken when either of its two paths is
+  ready) had passed the bounded check of the zone-bound proof to step 956 of
+  960 when the run's limit of 1,200 s stopped it. It is listed as an escape,
+  because the set still loads once and in time, and the proof does not
+  check the data that the decision uses. The limit is now 2,400 s, and the
+  whole target has not been run with it. The two faults that shorten the
+  gate by one beat (f21, f25) are found only by a deep check that drives one
+  shot right after reset, with T0 = 0 and no hits, because their first wrong
+  cycle comes 769 steps after reset. Run through the proofs themselves (f26,
+  f27), they fail only in the induction step and end UNKNOWN, because the
+  base cases are 4 steps deep.
 - Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
   have two rows each from a later draw. Row m11 is waived on an argument
   about the tap protocol that the equivalence checker could not prove, and
