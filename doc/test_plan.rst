@@ -458,7 +458,10 @@ baseline run does not pass, if a run is not decided within its time limit
 listed as an escape is found, which keeps the list current. The table's run
 had a limit of 1,200 s, which stopped f16 a few steps short of its depth, and
 so that run of the target failed. The longest checks that ended took 1,054 s
-(f14) and 623 s (the zone-bound baseline), so the limit is now 2,400 s.
+(f14) and 623 s (the zone-bound baseline), so the limit is now 2,400 s. With
+it, f16 and its baseline were run again on their own (``run.py --ids f16``),
+and f16 passed to step 960 in 742 s. The whole target has not been run with
+the new limit.
 
 The first check to fail is often an invariant of the induction (a lemma)
 rather than the end property, because the invariant sees the fault earlier.
@@ -494,7 +497,7 @@ f12   clm_fhist_incr   Last bin of a zone never counted                         
 f13   clm_fhist_incr   Zone offset one bin late                                     bmc, 12            FAIL at step 4, tracked bin (lemma)
 f14   clm_peak_bound   Threshold never ready, so no decision (``clm_peak_amb``)     bmc3, 960          FAIL at step 912, decision bound
 f15   clm_peak_bound   Zone set loaded in every sort pass (``clm_peak``)            bmc3, 960          FAIL at step 781, load at no other time
-f16   clm_peak_bound   Decision taken when either path is ready                     bmc3, 960          undecided at 1,200 s, step 956 passed
+f16   clm_peak_bound   Decision taken when either path is ready                     bmc3, 960          escapes, PASS to step 960 (see below)
 f17   clm_peak_bound   Serialiser restarted by every tap word                       bmc3, 960          FAIL at step 10, serialiser (lemma)
 f18   clm_fe_gate      Gate starts a cycle early (``clm_fe``)                       bmc, 12            FAIL at step 2, wait counter (lemma)
 f19   clm_fe_gate      Alignment drops the sub-bin part of T0                       bmc, 12            FAIL at step 2, shift (lemma)
@@ -508,18 +511,17 @@ f26   clm_fe_gate      Gate one beat short, run through the proof itself        
 f27   clm_tap_timing   Gate one beat short, run through the proof itself            prove, 4           UNKNOWN, base case passed, step failed
 ===== ================ ============================================================ ================== ============================================
 
-Fault f06 escapes every check, and f16 was not decided. No depth would find f06
-with this proof. The proof checks a readout only from a readable bank, and the
-accumulator never uses a readable bank, so a grant on a busy bank changes no
-value that the proof checks. The unit's own assertion ``a_dma_free`` checks the
-grant in simulation instead. Fault f16 passed the bounded check up to step 956,
-past a whole pass and its decision, when it was stopped at 1,200 s. With it the
-zone set still loads once and within the bound, and only the data that the
-decision uses can change, which the zone-bound proof does not check, so it is
-listed as an escape. The gate one beat short is found by the one-shot checks
-(f21, f25) and escapes the proofs themselves (f26, f27), which is what a
-k-induction with a 4-step base case gives. All ten baseline runs passed on the
-unchanged RTL.
+Faults f06 and f16 escape every check. No depth would find f06 with this proof.
+The proof checks a readout only from a readable bank, and the accumulator never
+uses a readable bank, so a grant on a busy bank changes no value that the proof
+checks. The unit's own assertion ``a_dma_free`` checks the grant in simulation
+instead. Fault f16 passed the bounded check to step 960, past a whole pass and
+its decision. With it the zone set still loads once and within the bound, and
+only the data that the decision uses can change, which the zone-bound proof
+does not check. The gate one beat short is found by the one-shot checks (f21,
+f25) and escapes the proofs themselves (f26, f27), which is what a k-induction
+with a 4-step base case gives. All ten baseline runs passed on the unchanged
+RTL.
 
 Cover points
 ------------

@@ -202,7 +202,7 @@ seed per test.
 | One increment per accept in every fine bin of each zone that holds it, across buffer swaps | proof | proved by k-induction, depth 3, one tracked bin | `make formal` |
 | Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser | `make formal` |
 | Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
-| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, f21 and f25 (gate one beat short) in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on f21 and f25 (known issues) | `make formal-faults` |
+| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, f21 and f25 (gate one beat short) in a deep check of one shot. f06 and f16 change nothing that their proofs check (f16 was stopped at step 956 of 960 by that run's limit of 1,200 s, and passed to 960 in a run of its own with the current 2,400 s), and the proofs themselves end UNKNOWN on f21 and f25 (known issues) | `make formal-faults` |
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
 | Planted faults | 30, at most two waived | 40 rows (30 drawn, 2 left with their lines, 12 added by a later draw), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.7 % of lines (2202 of 2208), 99.1 % of branches (1120 of 1130), no exclusion | `make coverage` |
@@ -321,10 +321,11 @@ failed in ch1 in the simulator, which is now listed as a known failure.
   uses. The unit's assertion `a_dma_free` checks the grant in simulation
   instead. Fault f16 (a zone decision taken when either of its two paths is
   ready) had passed the bounded check of the zone-bound proof to step 956 of
-  960 when the run's limit of 1,200 s stopped it. It is listed as an escape,
-  because the set still loads once and in time, and the proof does not
-  check the data that the decision uses. The limit is now 2,400 s, and the
-  whole target has not been run with it. The two faults that shorten the
+  960 when the run's limit of 1,200 s stopped it. The limit is now 2,400 s,
+  and with it f16 passed to step 960 in a run of its own, because the set
+  still loads once and in time, and the proof does not check the data that
+  the decision uses. The whole target has not been run with the new limit.
+  The two faults that shorten the
   gate by one beat (f21, f25) are found only by a deep check that drives one
   shot right after reset, with T0 = 0 and no hits, because their first wrong
   cycle comes 769 steps after reset. Run through the proofs themselves (f26,
