@@ -325,12 +325,11 @@ failed in ch1 in the simulator, which is now listed as a known failure.
   and with it f16 passed to step 960 in a run of its own, because the set
   still loads once and in time, and the proof does not check the data that
   the decision uses. The whole target has not been run with the new limit.
-  The two faults that shorten the
-  gate by one beat (f21, f25) are found only by a deep check that drives one
-  shot right after reset, with T0 = 0 and no hits, because their first wrong
-  cycle comes 769 steps after reset. Run through the proofs themselves (f26,
-  f27), they fail only in the induction step and end UNKNOWN, because the
-  base cases are 4 steps deep.
+  The two faults that shorten the gate by one beat (f21, f25) are found
+  only by a deep check that drives one shot right after reset, with T0 = 0
+  and no hits, because their first wrong cycle comes 769 steps after reset.
+  Run through the proofs themselves (f26, f27), they fail only in the
+  induction step and end UNKNOWN, because the base cases are 4 steps deep.
 - Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
   have two rows each from a later draw. Row m11 is waived on an argument
   about the tap protocol that the equivalence checker could not prove, and
