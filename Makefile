@@ -194,6 +194,15 @@ $(FORMAL_TARGETS): formal-%: $(FORMAL_ROOT)/%.sby
 	  echo "FAIL  $< (see $$work.log)"; exit 1; \
 	fi
 
+# Planted faults of the proofs, each in a copy of the RTL, after a baseline run
+# of every check on the unchanged RTL. Not part of ci, because of its run time.
+# The deepest checks took up to 20 minutes on a loaded machine.
+FAULT_TIMEOUT ?= 2400
+.PHONY: formal-faults
+formal-faults:
+	@python3 dv/formal/faults/run.py --jobs 2 --timeout $(FAULT_TIMEOUT) \
+	  --work $(OUT)/formal_faults
+
 # Planted faults, each in a copy of the tree, against the tests named in its row
 mutants:
 	@python3 dv/mutants/run.py --jobs $(if $(filter 1 2 3,$(JOBS)),$(JOBS),4) \
