@@ -140,6 +140,14 @@ lint-refused:
 	else \
 	  echo "lint-refused: FAILED, no refusal message, see $(OUT)/lint/slang_refused.log"; exit 1; \
 	fi
+	@if slang --top clm_top -DCLM_ROWS=5 -f $(RTL_LIST) \
+	  > $(OUT)/lint/slang_refused_rows.log 2>&1; then \
+	  echo "lint-refused: FAILED, five rows elaborated"; exit 1; \
+	elif grep -q 'ROWS is 5, and a build takes 1 to 4' $(OUT)/lint/slang_refused_rows.log; then \
+	  echo "lint-refused: ok (rows)"; \
+	else \
+	  echo "lint-refused: FAILED, no refusal message, see $(OUT)/lint/slang_refused_rows.log"; exit 1; \
+	fi
 
 lint-verilator-%: rtl/build_%.f
 	@mkdir -p $(OUT)/lint

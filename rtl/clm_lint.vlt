@@ -5,7 +5,7 @@ lint_off -rule UNUSEDPARAM -file "*/clm_pkg.sv"
 
 // Units take the whole settings struct and use only their own fields
 lint_off -rule UNUSEDSIGNAL -file "*/clm_*.sv" -match "*'i_cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*/clm_*.sv" -match "*'i_ch_cfg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/clm_*.sv" -match "*'i_pix_cfg'*"
 
 // Stream stage registers carry the whole struct, and synthesis trims the fields that are not read
 lint_off -rule UNUSEDSIGNAL -file "*/clm_chist.sv" -match "*'event_r'*"

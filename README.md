@@ -6,15 +6,18 @@ builds a coarse histogram over the whole range gate, picks up to `ZONES`
 returns, and builds a fine histogram around each of them. Two shared ranging
 lanes correct the fine histograms for pileup and find each echo's range to
 1/256 of a fine bin. The records leave in channel order on an AXI4-Stream
-port. A readout unit copies the coarse histograms of a chosen line to memory
+port. In flash mode the same channels read a receiver array of `ROWS` rows,
+one row per shot, and a line gives the records of every pixel of the array. A readout unit copies the coarse histograms of a chosen line to memory
 through an AXI4 write master, a statistics unit keeps per-channel counts over
 periods of lines, and the block is set up through APB4 registers. It is
 written in SystemVerilog for 384 MHz on ASAP7.
 
-This is release 1.0. Every figure under Measured results was taken on this
-RTL with the make target it names, the layout at four channels passes every
-criterion and is proved equal to its RTL, and the known issues at the end
-hold no case of lost or corrupted data and no hang.
+Release 1.0 was the line-mode block, with its layout at four channels
+passing every criterion and proved equal to its RTL. Flash mode has been
+added since and is tested at the top level in every build, but it is not
+released: its proofs of the row storage, its planted faults, synthesis and
+layout are still to come (Known issues). Each figure under Measured results
+names the make target that measured it and says which RTL it was taken on.
 
 ```
                  +---------------------- clm_chan (x NUM_CH) -----------------------+
@@ -47,6 +50,7 @@ hold no case of lost or corrupted data and no hang.
 - Staged settings applied at drained line boundaries, clamped at the apply
 - Histogram readout of a chosen line's coarse histograms to memory: 128-bit AXI4 INCR bursts of up to 16 beats that never cross 4 KB, up to 8 outstanding, two channels' banks read a cycle, error and overrun status, never stalling ranging
 - Statistics per channel over periods of lines: singles, accepts, lines with no valid echo and saturated echoes, snapshots, the latest ambient, and alarms at per-channel thresholds
+- Flash mode: `ROWS` receiver rows (up to four, so 64 pixels in the default build) read through the same channels with shots interleaved row by row, a row select output `o_row` held still while any gate is open and settled before each shot, per-pixel SPAD mask, time zero and calibration, a coarse bank region and a fine buffer per row, records in pixel order with the row in each beat, one readout region per pixel, and statistics that count every row
 
 The ports, registers, record format and every rule the block follows are in
 the Clematis-dToF interface specification. The design itself is described in
@@ -59,24 +63,28 @@ is `include/clm_regs.h`.
 Each build is a file list in `rtl/` that sets the build macros and names the
 shared source list `rtl/clm_rtl.f`.
 
-| Build   | NUM_CH | SPADS | WIN_MAX | ZONES |
-|---------|--------|-------|---------|-------|
-| default | 16     | 16    | 32      | 2     |
-| ch1     | 1      | 16    | 32      | 2     |
-| ch4     | 4      | 16    | 32      | 2     |
-| ch32    | 32     | 16    | 32      | 2     |
-| spads4  | 16     | 4     | 32      | 2     |
-| spads12 | 16     | 12    | 32      | 2     |
-| win8    | 16     | 16    | 8       | 2     |
-| zones1  | 16     | 16    | 32      | 1     |
-| zones3  | 16     | 16    | 32      | 3     |
+| Build   | NUM_CH | SPADS | WIN_MAX | ZONES | ROWS |
+|---------|--------|-------|---------|-------|------|
+| default | 16     | 16    | 32      | 2     | 4    |
+| ch1     | 1      | 16    | 32      | 2     | 4    |
+| ch4     | 4      | 16    | 32      | 2     | 4    |
+| ch32    | 32     | 16    | 32      | 2     | 4    |
+| spads4  | 16     | 4     | 32      | 2     | 4    |
+| spads12 | 16     | 12    | 32      | 2     | 4    |
+| win8    | 16     | 16    | 8       | 2     | 4    |
+| zones1  | 16     | 16    | 32      | 1     | 4    |
+| zones3  | 16     | 16    | 32      | 3     | 4    |
+| rows1   | 16     | 16    | 32      | 2     | 1    |
+
+The `rows1` build has no flash mode and none of its storage.
 
 Other builds are possible within the ranges of the interface specification
 (Build parameters): 1 to 32 channels, 1 to 16 SPADs, a window of 2 to 32
-fine bins, 1 to 3 zones, and at most 72 channels times zones, which keeps
-the last record of a line inside its 640-cycle bound. `clm_top` stops at
-elaboration with a plain error for any build outside them, and `make lint`
-checks that 32 channels with three zones are refused.
+fine bins, 1 to 3 zones, 1 to 4 rows, and at most 72 channels times zones,
+which keeps the last record of a line inside its 640-cycle bound. `clm_top`
+stops at elaboration with a plain error for any build outside them, and
+`make lint` checks that 32 channels with three zones and five rows are
+refused.
 
 A new RTL file must be added to `rtl/clm_rtl.f` in dependency order, because
 `make lint` fails on any `rtl/*.sv` or `rtl/macros/*.sv` file that the list
