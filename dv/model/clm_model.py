@@ -3,6 +3,7 @@
 
 import math
 import sys
+import traceback
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -640,9 +641,38 @@ def run_line(event_file_path, out_path):
     return results
 
 
+def serve(command):
+    """Answers requests from stdin, one a line, each holding the arguments
+    of the one-shot command. The answer is OK, or FAILED with the reason.
+    A testbench keeps one process for a whole test this way, because
+    starting Python and importing NumPy for every line took about half of
+    the model's CPU time."""
+    for request in sys.stdin:
+        try:
+            command(request.split())
+            status = "OK"
+        except (OSError, ValueError) as exc:
+            status = "FAILED %s" % exc
+        except Exception as exc:  # noqa: BLE001
+            traceback.print_exc()
+            status = "FAILED %s: %s" % (type(exc).__name__, exc)
+        sys.stdout.write(" ".join(status.split())[:1000] + "\n")
+        sys.stdout.flush()
+    return 0
+
+
+def run_args(args):
+    if len(args) != 2:
+        raise ValueError("expected EVENT_FILE OUT_FILE, got %d arguments" % len(args))
+    run_line(args[0], args[1])
+
+
 def main(argv):
+    if argv[1:] == ["--serve"]:
+        return serve(run_args)
     if len(argv) != 3:
-        sys.stderr.write("usage: clm_model.py EVENT_FILE OUT_FILE\n")
+        sys.stderr.write("usage: clm_model.py EVENT_FILE OUT_FILE\n"
+                         "       clm_model.py --serve\n")
         return 2
     try:
         run_line(argv[1], argv[2])

@@ -338,18 +338,36 @@ def run_shots(event_path, out_path):
     return counts
 
 
+USAGE = ("usage: clm_stat_model.py EVENT_FILE OUT_FILE\n"
+         "       clm_stat_model.py --ambient NUM_CH ZONES OUT_FILE LINE_RESULTS...\n"
+         "       clm_stat_model.py --shots LINE_EVENTS OUT_FILE\n"
+         "       clm_stat_model.py --serve\n")
+
+
+def run_args(args):
+    """Runs one command given by its arguments. False if they fit none."""
+    if len(args) >= 5 and args[0] == "--ambient":
+        run_ambient(args[4:], int(args[1]), int(args[2]), args[3])
+    elif len(args) == 3 and args[0] == "--shots":
+        run_shots(args[1], args[2])
+    elif len(args) == 2:
+        run_events(args[0], args[1])
+    else:
+        return False
+    return True
+
+
+def serve_args(args):
+    if not run_args(args):
+        raise ValueError("unknown request: %s" % " ".join(args))
+
+
 def main(argv):
+    if argv[1:] == ["--serve"]:
+        return clm_model.serve(serve_args)
     try:
-        if len(argv) >= 6 and argv[1] == "--ambient":
-            run_ambient(argv[5:], int(argv[2]), int(argv[3]), argv[4])
-        elif len(argv) == 4 and argv[1] == "--shots":
-            run_shots(argv[2], argv[3])
-        elif len(argv) == 3:
-            run_events(argv[1], argv[2])
-        else:
-            sys.stderr.write("usage: clm_stat_model.py EVENT_FILE OUT_FILE\n"
-                             "       clm_stat_model.py --ambient NUM_CH ZONES OUT_FILE LINE_RESULTS...\n"
-                             "       clm_stat_model.py --shots LINE_EVENTS OUT_FILE\n")
+        if not run_args(argv[1:]):
+            sys.stderr.write(USAGE)
             return 2
     except (OSError, ValueError) as exc:
         sys.stderr.write("clm_stat_model: %s\n" % exc)

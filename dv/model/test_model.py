@@ -6,6 +6,7 @@ import io
 import math
 import os
 import random
+import subprocess
 import sys
 import tempfile
 import traceback
@@ -604,6 +605,48 @@ def bad_event_file_fails():
             f.write("cfg row 4\n" + LINE_EVENTS.format(walk=walk))
         assert m.main(["clm_model.py", events, os.path.join(tmp, "out")]) == 1
         assert "row must be 0 to 3" in err.getvalue()
+
+
+def serve(script, requests):
+    """Answers of a model's --serve process to the requests, in order."""
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), script)
+    done = subprocess.run([sys.executable, path, "--serve"], input="".join(r + "\n" for r in requests),
+                          capture_output=True, text=True, timeout=120, check=True)
+    return done.stdout.split("\n")[:-1]
+
+
+@check
+def serve_answers_as_one_shot():
+    # good and bad requests in one process give the one-shot files and
+    # statuses, and a failure leaves the process serving
+    walk = "\n".join("walk %d 0" % i for i in range(32))
+    with tempfile.TemporaryDirectory() as tmp:
+        good = os.path.join(tmp, "good.txt")
+        row = os.path.join(tmp, "row.txt")
+        bad = os.path.join(tmp, "bad.txt")
+        with open(good, "w") as f:
+            f.write(LINE_EVENTS.format(walk=walk))
+        with open(row, "w") as f:
+            f.write("cfg row 2\n" + LINE_EVENTS.format(walk=walk))
+        with open(bad, "w") as f:
+            f.write("cfg num_ch 1\nbogus 1\n")
+        with contextlib.redirect_stderr(io.StringIO()):
+            assert m.main(["clm_model.py", good, good + ".one"]) == 0
+            assert m.main(["clm_model.py", row, row + ".one"]) == 0
+            assert s.main(["clm_stat_model.py", "--shots", good, good + ".shots.one"]) == 0
+        answers = serve("clm_model.py", [
+            "%s %s.served" % (good, good), "%s %s.served" % (bad, bad), "%s %s.served" % (row, row),
+            good, os.path.join(tmp, "missing.txt") + " x"])
+        assert answers[0] == "OK" and answers[2] == "OK"
+        assert answers[1].startswith("FAILED ") and "unknown line" in answers[1]
+        assert answers[3].startswith("FAILED ") and answers[4].startswith("FAILED ")
+        assert len(answers) == 5
+        for path in (good, row):
+            assert open(path + ".one", "rb").read() == open(path + ".served", "rb").read()
+        answers = serve("clm_stat_model.py", ["--shots %s %s.shots.served" % (good, good), "--bogus", ""])
+        assert answers[0] == "OK" and len(answers) == 3
+        assert all(a.startswith("FAILED unknown request") for a in answers[1:])
+        assert open(good + ".shots.one", "rb").read() == open(good + ".shots.served", "rb").read()
 
 
 # Statistics
