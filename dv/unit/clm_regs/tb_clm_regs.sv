@@ -736,28 +736,63 @@ module tb_clm_regs;
     end
   endfunction
 
-  task automatic reg_write(int offset, bit [31:0] data, bit [3:0] strb = 4'hF);
-    bit [31:0] rdata;
-    bit err;
-    apb_transfer(1, offset, data, strb, rdata, err);
-    if (err !== !is_mapped(offset)) begin
-      fail($sformatf("write 0x%03h: PSLVERR %0b", offset, err));
-    end
-    model_write(offset, data, strb);
-  endtask
+  // Register accesses
+  // The tests hand every checked write and read to one process, so that the
+  // transfer and the register model are compiled once in Verilator, which
+  // otherwise inlines them at each of about two hundred call sites. Only one
+  // process may access the registers at a time.
+  bit          access_write;
+  int          access_offset;
+  bit   [31:0] access_data;
+  bit   [ 3:0] access_strb;
+  bit          access_busy = 0;
+  event        access_start;
+  event        access_done;
 
-  task automatic reg_check(int offset);
+  always begin
     bit [31:0] rdata;
     bit [31:0] expected;
     bit err;
-    apb_transfer(0, offset, '0, '0, rdata, err);
-    expected = expected_read(offset);
-    if (err !== !is_mapped(offset)) begin
-      fail($sformatf("read 0x%03h: PSLVERR %0b", offset, err));
+    @(access_start);
+    if (access_write) begin
+      apb_transfer(1, access_offset, access_data, access_strb, rdata, err);
+      if (err !== !is_mapped(access_offset)) begin
+        fail($sformatf("write 0x%03h: PSLVERR %0b", access_offset, err));
+      end
+      model_write(access_offset, access_data, access_strb);
+    end else begin
+      apb_transfer(0, access_offset, '0, '0, rdata, err);
+      expected = expected_read(access_offset);
+      if (err !== !is_mapped(access_offset)) begin
+        fail($sformatf("read 0x%03h: PSLVERR %0b", access_offset, err));
+      end
+      if (rdata !== expected) begin
+        fail($sformatf("read 0x%03h: 0x%08h, expected 0x%08h", access_offset, rdata, expected));
+      end
     end
-    if (rdata !== expected) begin
-      fail($sformatf("read 0x%03h: 0x%08h, expected 0x%08h", offset, rdata, expected));
-    end
+    ->access_done;
+  end
+
+  task automatic access_wait();
+    if (access_busy) $fatal(1, "testbench: two register accesses at once");
+    access_busy = 1;
+    ->access_start;
+    @(access_done);
+    access_busy = 0;
+  endtask
+
+  task automatic reg_write(int offset, bit [31:0] data, bit [3:0] strb = 4'hF);
+    access_write  = 1;
+    access_offset = offset;
+    access_data   = data;
+    access_strb   = strb;
+    access_wait();
+  endtask
+
+  task automatic reg_check(int offset);
+    access_write  = 0;
+    access_offset = offset;
+    access_wait();
   endtask
 
   // Points the channel block at the row of field i
