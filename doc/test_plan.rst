@@ -8,6 +8,11 @@ bit for bit in fixed point, and the ranges again in double precision. The
 top-level testbench drives the block from a behavioural SPAD array, writes
 each line's events to a file, runs the model on that file during the
 simulation and compares every record, zone set and histogram as it appears.
+The model is started once for each test (``clm_model.py --serve``) and takes
+the event and result paths of one line at a time through a pipe, because a
+Python start for every line cost about as much CPU time as the model itself.
+Run by hand, ``clm_model.py EVENTS EXPECTED`` writes the same result file for
+one line, byte for byte.
 The hardest units (coincidence, zone finder, ranging lane) have testbenches of
 their own against the same model. The coincidence detector is also proved
 against a one-position-per-step model by k-induction.
