@@ -198,6 +198,8 @@ every record) and the writes to ``STAT_PERIOD``, ``CH_ALARM`` and the alarm
 registers, in the order they happened, and gives the period counts, the
 snapshots, ``PERIODS``, the alarm bits and the ``STAT`` events after each.
 It also gives the ambient of every zone decision from the coarse histogram.
+Like the line model, it runs as one process for each test
+(``clm_stat_model.py --serve``), and its one-shot commands remain.
 Both models are checked against cases worked out by hand in
 ``make model-test``, which ``make ci`` runs beside the tests.
 
