@@ -2,16 +2,16 @@
 module clm_chist_incr_proof
   import clm_pkg::*;
 (
-    input logic                 i_clk,
-    input logic                 i_rst_n,
-    input logic                 i_start,
-    input logic                 i_last_shot,
-    input logic [CH_ADDR_W-1:0] i_word,
-    input logic                 i_hit,
-    input logic [    SUB_W-1:0] i_sub,
-    input logic                 i_dma_req,
-    input logic                 i_dma_bank,
-    input logic [CH_ADDR_W-1:0] i_dma_addr
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_start,
+    input logic                   i_last_shot,
+    input logic [  CH_ADDR_W-1:0] i_word,
+    input logic                   i_hit,
+    input logic [      SUB_W-1:0] i_sub,
+    input logic                   i_dma_req,
+    input logic                   i_dma_bank,
+    input logic [BANK_ADDR_W-1:0] i_dma_addr
 );
 
   localparam int unsigned TAP_LATENCY = 3;
@@ -70,7 +70,10 @@ module clm_chist_incr_proof
     end
   end
 
+  // Line mode only, so every shot is row 0's
   always_comb begin
+    start_phase.flash  = 1'b0;
+    start_phase.row    = '0;
     start_phase.coarse = line_coarse_r;
     start_phase.first  = shot_first_r;
     start_phase.last   = i_last_shot;
@@ -116,20 +119,22 @@ module clm_chist_incr_proof
   end
 
   // Unit
-  logic                                tap_valid;
-  logic [CH_ADDR_W-1:0]                tap_addr;
-  logic [   WORD_W-1:0]                tap_data;
-  logic                                dma_gnt;
-  logic                                dma_valid;
-  logic [   WORD_W-1:0]                dma_data;
-  logic [          1:0]                readable;
-  logic [          1:0]                lost;
-  logic [          1:0]                ram_en;
-  logic [          1:0]                ram_we;
-  logic [          1:0][CH_ADDR_W-1:0] ram_addr;
-  logic [          1:0][   WORD_W-1:0] ram_wdata;
-  logic [          1:0][CH_ADDR_W-1:0] track_addr;
-  logic [          1:0][   WORD_W-1:0] track_data;
+  logic                                  tap_valid;
+  logic [CH_ADDR_W-1:0]                  tap_addr;
+  logic [    ROW_W-1:0]                  tap_row;
+  logic [   WORD_W-1:0]                  tap_data;
+  logic                                  dma_gnt;
+  logic                                  dma_valid;
+  logic [   WORD_W-1:0]                  dma_data;
+  logic [          1:0]                  readable;
+  logic [          1:0]                  lost;
+  logic [          1:0]                  ram_en;
+  logic [          1:0]                  ram_we;
+  logic [          1:0][BANK_ADDR_W-1:0] ram_addr;
+  logic [          1:0][     WORD_W-1:0] ram_wdata;
+  logic [          1:0][BANK_ADDR_W-1:0] track_addr;
+  logic [          1:0][     WORD_W-1:0] track_data;
+  logic                                  row0_stages;
 
   clm_chist_probe u_probe (
       .i_clk          (i_clk),
@@ -137,6 +142,7 @@ module clm_chist_incr_proof
       .i_event        (ev),
       .o_tap_valid    (tap_valid),
       .o_tap_addr     (tap_addr),
+      .o_tap_row      (tap_row),
       .o_tap_data     (tap_data),
       .i_dma_req      (i_dma_req),
       .i_dma_bank     (i_dma_bank),
@@ -151,11 +157,13 @@ module clm_chist_incr_proof
       .o_ram_addr     (ram_addr),
       .o_ram_wdata    (ram_wdata),
       .o_track_addr   (track_addr),
-      .o_track_data   (track_data)
+      .o_track_data   (track_data),
+      .o_row0_stages  (row0_stages)
   );
 
   // Shadow count of the tracked bin, and its value at the end of the line
-  // The tracked word is the one that the bank's RAM model keeps.
+  // The tracked word is the one that the bank's RAM model keeps. It is held
+  // in row 0's region, the only one that a line-mode shot uses.
   logic [CH_ADDR_W-1:0] track_word;
   logic [ COARSE_W-1:0] track_beat;
   logic                 track_hit;
@@ -166,7 +174,11 @@ module clm_chist_incr_proof
   logic [    BIN_W-1:0] total_r;
   logic                 total_ok_r;
 
-  assign track_word = track_addr[track_bank_r];
+  assign track_word = track_addr[track_bank_r][CH_ADDR_W-1:0];
+
+  always_comb begin
+    assume ((track_addr[track_bank_r] >> CH_ADDR_W) == '0);
+  end
   assign track_beat = {track_word, track_bin_r};
   assign track_hit = ev.valid && ev.phase.coarse && (ev.phase.parity == track_bank_r)
       && (ev.coarse == track_beat);
@@ -240,7 +252,7 @@ module clm_chist_incr_proof
     read_track_r <= {
       read_track_r[0],
       dma_gnt && (i_dma_bank == track_bank_r)
-        && (i_dma_addr == track_word) && readable[track_bank_r] && total_ok_r
+        && (i_dma_addr == BANK_ADDR_W'(track_word)) && readable[track_bank_r] && total_ok_r
     };
     read_total_r <= {read_total_r[0], total_r};
   end
@@ -253,7 +265,7 @@ module clm_chist_incr_proof
   logic [BIN_W-1:0] ram_bin;
 
   assign track_write = ram_en[track_bank_r] && ram_we[track_bank_r]
-      && (ram_addr[track_bank_r] == track_word);
+      && (ram_addr[track_bank_r] == BANK_ADDR_W'(track_word));
   assign write_bin = ram_wdata[track_bank_r][track_bin_r*BIN_W+:BIN_W];
   assign tap_bin = tap_data[track_bin_r*BIN_W+:BIN_W];
   assign read_bin = dma_data[track_bin_r*BIN_W+:BIN_W];
@@ -267,6 +279,7 @@ module clm_chist_incr_proof
       assert (tap_valid == tap_expect_r[TAP_LATENCY-1]);
       if (tap_valid) begin
         assert (tap_addr == tap_word_r[TAP_LATENCY-1]);
+        assert (tap_row == '0);
       end
       if (tap_valid && (tap_bank_r[TAP_LATENCY-1] == track_bank_r) && (tap_addr == track_word)
           && count_ok_r) begin
@@ -287,7 +300,9 @@ module clm_chist_incr_proof
   always_comb begin
     if (!init_r && i_rst_n) begin
       assert (in_gate_r || (slot_r == '0));
+      assert (row0_stages);
       if (in_gate_r) begin
+        assert (!gate_phase_r.flash && (gate_phase_r.row == '0));
         assert (shot_first_r == gate_phase_r.last);
         assert (line_coarse_r == (gate_phase_r.coarse ^ gate_phase_r.last));
         assert (parity_r == (gate_phase_r.parity ^ (gate_phase_r.last && !gate_phase_r.coarse)));

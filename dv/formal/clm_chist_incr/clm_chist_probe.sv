@@ -2,26 +2,28 @@
 module clm_chist_probe
   import clm_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  event_t                                i_event,
-    output logic                                  o_tap_valid,
-    output logic   [CH_ADDR_W-1:0]                o_tap_addr,
-    output logic   [   WORD_W-1:0]                o_tap_data,
-    input  logic                                  i_dma_req,
-    input  logic                                  i_dma_bank,
-    input  logic   [CH_ADDR_W-1:0]                i_dma_addr,
-    output logic                                  o_dma_gnt,
-    output logic                                  o_dma_valid,
-    output logic   [   WORD_W-1:0]                o_dma_data,
-    output logic   [          1:0]                o_bank_readable,
-    output logic   [          1:0]                o_bank_lost,
-    output logic   [          1:0]                o_ram_en,
-    output logic   [          1:0]                o_ram_we,
-    output logic   [          1:0][CH_ADDR_W-1:0] o_ram_addr,
-    output logic   [          1:0][   WORD_W-1:0] o_ram_wdata,
-    output logic   [          1:0][CH_ADDR_W-1:0] o_track_addr,
-    output logic   [          1:0][   WORD_W-1:0] o_track_data
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  event_t                                    i_event,
+    output logic                                      o_tap_valid,
+    output logic   [  CH_ADDR_W-1:0]                  o_tap_addr,
+    output logic   [      ROW_W-1:0]                  o_tap_row,
+    output logic   [     WORD_W-1:0]                  o_tap_data,
+    input  logic                                      i_dma_req,
+    input  logic                                      i_dma_bank,
+    input  logic   [BANK_ADDR_W-1:0]                  i_dma_addr,
+    output logic                                      o_dma_gnt,
+    output logic                                      o_dma_valid,
+    output logic   [     WORD_W-1:0]                  o_dma_data,
+    output logic   [            1:0]                  o_bank_readable,
+    output logic   [            1:0]                  o_bank_lost,
+    output logic   [            1:0]                  o_ram_en,
+    output logic   [            1:0]                  o_ram_we,
+    output logic   [            1:0][BANK_ADDR_W-1:0] o_ram_addr,
+    output logic   [            1:0][     WORD_W-1:0] o_ram_wdata,
+    output logic   [            1:0][BANK_ADDR_W-1:0] o_track_addr,
+    output logic   [            1:0][     WORD_W-1:0] o_track_data,
+    output logic                                      o_row0_stages
 );
 
   clm_chist u_dut (
@@ -30,6 +32,7 @@ module clm_chist_probe
       .i_event        (i_event),
       .o_tap_valid    (o_tap_valid),
       .o_tap_addr     (o_tap_addr),
+      .o_tap_row      (o_tap_row),
       .o_tap_data     (o_tap_data),
       .i_dma_req      (i_dma_req),
       .i_dma_bank     (i_dma_bank),
@@ -41,16 +44,21 @@ module clm_chist_probe
       .o_bank_lost    (o_bank_lost)
   );
 
-  assign o_ram_en[0]     = u_dut.g_bank[0].u_ram.i_en;
-  assign o_ram_we[0]     = u_dut.g_bank[0].u_ram.i_we;
-  assign o_ram_addr[0]   = u_dut.g_bank[0].u_ram.i_addr;
-  assign o_ram_wdata[0]  = u_dut.g_bank[0].u_ram.i_wdata;
+  // Every valid stage of the pipeline holds a row 0 line-mode word
+  assign o_row0_stages = (!u_dut.event_r.valid || (!u_dut.event_r.phase.flash
+      && (u_dut.event_r.phase.row == '0))) && (!u_dut.sum_valid_r || ((u_dut.sum_row_r == '0)
+      && u_dut.sum_final_r)) && (!u_dut.wr_valid_r || ((u_dut.wr_row_r == '0) && u_dut.wr_final_r));
+
+  assign o_ram_en[0] = u_dut.g_bank[0].u_ram.i_en;
+  assign o_ram_we[0] = u_dut.g_bank[0].u_ram.i_we;
+  assign o_ram_addr[0] = u_dut.g_bank[0].u_ram.i_addr;
+  assign o_ram_wdata[0] = u_dut.g_bank[0].u_ram.i_wdata;
   assign o_track_addr[0] = u_dut.g_bank[0].u_ram.track_addr_r;
   assign o_track_data[0] = u_dut.g_bank[0].u_ram.track_data_r;
-  assign o_ram_en[1]     = u_dut.g_bank[1].u_ram.i_en;
-  assign o_ram_we[1]     = u_dut.g_bank[1].u_ram.i_we;
-  assign o_ram_addr[1]   = u_dut.g_bank[1].u_ram.i_addr;
-  assign o_ram_wdata[1]  = u_dut.g_bank[1].u_ram.i_wdata;
+  assign o_ram_en[1] = u_dut.g_bank[1].u_ram.i_en;
+  assign o_ram_we[1] = u_dut.g_bank[1].u_ram.i_we;
+  assign o_ram_addr[1] = u_dut.g_bank[1].u_ram.i_addr;
+  assign o_ram_wdata[1] = u_dut.g_bank[1].u_ram.i_wdata;
   assign o_track_addr[1] = u_dut.g_bank[1].u_ram.track_addr_r;
   assign o_track_data[1] = u_dut.g_bank[1].u_ram.track_data_r;
 
