@@ -7,6 +7,7 @@ module clm_fhist_incr_proof
     input cfg_t                       i_cfg,
     input event_t                     i_event,
     input logic                       i_zone_load,
+    input logic      [     ROW_W-1:0] i_zone_row,
     input zone_set_t                  i_zones,
     input logic                       i_done,
     input logic      [    ZONE_W-1:0] i_rd_zone,
@@ -23,10 +24,12 @@ module clm_fhist_incr_proof
     init_r <= 1'b0;
   end
 
+  // Line mode only. The row of an event and of a zone load stay free.
   always_comb begin
     if (init_r) begin
       assume (!i_rst_n);
     end
+    assume (!i_event.phase.flash);
   end
 
   // Tracked parity, zone and bin, free but constant
@@ -48,6 +51,7 @@ module clm_fhist_incr_proof
 
   logic       [    BIN_W-1:0]            bin_count;
   zone_set_t                             unit_zones;
+  logic                                  bufs_ok;
 
   clm_fhist_probe u_probe (
       .i_clk         (i_clk),
@@ -55,6 +59,7 @@ module clm_fhist_incr_proof
       .i_cfg         (i_cfg),
       .i_event       (i_event),
       .i_zone_load   (i_zone_load),
+      .i_zone_row    (i_zone_row),
       .i_zones       (i_zones),
       .o_ready       (ready),
       .o_info        (info),
@@ -68,16 +73,17 @@ module clm_fhist_incr_proof
       .i_probe_zone  (track_zone_r),
       .i_probe_bin   (track_bin_r),
       .o_probe_count (bin_count),
-      .o_probe_zones (unit_zones)
+      .o_probe_zones (unit_zones),
+      .o_probe_bufs  (bufs_ok)
   );
 
-  // Zone set of the line being counted
+  // Zone set of the line being counted, row 0's
   zone_set_t zones_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       zones_r <= '0;
-    end else if (i_zone_load) begin
+    end else if (i_zone_load && (i_zone_row == '0)) begin
       zones_r <= i_zones;
     end
   end
@@ -156,6 +162,7 @@ module clm_fhist_incr_proof
   always_comb begin
     if (!init_r) begin
       assert (unit_zones == zones_r);
+      assert (bufs_ok);
       if (count_ok_r && (32'(track_zone_r) < ZONES) && (32'(track_bin_r) < ZONE_BINS)) begin
         assert (bin_count == count_r);
       end

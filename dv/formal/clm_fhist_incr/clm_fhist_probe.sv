@@ -7,6 +7,7 @@ module clm_fhist_probe
     input  cfg_t                                   i_cfg,
     input  event_t                                 i_event,
     input  logic                                   i_zone_load,
+    input  logic       [     ROW_W-1:0]            i_zone_row,
     input  zone_set_t                              i_zones,
     output logic                                   o_ready,
     output fine_info_t                             o_info,
@@ -20,7 +21,8 @@ module clm_fhist_probe
     input  logic       [    ZONE_W-1:0]            i_probe_zone,
     input  logic       [ZONE_IDX_W-1:0]            i_probe_bin,
     output logic       [     BIN_W-1:0]            o_probe_count,
-    output zone_set_t                              o_probe_zones
+    output zone_set_t                              o_probe_zones,
+    output logic                                   o_probe_bufs
 );
 
   clm_fhist u_dut (
@@ -29,6 +31,7 @@ module clm_fhist_probe
       .i_cfg      (i_cfg),
       .i_event    (i_event),
       .i_zone_load(i_zone_load),
+      .i_zone_row (i_zone_row),
       .i_zones    (i_zones),
       .o_ready    (o_ready),
       .o_info     (o_info),
@@ -40,7 +43,22 @@ module clm_fhist_probe
       .o_rd_bins_b(o_rd_bins_b)
   );
 
+  // In line mode the presented and the queued buffers are those of their
+  // parities. A queue longer than its entries holds only written ones.
+  localparam int unsigned BUFS = (ROWS > 2) ? ROWS : 2;
+
+  always_comb begin
+    o_probe_bufs = !u_dut.info_r.flash && (32'(u_dut.ready_buf_r) == 32'(u_dut.info_r.parity));
+    for (int q = 0; q < BUFS; q++) begin
+      if (q < 32'(u_dut.queue_count_r)) begin
+        o_probe_bufs &= !u_dut.queue_info_r[q].flash
+            && (32'(u_dut.queue_buf_r[q]) == 32'(u_dut.queue_info_r[q].parity));
+      end
+    end
+  end
+
+  // In line mode the buffer is the parity and the zone set is row 0's
   assign o_probe_count = u_dut.bins_r[i_probe_parity][i_probe_zone][i_probe_bin];
-  assign o_probe_zones = u_dut.zones_r;
+  assign o_probe_zones = u_dut.zones_r[0];
 
 endmodule
