@@ -6,6 +6,7 @@ module clm_peak_bound_proof
     input logic              i_rst_n,
     input cfg_t              i_cfg,
     input logic              i_start,
+    input logic [ ROW_W-1:0] i_tap_row,
     input logic [WORD_W-1:0] i_tap_data
 );
 
@@ -72,7 +73,10 @@ module clm_peak_bound_proof
   end
 
   // Unit
+  // The tap row is left free. It only travels with the decision, so the
+  // bound holds for a pass of any row, spaced as in line mode.
   zone_set_t             zones;
+  logic      [ROW_W-1:0] zone_row;
   logic      [AMB_W-1:0] ambient;
   logic      [     15:0] step;
 
@@ -82,8 +86,10 @@ module clm_peak_bound_proof
       .i_cfg      (i_cfg),
       .i_tap_valid(tap_valid),
       .i_tap_addr (tap_addr),
+      .i_tap_row  (i_tap_row),
       .i_tap_data (i_tap_data),
       .o_zone_load(zone_load),
+      .o_zone_row (zone_row),
       .o_zones    (zones),
       .o_ambient  (ambient),
       .o_step     (step)
