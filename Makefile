@@ -14,6 +14,7 @@ COVER_DIRS ?= dv/top
 SEED ?= 0
 TIMEOUT ?= 3600
 FORMAL_TIMEOUT ?= 600
+MUTANT_JOBS ?= 4
 JOBS ?= $(shell nproc)
 COVER_MIN ?= 90
 OUT := build
@@ -153,7 +154,7 @@ $(FORMAL_TARGETS): formal-%: $(FORMAL_ROOT)/%.sby
 
 # Planted faults, each in a copy of the tree, against the tests named in its row
 mutants:
-	@python3 dv/mutants/run.py --jobs 4 $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)')
+	@python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)')
 
 # Line and branch coverage of the top-level tests, default build, and the
 # cover points of dv/cover. Only the line and branch floor fails the target,
