@@ -3,7 +3,9 @@
 
 import argparse
 import concurrent.futures
+import os
 import re
+import signal
 import shutil
 import subprocess
 import sys
@@ -31,6 +33,12 @@ ADDED_TESTS = {"m05": "mutant_seq_final"}
 
 # What a testbench prints when its checks fail, the cycle watchdog included
 TB_FAIL = re.compile(r"^(ERROR|FATAL|TEST FAILED).*$", re.MULTILINE)
+
+# A testbench that keeps printing after a failed check can fill the disk,
+# so its run is stopped once its log passes this size with a failure in it
+FLOOD_BYTES = 16 * 2**20
+STOPPED = re.compile(r"^STOPPED \S+ passed \d+ bytes after a failed check: (.*)$",
+                     re.MULTILINE)
 
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 RESULT = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+(\S+) .*$", re.MULTILINE)
@@ -92,6 +100,25 @@ def apply(row, dest):
     return number, None
 
 
+def first_fail(path):
+    """First failed check of a run log, read line by line."""
+    with open(path, errors="replace") as log:
+        for line in log:
+            if TB_FAIL.match(line):
+                return line.rstrip("\n")
+    return None
+
+
+def flooded_fail(dest):
+    """A failed check in a run log that has grown past FLOOD_BYTES."""
+    for path in (dest / "build").rglob("run.log"):
+        if path.stat().st_size > FLOOD_BYTES:
+            line = first_fail(path)
+            if line:
+                return path, line
+    return None
+
+
 def run_make(dest, tests, build, timeout):
     command = ["make", "-C", str(dest), "test", f"TESTS={tests}",
                f"BUILDS={build}", "SIMS=sim", "JOBS=1",
@@ -100,13 +127,29 @@ def run_make(dest, tests, build, timeout):
     with open(log, "w") as out:
         out.write("$ " + " ".join(command) + "\n")
         out.flush()
-        subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
-                       stdin=subprocess.DEVNULL)
+        process = subprocess.Popen(command, stdout=out,
+                                   stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL,
+                                   start_new_session=True)
+        while process.poll() is None:
+            time.sleep(5)
+            flood = flooded_fail(dest)
+            if flood:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                path, line = flood
+                out.write(f"STOPPED {path.relative_to(dest)} passed "
+                          f"{FLOOD_BYTES} bytes after a failed check: "
+                          f"{line}\n")
+                break
     return log.read_text(errors="replace")
 
 
 def verdict(text, dest):
     """killed, survived, no-build, time-out or error, and the detail."""
+    stopped = STOPPED.search(text)
+    if stopped:
+        return "killed", f"stopped early: {stopped.group(1)}"
     summary = SUMMARY.search(text)
     if not summary:
         return "error", "no test summary in the log"
@@ -124,10 +167,9 @@ def verdict(text, dest):
         for line in fails:
             log = re.search(r"; (\S+run\.log)\)$", line)
             if log and (dest / log.group(1)).exists():
-                found = TB_FAIL.search((dest / log.group(1)).read_text(
-                    errors="replace"))
+                found = first_fail(dest / log.group(1))
                 if found:
-                    return "killed", f"{line.split()[1]}: {found.group(0)}"
+                    return "killed", f"{line.split()[1]}: {found}"
         return "error", fails[0] if fails else "failed without a check"
     return "survived", f"{summary.group(1)} passed"
 
@@ -139,6 +181,8 @@ def drop_outputs(build):
     for path in sorted(build.rglob("*"), reverse=True):
         if path.is_file() and path.name not in ("run.log", "compile.log"):
             path.unlink(missing_ok=True)
+        elif path.is_file() and path.stat().st_size > FLOOD_BYTES:
+            os.truncate(path, FLOOD_BYTES)
         elif path.is_dir() and not any(path.iterdir()):
             path.rmdir()
 
@@ -270,7 +314,7 @@ def main():
             sys.exit(f"unknown mutant {' '.join(sorted(unknown))}")
         rows = [r for r in rows if r["id"] in opts.ids]
     if opts.units:
-        units = set(opts.units.replace(",", " ").split())
+        units = {Path(u).stem for u in opts.units.replace(",", " ").split()}
         rows = [r for r in rows if Path(r["unit"]).stem in units]
     for row in rows:
         if row["id"] in ADDED_TESTS:
