@@ -2,41 +2,41 @@
 module clm_dma_probe
   import clm_pkg::*;
 (
-    input  logic                                                          i_clk,
-    input  logic                                                          i_rst_n,
-    input  logic                                                          i_port_rst_n,
-    input  dma_cfg_t                                                      i_cfg,
-    input  logic                                                          i_arm,
-    output dma_status_t                                                   o_status,
-    output logic                                                          o_irq_event,
-    input  shot_t                                                         i_shot,
+    input  logic                                                            i_clk,
+    input  logic                                                            i_rst_n,
+    input  logic                                                            i_port_rst_n,
+    input  dma_cfg_t                                                        i_cfg,
+    input  logic                                                            i_arm,
+    output dma_status_t                                                     o_status,
+    output logic                                                            o_irq_event,
+    input  shot_t                                                           i_shot,
     // coarse bank read ports
-    output logic                        [      NUM_CH-1:0]                o_rd_req,
-    output logic                                                          o_rd_bank,
-    output logic                        [      NUM_CH-1:0][CH_ADDR_W-1:0] o_rd_addr,
-    input  logic                        [      NUM_CH-1:0]                i_rd_gnt,
-    input  logic                        [      NUM_CH-1:0]                i_rd_valid,
-    input  logic                        [      NUM_CH-1:0][   WORD_W-1:0] i_rd_data,
-    input  logic                        [      NUM_CH-1:0][          1:0] i_bank_readable,
-    input  logic                        [      NUM_CH-1:0][          1:0] i_bank_lost,
+    output logic                        [      NUM_CH-1:0]                  o_rd_req,
+    output logic                                                            o_rd_bank,
+    output logic                        [      NUM_CH-1:0][BANK_ADDR_W-1:0] o_rd_addr,
+    input  logic                        [      NUM_CH-1:0]                  i_rd_gnt,
+    input  logic                        [      NUM_CH-1:0]                  i_rd_valid,
+    input  logic                        [      NUM_CH-1:0][     WORD_W-1:0] i_rd_data,
+    input  logic                        [      NUM_CH-1:0][            1:0] i_bank_readable,
+    input  logic                        [      NUM_CH-1:0][            1:0] i_bank_lost,
     // AXI4 write master
-    output logic                                                          o_awvalid,
-    input  logic                                                          i_awready,
-    output logic                        [  AXI_ADDR_W-1:0]                o_awaddr,
-    output logic                        [             7:0]                o_awlen,
-    output logic                        [             2:0]                o_awsize,
-    output logic                        [             1:0]                o_awburst,
-    output logic                        [             3:0]                o_awcache,
-    output logic                        [             2:0]                o_awprot,
-    output logic                                                          o_wvalid,
-    input  logic                                                          i_wready,
-    output logic                        [  AXI_DATA_W-1:0]                o_wdata,
-    output logic                        [AXI_DATA_W/8-1:0]                o_wstrb,
-    output logic                                                          o_wlast,
-    input  logic                                                          i_bvalid,
-    output logic                                                          o_bready,
-    input  logic                        [             1:0]                i_bresp,
-    output clm_dma_peek_pkg::dma_peek_t                                   o_peek
+    output logic                                                            o_awvalid,
+    input  logic                                                            i_awready,
+    output logic                        [  AXI_ADDR_W-1:0]                  o_awaddr,
+    output logic                        [             7:0]                  o_awlen,
+    output logic                        [             2:0]                  o_awsize,
+    output logic                        [             1:0]                  o_awburst,
+    output logic                        [             3:0]                  o_awcache,
+    output logic                        [             2:0]                  o_awprot,
+    output logic                                                            o_wvalid,
+    input  logic                                                            i_wready,
+    output logic                        [  AXI_DATA_W-1:0]                  o_wdata,
+    output logic                        [AXI_DATA_W/8-1:0]                  o_wstrb,
+    output logic                                                            o_wlast,
+    input  logic                                                            i_bvalid,
+    output logic                                                            o_bready,
+    input  logic                        [             1:0]                  i_bresp,
+    output clm_dma_peek_pkg::dma_peek_t                                     o_peek
 );
 
   clm_dma u_dut (
@@ -78,6 +78,8 @@ module clm_dma_probe
   assign o_peek.cfg = u_dut.cfg_r;
   assign o_peek.pending = u_dut.pending_r;
   assign o_peek.next_ch = u_dut.next_ch_r;
+  assign o_peek.next_row = u_dut.next_row_r;
+  assign o_peek.flash = u_dut.flash_r;
   assign o_peek.next_valid = u_dut.next_valid_r;
   assign o_peek.next_offset = u_dut.next_offset_r;
   assign o_peek.next_region = u_dut.next_region_r;
@@ -88,6 +90,7 @@ module clm_dma_probe
   assign o_peek.active = u_dut.active_r;
   assign o_peek.req = u_dut.req_r;
   assign o_peek.ch = u_dut.ch_r;
+  assign o_peek.row = u_dut.row_r;
   assign o_peek.word = u_dut.word_r;
   assign o_peek.credit = u_dut.credit_r;
   assign o_peek.region = u_dut.region_r;

@@ -31,8 +31,8 @@ module clm_dma_proof
   localparam logic [1:0] S_IDLE = 2'd0;
   localparam logic [1:0] S_COPY = 2'd2;
 
-  if (NUM_CH != 1) begin : g_one_channel
-    $error("clm_dma_proof: the invariants are written for one channel");
+  if (NUM_CH != 1 || ROWS != 1) begin : g_one_channel
+    $error("clm_dma_proof: the invariants are written for one channel of one row");
   end
 
   // Bank word of a channel, distinct for every channel and word
@@ -99,28 +99,28 @@ module clm_dma_proof
   end
 
   // Readout
-  dma_status_t                                   status;
-  logic                                          irq_event;
-  logic        [      NUM_CH-1:0]                rd_req;
-  logic                                          rd_bank;
-  logic        [      NUM_CH-1:0][CH_ADDR_W-1:0] rd_addr;
-  logic        [      NUM_CH-1:0]                rd_gnt;
-  logic        [      NUM_CH-1:0]                rd_valid;
-  logic        [      NUM_CH-1:0][   WORD_W-1:0] rd_data;
-  logic        [      NUM_CH-1:0][          1:0] bank_lost;
-  logic                                          awvalid;
-  logic        [  AXI_ADDR_W-1:0]                awaddr;
-  logic        [             7:0]                awlen;
-  logic        [             2:0]                awsize;
-  logic        [             1:0]                awburst;
-  logic        [             3:0]                awcache;
-  logic        [             2:0]                awprot;
-  logic                                          wvalid;
-  logic        [  AXI_DATA_W-1:0]                wdata;
-  logic        [AXI_DATA_W/8-1:0]                wstrb;
-  logic                                          wlast;
-  logic                                          bready;
-  dma_peek_t                                     dut;
+  dma_status_t                                     status;
+  logic                                            irq_event;
+  logic        [      NUM_CH-1:0]                  rd_req;
+  logic                                            rd_bank;
+  logic        [      NUM_CH-1:0][BANK_ADDR_W-1:0] rd_addr;
+  logic        [      NUM_CH-1:0]                  rd_gnt;
+  logic        [      NUM_CH-1:0]                  rd_valid;
+  logic        [      NUM_CH-1:0][     WORD_W-1:0] rd_data;
+  logic        [      NUM_CH-1:0][            1:0] bank_lost;
+  logic                                            awvalid;
+  logic        [  AXI_ADDR_W-1:0]                  awaddr;
+  logic        [             7:0]                  awlen;
+  logic        [             2:0]                  awsize;
+  logic        [             1:0]                  awburst;
+  logic        [             3:0]                  awcache;
+  logic        [             2:0]                  awprot;
+  logic                                            wvalid;
+  logic        [  AXI_DATA_W-1:0]                  wdata;
+  logic        [AXI_DATA_W/8-1:0]                  wstrb;
+  logic                                            wlast;
+  logic                                            bready;
+  dma_peek_t                                       dut;
 
   clm_dma_probe u_probe (
       .i_clk          (i_clk),
@@ -176,8 +176,10 @@ module clm_dma_proof
       pipe_valid_r <= rd_gnt;
       valid_r      <= pipe_valid_r;
     end
-    pipe_word_r <= rd_addr;
-    word_r      <= pipe_word_r;
+    for (int c = 0; c < NUM_CH; c++) begin
+      pipe_word_r[c] <= rd_addr[c][CH_ADDR_W-1:0];
+    end
+    word_r <= pipe_word_r;
   end
 
   always_comb begin
@@ -410,6 +412,8 @@ module clm_dma_proof
       if (!armed_r) assert (dut.state == S_IDLE);
       if (armed_r) assert (cfg.base[DMA_ALIGN_W-1:0] == '0);
       assert (dut.next_ch == '0);
+      assert (!dut.flash && dut.next_row == '0);
+      if (dut.active[0]) assert (dut.row[0] == '0);
       assert (dut.settle <= 3'd4);
       if (dut.settle != '0) assert (dut.next_valid == (dut.pending != '0));
       if (dut.settle >= 3'd1) assert (dut.next_offset == '0);
