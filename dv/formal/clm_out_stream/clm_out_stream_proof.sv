@@ -5,11 +5,14 @@
 // against the record credits as in the sequencer, each lane sends its own
 // channels of the oldest open line in echo order, and the sink stalls at
 // will. One slot, free but constant, has its payload followed end to end.
+// Every line is a line-mode line, so results carry row 0 and the settings
+// are free apart from the mode.
 module clm_out_stream_proof
   import clm_pkg::*;
 (
     input logic                  i_clk,
     input logic                  i_pin_rst_n,
+    input cfg_t                  i_cfg,
     input logic                  i_line_start,
     input logic      [LANES-1:0] i_res_valid,
     input lane_res_t [LANES-1:0] i_res,
@@ -26,11 +29,11 @@ module clm_out_stream_proof
 
   function automatic beat_t beat_of(lane_res_t res);
     beat_t beat;
+    beat.row       = res.row;
     beat.chan      = 5'(res.chan);
     beat.echo      = res.echo;
     beat.valid     = res.valid;
     beat.saturated = res.saturated;
-    beat.reserved  = 1'b0;
     beat.range     = res.range;
     beat.intensity = res.intensity;
     beat.width     = res.width;
@@ -69,6 +72,7 @@ module clm_out_stream_proof
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
       .i_port_rst_n  (port_rst_n),
+      .i_cfg         (i_cfg),
       .i_res_valid   (i_res_valid),
       .i_res         (i_res),
       .o_credit      (credit),
@@ -100,6 +104,7 @@ module clm_out_stream_proof
     end
     assume (32'(i_track_chan) < NUM_CH);
     assume (32'(i_track_echo) < ZONES);
+    assume (!i_cfg.flash);
   end
 
   // Record credits as the sequencer counts them
@@ -137,6 +142,7 @@ module clm_out_stream_proof
         assume (i_res[lane].chan == chan_r[lane]);
         assume (i_res[lane].echo == echo_r[lane]);
         assume (i_res[lane].parity == parity_r[lane]);
+        assume (!i_res[lane].flash && (i_res[lane].row == '0));
       end
     end
 
@@ -175,19 +181,23 @@ module clm_out_stream_proof
   end
 
   // Stream order model
-  logic            out_parity;
-  logic [CH_W-1:0] out_chan;
-  logic [     1:0] out_echo;
-  logic            out_last;
+  logic             out_parity;
+  logic [ROW_W-1:0] out_row;
+  logic [ CH_W-1:0] out_chan;
+  logic [      1:0] out_echo;
+  logic             out_last;
 
   clm_out_order_model u_order (
       .i_clk       (i_clk),
       .i_port_rst_n(port_rst_n),
+      .i_flash     (i_cfg.flash),
       .i_beat      (tvalid && i_tready),
       .o_parity    (out_parity),
+      .o_row       (out_row),
       .o_chan      (out_chan),
       .o_echo      (out_echo),
-      .o_last      (out_last)
+      .o_last      (out_last),
+      .o_inside    ()
   );
 
   // Stream state of the previous cycle
@@ -220,6 +230,7 @@ module clm_out_stream_proof
 `ifdef ORDER_CHECKS
   always_comb begin
     if (!init_r && tvalid) begin
+      assert (head.row == out_row);
       assert (head.chan == 5'(out_chan));
       assert (head.echo == out_echo);
       assert (tlast == out_last);
