@@ -294,6 +294,13 @@ in advance, because no port shows whether a line will start. It opens the
 slot when the row has settled and, if no fire comes, counts the slot as
 passed with the timer running on from its original cycle.
 
+The testbench memory takes a flash capture's layout from the captured
+line, once its last coarse shot has fired, and then expects one region per
+masked pixel. The order of the regions is not specified, so it checks each
+region's bursts in address order, and at most two regions with bursts left
+at a time, as the two bank ports allow. After an overrun in flash mode
+``DMA_ADDR`` must be the base of a masked channel's row 0 region.
+
 A line with every SPAD firing in every sub-phase is too large for event
 files at the shot counts of ``top_flash_stat``. For such a line the
 testbench holds every SPAD input high from the line's first fire to its last
@@ -342,7 +349,7 @@ top_flash_mid_gate      Staged writes of COINC, FLASH and a pixel of another row
                         gate, which leave the line unchanged, then a reset inside a gate with
                         ``o_row`` away from 0, an access in the first cycle after it, and the
                         flash registers at their reset values
-top_flash_random        Three to five runs, each in one mode or switching mode in mid-run, with
+top_flash_random        Three or four runs, each in one mode or switching mode in mid-run, with
                         random settings, ``ROW_SETTLE`` (0, 1 to 40 or 255), scenes with hot
                         SPADs, and sink timing, every draw printed
 ======================= =========================================================================
