@@ -3,7 +3,8 @@
 // After a shot in cycle F with offset sub + T0, the model expects beat j of
 // the gate in cycle F + ((sub + T0) >> 3) + 3 + j, for j from 0 to 767, and
 // nothing else on the gate stream. Each beat must carry the input fine bins
-// 8F + sub + T0 + 8j to + 7, masked and blanked. Hits, settings and shot
+// 8F + sub + T0 + 8j to + 7, masked and blanked, with T0 and the mask of the
+// pixel of the shot's row. Hits, settings, shot rows and shot
 // times are free, apart from no shot while beats are still expected.
 module clm_fe_gate_proof
   import clm_pkg::*;
@@ -12,7 +13,7 @@ module clm_fe_gate_proof
     input logic                         i_rst_n,
     input shot_t                        i_shot,
     input cfg_t                         i_cfg,
-    input ch_cfg_t                      i_ch_cfg,
+    input ch_cfg_t [ ROWS-1:0]          i_pix_cfg,
     input logic    [SPADS-1:0][SUB-1:0] i_hit
 );
 
@@ -22,15 +23,17 @@ module clm_fe_gate_proof
 
   // Front end
   gate_t gate;
+  logic  idle;
 
   clm_fe u_dut (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_shot  (i_shot),
       .i_cfg   (i_cfg),
-      .i_ch_cfg(i_ch_cfg),
+      .i_pix_cfg(i_pix_cfg),
       .i_hit   (i_hit),
-      .o_gate  (gate)
+      .o_gate  (gate),
+      .o_idle  (idle)
   );
 
   // Reset in the first step. The hit registers have no reset and hold
@@ -49,6 +52,7 @@ module clm_fe_gate_proof
   logic   [COUNT_W-1:0] wait_cycles;
   logic   [  SUB_W-1:0] shift;
   phase_t               phase;
+  logic   [  SPADS-1:0] mask;
   logic                 beat_out;
   logic   [COUNT_W-1:0] beat;
 
@@ -59,12 +63,13 @@ module clm_fe_gate_proof
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_shot  (i_shot),
-      .i_ch_cfg(i_ch_cfg),
+      .i_pix_cfg(i_pix_cfg),
       .o_busy  (busy),
       .o_count (count),
       .o_wait  (wait_cycles),
       .o_shift (shift),
-      .o_phase (phase)
+      .o_phase (phase),
+      .o_mask  (mask)
   );
 
   assign beat_out = busy && (count >= wait_cycles + 2)
@@ -81,19 +86,18 @@ module clm_fe_gate_proof
   hits_t              hit_d1_r;
   hits_t              hit_d2_r;
   hits_t              hit_d3_r;
-  logic  [ SPADS-1:0] mask_r;
   logic  [FINE_W-1:0] blank_r;
 
   always_ff @(posedge i_clk) begin
     hit_d1_r <= i_hit;
     hit_d2_r <= hit_d1_r;
     hit_d3_r <= hit_d2_r;
-    mask_r   <= i_ch_cfg.mask;
     blank_r  <= i_cfg.blank;
   end
 
   // Expected beat: input bin shift + p of the cycle three back, passed if
-  // its SPAD is enabled and its gate bin is at or above the blanking limit
+  // its SPAD is enabled in the shot's mask and its gate bin is at or above
+  // the blanking limit
   hits_t expect_hits;
 
   always_comb begin
@@ -104,7 +108,7 @@ module clm_fe_gate_proof
         bin = int'(shift) + p;
         gate_bin = SUB * int'(beat) + p;
         expect_hits[s][p] = ((bin < SUB) ? hit_d3_r[s][bin] : hit_d2_r[s][bin-SUB])
-            && mask_r[s] && (gate_bin >= int'(blank_r));
+            && mask[s] && (gate_bin >= int'(blank_r));
       end
     end
   end
@@ -113,6 +117,7 @@ module clm_fe_gate_proof
   always_comb begin
     if (!init_r && i_rst_n) begin
       assert (gate.valid == beat_out);
+      assert (idle == !(busy && (count <= wait_cycles + GATE_CYCLES)));
       if (beat_out) begin
         assert (gate.coarse == COARSE_W'(beat));
         assert (gate.first == (beat == '0));
@@ -149,6 +154,7 @@ module clm_fe_gate_proof
       if (busy) begin
         assert (u_dut.shift_r == shift);
         assert (u_dut.phase_r == phase);
+        assert (u_dut.mask_r == mask);
       end
     end
   end

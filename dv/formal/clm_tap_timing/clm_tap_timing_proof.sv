@@ -8,16 +8,16 @@
 module clm_tap_timing_proof
   import clm_pkg::*;
 (
-    input logic                             i_clk,
-    input logic                             i_rst_n,
-    input shot_t                            i_shot,
-    input cfg_t                             i_cfg,
-    input ch_cfg_t                          i_ch_cfg,
-    input logic    [    SPADS-1:0][SUB-1:0] i_hit,
-    input logic                             i_cnt_clr,
-    input logic                             i_dma_req,
-    input logic                             i_dma_bank,
-    input logic    [CH_ADDR_W-1:0]          i_dma_addr
+    input logic                               i_clk,
+    input logic                               i_rst_n,
+    input shot_t                              i_shot,
+    input cfg_t                               i_cfg,
+    input ch_cfg_t [       ROWS-1:0]          i_pix_cfg,
+    input logic    [      SPADS-1:0][SUB-1:0] i_hit,
+    input logic                               i_cnt_clr,
+    input logic                               i_dma_req,
+    input logic                               i_dma_bank,
+    input logic    [BANK_ADDR_W-1:0]          i_dma_addr
 );
 
   localparam int unsigned COUNT_W = 11;
@@ -52,7 +52,7 @@ module clm_tap_timing_proof
       .i_rst_n     (i_rst_n),
       .i_shot      (i_shot),
       .i_cfg       (i_cfg),
-      .i_ch_cfg    (i_ch_cfg),
+      .i_pix_cfg   (i_pix_cfg),
       .i_hit       (i_hit),
       .i_cnt_clr   (i_cnt_clr),
       .i_dma_req   (i_dma_req),
@@ -103,12 +103,13 @@ module clm_tap_timing_proof
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_shot  (i_shot),
-      .i_ch_cfg(i_ch_cfg),
+      .i_pix_cfg(i_pix_cfg),
       .o_busy  (busy),
       .o_count (count),
       .o_wait  (wait_cycles),
       .o_shift (),
-      .o_phase (phase)
+      .o_phase (phase),
+      .o_mask  ()
   );
 
   assign tapped = phase.coarse && phase.last;

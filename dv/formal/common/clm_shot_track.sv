@@ -8,21 +8,24 @@ module clm_shot_track
     input  logic                  i_clk,
     input  logic                  i_rst_n,
     input  shot_t                 i_shot,
-    input  ch_cfg_t               i_ch_cfg,
+    input  ch_cfg_t [   ROWS-1:0] i_pix_cfg,
     output logic                  o_busy,
     output logic    [COUNT_W-1:0] o_count,
     output logic    [COUNT_W-1:0] o_wait,
     output logic    [  SUB_W-1:0] o_shift,
-    output phase_t                o_phase
+    output phase_t                o_phase,
+    output logic    [  SPADS-1:0] o_mask
 );
 
   localparam int unsigned OFFSET_W = T0_W + 1;
   localparam int unsigned WAIT_MAX = ((SUB - 1) + (2 ** T0_W - 1)) >> SUB_W;
 
-  // Shot offset
-  logic [OFFSET_W-1:0] offset;
+  // Pixel of the shot's row and its offset
+  ch_cfg_t                pix;
+  logic    [OFFSET_W-1:0] offset;
 
-  assign offset = OFFSET_W'(i_shot.sub) + OFFSET_W'(i_ch_cfg.t0);
+  assign pix = (32'(i_shot.phase.row) < ROWS) ? i_pix_cfg[i_shot.phase.row] : i_pix_cfg[0];
+  assign offset = OFFSET_W'(i_shot.sub) + OFFSET_W'(pix.t0);
 
   // The count starts at 0 in the cycle after the shot and stops at
   // wait + LAST, where wait is the cycle part of the offset.
@@ -31,6 +34,7 @@ module clm_shot_track
   logic   [COUNT_W-1:0] wait_r;
   logic   [  SUB_W-1:0] shift_r;
   phase_t               phase_r;
+  logic   [  SPADS-1:0] mask_r;
   logic                 done;
 
   assign done = busy_r && (count_r == wait_r + COUNT_W'(LAST));
@@ -45,6 +49,7 @@ module clm_shot_track
       wait_r  <= COUNT_W'(offset >> SUB_W);
       shift_r <= offset[SUB_W-1:0];
       phase_r <= i_shot.phase;
+      mask_r  <= pix.mask;
     end else if (done) begin
       busy_r  <= 1'b0;
       count_r <= '0;
@@ -73,5 +78,6 @@ module clm_shot_track
   assign o_wait  = wait_r;
   assign o_shift = shift_r;
   assign o_phase = phase_r;
+  assign o_mask  = mask_r;
 
 endmodule

@@ -8,15 +8,15 @@
 module clm_one_shot
   import clm_pkg::*;
 (
-    input logic                    i_clk,
-    input logic    [    SUB_W-1:0] i_sub,
-    input phase_t                  i_phase,
-    input cfg_t                    i_cfg,
-    input ch_cfg_t                 i_ch_cfg_in,
-    input logic                    i_cnt_clr,
-    input logic                    i_dma_req,
-    input logic                    i_dma_bank,
-    input logic    [CH_ADDR_W-1:0] i_dma_addr
+    input logic                      i_clk,
+    input logic    [      SUB_W-1:0] i_sub,
+    input phase_t                    i_phase,
+    input cfg_t                      i_cfg,
+    input ch_cfg_t [       ROWS-1:0] i_pix_cfg_in,
+    input logic                      i_cnt_clr,
+    input logic                      i_dma_req,
+    input logic                      i_dma_bank,
+    input logic    [BANK_ADDR_W-1:0] i_dma_addr
 );
 
   // Reset in the first step, the shot in the second
@@ -31,7 +31,7 @@ module clm_one_shot
   // Harness inputs
   logic                         i_rst_n;
   shot_t                        i_shot;
-  ch_cfg_t                      i_ch_cfg;
+  ch_cfg_t [ ROWS-1:0]          i_pix_cfg;
   logic    [SPADS-1:0][SUB-1:0] i_hit;
 
   assign i_rst_n = !first_r;
@@ -39,8 +39,10 @@ module clm_one_shot
   assign i_hit   = '0;
 
   always_comb begin
-    i_ch_cfg    = i_ch_cfg_in;
-    i_ch_cfg.t0 = '0;
+    i_pix_cfg = i_pix_cfg_in;
+    for (int r = 0; r < ROWS; r++) begin
+      i_pix_cfg[r].t0 = '0;
+    end
   end
 
   `HARNESS u_harness (.*);
