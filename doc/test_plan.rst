@@ -416,6 +416,28 @@ bind and proof take their model from ``dv/sva/clm_coinc_model.sv``, and the
 packer's bind and proofs take the slot of the next beat from
 ``dv/sva/clm_out_order_model.sv``, so each model is written once.
 
+The proofs cover line mode only. Flash mode (row regions of a bank, one
+fine buffer per row, the zone bound of each row, pixel order of the records)
+is checked in simulation and not yet proved. Each proof runs in a build with
+the rows of the next table, and either assumes line mode at its inputs or
+leaves a row input free where the property does not depend on it. A proof
+that assumes line mode needs a lemma that the unit's own row registers hold
+row 0, because the induction may start from any state of them.
+
+================================ ===== ===============================================================
+Proof                            ROWS  Mode and rows
+================================ ===== ===============================================================
+clm_coinc                        4     no row at the unit's ports
+clm_out_stream, clm_out_order    4     line mode assumed, every result of row 0, other settings free
+clm_fe_gate, clm_tap_timing      4     row of each shot free, T0 and mask from the pixel of that row
+clm_chist_incr                   4     line mode assumed, every shot of row 0, tracked word in row 0's
+                                       region
+clm_fhist_incr                   4     line mode assumed, row of each event and zone load free, bins
+                                       checked against row 0's zone set
+clm_peak_bound_zones1 to 3       4     row of the tap free
+clm_dma_proof, _reach, _end      1     one channel of one row, so every capture is a line-mode one
+================================ ===== ===============================================================
+
 ================ ================================================================== =================
 Proof            Property                                                           Kind, depth
 ================ ================================================================== =================
@@ -423,12 +445,14 @@ clm_coinc        Events equal a one-position-per-step model, 4 SPADs, window up 
                  8, any N and holdoff, across cycle boundaries
 clm_out_stream   Stream held stable while not ready, closed after a port reset, 2   unbounded (PDR)
                  channels
-clm_out_order    Beats in channel and echo order, TLAST on the last beat, payload   bounded, 12
-                 of one tracked slot
+clm_out_order    Beats in channel and echo order with row 0, TLAST on the last      bounded, 12
+                 beat, payload of one tracked slot
 clm_fe_gate      Beat j of a gate leaves the front end in cycle n0 + 3 + j, for j   k-induction, 4
                  from 0 to 767, with its index, flags and phase, and carries input
-                 fine bins 8 n0 + 8j + shift onward of its enabled SPADs, at or
-                 above BLANK. Nothing else leaves the front end
+                 fine bins 8 n0 + 8j + shift onward of the SPADs that the mask of
+                 the shot's pixel enables, at or above BLANK. Nothing else leaves
+                 the front end, and the idle flag is low exactly while a shot
+                 waits or its gate runs
 clm_tap_timing   Front end, detector and accumulator of one channel together. Tap   k-induction, 4
                  word w of a last coarse shot comes in cycle n0 + 16 + 8w, for w
                  from 0 to 95, and no other tap comes, for any hits, settings and
@@ -470,7 +494,10 @@ freedom keeps every state within a few cycles of reset, which the induction
 needs, because the gate length is fixed at 768 cycles in the package and
 cannot be shortened for a proof. A bin is checked from the first coarse shot
 that passes it after reset, and a readout is checked when its bank reads as
-readable.
+readable. The RAM model keeps a word of the whole bank address ({row, word}),
+and the proof assumes it in row 0's region, the only one that a line-mode
+shot uses. One lemma states that every valid stage of the accumulator's
+pipeline (``event_r``, ``sum_*``, ``wr_*``) holds a row 0 line-mode word.
 
 The readout proof tracks one word of one channel, free but constant, so it
 covers every word. Its beat buffer is a model that keeps only the slot of the
@@ -488,8 +515,9 @@ while it is buffered, and the readout is empty between captures. A probe
 module brings out the registers that the invariants name. With these
 invariants the step holds at depth 4 (2 is the least that passes), so the
 checks at the end of a capture hold for captures of any length. Only the one-
-channel build is proved, in which one of the two read streams works, and the
-invariants state that the other stays idle. The interleaving of two streams
+channel build of one row is proved, in which one of the two read streams
+works, and the invariants state that the other stays idle and that the row
+and mode registers hold row 0 of a line-mode capture. The interleaving of two streams
 and the order of several channels are checked in simulation only.
 
 The end of a capture lies more than 100 cycles from reset, beyond what a
@@ -501,8 +529,11 @@ readies and responses that never wait or fail. The capture ends OK at step
 starts one step before the end, because each step costs about a minute.
 
 The fine-histogram proof abstracts nothing. It tracks one parity, zone and
-bin, and also asserts that the unit's zone register and tracked bin equal the
-harness's, which the induction needs. Its shadow count stays valid through a
+bin, and also asserts that the unit's zone register of row 0 and tracked bin
+equal the harness's, which the induction needs. In line mode buffer p counts
+the lines of parity p, and a completed buffer waits in the unit's queue while
+another is presented. A further lemma states that the presented buffer and
+every queued one are those of their parities and hold line-mode results. Its shadow count stays valid through a
 reset, because the unit's bins have no reset and a reset only drops the
 increments in flight. The bind follows the same rule: it forgets its shadow
 counts only up to the first reset of the simulation and keeps checking every
@@ -535,6 +566,11 @@ and write registers. The lemmas must follow any change of those registers.
 Both proofs take the settings at the unit ports. In a channel the settings pass
 through one more register first (``clm_chan``), which does not move the gate,
 because the settings change only between lines.
+The settings of every pixel are free, and so is the row of each shot. The
+shot tracker takes T0 and the mask of the pixel of the shot's row, as the
+front end does, and the front-end proof expects the mask latched with the
+shot, so a mask written during a gate does not reach its beats. A lemma ties
+the front end's latched mask to the tracker's.
 
 Both proofs count the cycles from the shot with the same shot tracker
 (``dv/formal/common/clm_shot_track.sv``). It holds the count, the wait of the

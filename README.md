@@ -219,17 +219,17 @@ seed per test.
 | Readout memory image against the model's coarse histograms, random masks, bases, memory timing, error responses and overruns | every masked byte, nothing outside | exact in every build | `make test` (`top_dma_*`, `top_dense`) |
 | Statistics snapshots against the model over several periods, with returns, dark channels and saturating returns | every snapshot register | equal in every build | `make test` (`top_stat_periods`, `top_stat_alarms`) |
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
-| Stream held stable under backpressure, closed after a port reset (record packer, 2 channels) | proof | proved (property-directed reachability) | `make formal` |
-| Beat order, TLAST and payload of the record packer | proof | bounded check to depth 12 only, about one line | `make formal` |
-| Front-end gate beats in time, in order and with the aligned, masked and blanked hits, after any shot, and the gate closed after its 768th beat | proof | proved by k-induction, depth 4, with lemmas that tie the gate counter and the gate end to the count from the shot | `make formal` |
-| Tap word w of the last coarse shot in cycle n0 + 16 + 8w and no other tap (front end, detector and accumulator together) | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers and the front end's gate end | `make formal` |
-| One increment per accept in the coarse accumulator, across bank swaps | proof | proved by k-induction, depth 16, one tracked bin, one-word RAM model | `make formal` |
-| One increment per accept in every fine bin of each zone that holds it, across buffer swaps | proof | proved by k-induction, depth 3, one tracked bin | `make formal` |
-| Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser | `make formal` |
-| Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
+| Stream held stable under backpressure, closed after a port reset (record packer, 2 channels, line mode with room for four rows) | proof | proved (property-directed reachability) | `make formal` |
+| Beat order with row 0, TLAST and payload of the record packer, line mode | proof | bounded check to depth 12 only, about one line | `make formal` |
+| Front-end gate beats in time, in order and with the aligned, masked and blanked hits, after any shot of any row, with T0 and the mask of that row's pixel, the gate closed after its 768th beat, and the idle flag | proof | proved by k-induction, depth 4, with lemmas that tie the gate counter and the gate end to the count from the shot | `make formal` |
+| Tap word w of the last coarse shot in cycle n0 + 16 + 8w and no other tap (front end, detector and accumulator together), shots of any row | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers and the front end's gate end | `make formal` |
+| One increment per accept in the coarse accumulator, across bank swaps, line mode with four row regions a bank | proof | proved by k-induction, depth 16, one tracked bin of row 0's region, one-word RAM model | `make formal` |
+| One increment per accept in every fine bin of each zone that holds it, across buffer swaps, line mode with four row buffers | proof | proved by k-induction, depth 3, one tracked bin, with a lemma on the queue of completed buffers | `make formal` |
+| Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data and tap row, passes spaced as in line mode | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser. ZONES 1 and 3 ran past 600 s once each on a loaded machine (known issues) | `make formal` |
+| Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build of one row, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
 | Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, f21 and f25 (gate one beat short) in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on f21 and f25 (known issues) | `make formal-faults` |
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
-| Planted faults | 30, at most two waived | 40 rows (30 drawn, 2 left with their lines, 12 added by a later draw), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Planted faults | 30, at most two waived | 40 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 1 added by hand for a row whose line is gone), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.7 % of lines (2202 of 2208), 99.1 % of branches (1120 of 1130), no exclusion | `make coverage` |
 | Cover points of the test plan, top-level tests, default build | every point listed | 76 of 76 bins hit | `make coverage` |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +50 ps estimated with wires, +48 ps ideal clock, 810k cells | `make synth-full` |
@@ -323,15 +323,28 @@ on purpose (test plan, Statistics).
   cycles between shots, passes at least a decision apart), which is argued
   and not proved. The Proofs section of the test plan gives what each proof
   abstracts and assumes.
-- The readout proof covers the one-channel build only, in which one of the
-  two read streams works. The interleaving of two streams and the order of
+- The readout proof covers the one-channel build of one row only, in which
+  one of the two read streams works and flash mode does not exist. The interleaving of two streams and the order of
   several channels are checked by the concurrent assertions of the
   readout's unit testbench, in simulation only and not in the top-level
   tests. The proof compares the data of one tracked beat through a model of
-  the beat buffer that keeps one slot, and its invariants name 85 signals
+  the beat buffer that keeps one slot, and its invariants name 88 signals
   of the readout through a probe module, so they must follow any change of
   those signals. The cover of a capture's end fixes every grant,
   ready and response, so it shows one reachable end and not every kind.
+- The proofs cover line mode only. The accumulator, fine-histogram and
+  packer proofs assume line mode at their inputs in a build of four rows,
+  the zone-bound proof leaves the tap row free but spaces its passes as in
+  line mode, the front-end and tap-timing proofs leave the row of each shot
+  free, and the readout proof runs in a build of one row. The row regions,
+  the row buffers, the zone bound of each row, the row select and its
+  settle hold, the pixel order of the records and the flash readout are
+  checked in simulation only.
+- `make formal` stops a proof after 600 s. On a machine loaded to about 35
+  jobs on eight cores the zone-bound proofs of ZONES 1 and 3 each ran past
+  that once and passed when run again, in 89 s and 379 s. ZONES 2 took
+  575 s, the fine-histogram proof 491 s and the readout proof 554 s. These
+  jobs can fail CI on a busy machine with no change of the design.
 - Of the 27 fault runs of the proofs (test plan, Proofs), 23 end in FAIL
   with a trace from reset, 3 escape as listed and 1 was not decided, so the
   last run of `make formal-faults` failed. The accumulator proof cannot find
@@ -355,7 +368,13 @@ on purpose (test plan, Statistics).
   m25 (the zone set loads two cycles later, inside the bound) is waived as
   well. Row m31 was proved equivalent in the default build only. Rows m14
   and m30 of `clm_regs` left the table because the register block was
-  extended and their lines are gone. The mutants run with the simulator
+  extended and their lines are gone, and m13 of `clm_seq` left it because
+  flash mode moved the timer's zero test to another line. Row m43 was added
+  by hand in its place, on that line, and was not drawn. Every row was drawn
+  before flash mode, so no row sits on a line that only flash mode uses.
+  The statistics testbench keeps printing after its first failed check, so
+  the mutant runner stops a run whose log passes 16 MB with a failed check
+  in it, and six rows were killed that way. The mutants run with the simulator
   only, each in its own build, and the readout and statistics rows against
   their unit tests only.
 - The specification first ordered an error response against an overrun by
