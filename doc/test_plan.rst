@@ -693,6 +693,41 @@ listed as an escape. The gate one beat short is found by the one-shot checks
 k-induction with a 4-step base case gives. All ten baseline runs passed on the
 unchanged RTL.
 
+The table above was run on the design before flash mode. On the design with
+flash mode the rows were run again in parts, with the runner and, for the
+fine-histogram and zone-bound rows, with its function for one row, because
+the whole target takes about an hour. Five faults sit on lines that flash
+mode rewrote, so each is now planted on the line that holds the same logic.
+f07 changes the readable flag's set condition, which now also needs the last
+row's word. f08 changes the one adder of the bins. f10 changes the buffers'
+write enable, so that accepts go to every buffer but the beat's own. f11
+changes the select of the presented buffer, so that port reads come from the
+buffer of the other parity, and f13 changes the offset against the beat's own
+zone set. Every other row plants its old text wherever it now sits.
+
+============================== ======================================================
+Run on the flash-mode design   Outcome
+============================== ======================================================
+Baselines                      clm_chist_incr bmc 30 and bmc3 40, clm_fhist_incr bmc 12
+                               (1,222 s), clm_fe_gate bmc 12 and proof, clm_tap_timing
+                               bmc 24 and proof, all passed. The zone-bound baseline
+                               (bmc3 960) was stopped at step 848 with no failure
+f01 to f05, f07                FAIL at steps 11, 11, 11, 27, 6 and 12
+f06                            escapes, PASS to step 40
+f08 to f13                     FAIL at steps 4, 5, 3, 4, 4 and 4
+f17                            FAIL at step 10
+f15                            FAIL at step 781
+f14                            FAIL at step 912
+f18 to f20                     FAIL at steps 2, 2 and 4
+f22 to f24                     FAIL at steps 2, 7 and 17
+f26                            UNKNOWN, base case passed, step failed
+f27                            UNKNOWN, base case passed, step failed
+f16, f21, f25                  not run on the flash-mode design
+============================== ======================================================
+
+Every fault that was run ended as before. The fine-histogram baseline took
+1,222 s in a build of four row buffers, where the proof itself took 491 s.
+
 Cover points
 ------------
 
