@@ -709,9 +709,9 @@ zone set. Every other row plants its old text wherever it now sits.
 Run on the flash-mode design   Outcome
 ============================== ======================================================
 Baselines                      clm_chist_incr bmc 30 and bmc3 40, clm_fhist_incr bmc 12
-                               (1,222 s), clm_fe_gate bmc 12 and proof, clm_tap_timing
-                               bmc 24 and proof, all passed. The zone-bound baseline
-                               (bmc3 960) was stopped at step 848 with no failure
+                               (1,222 s), clm_peak_bound bmc3 960 (516 s), clm_fe_gate
+                               bmc 12 and proof, clm_tap_timing bmc 24 and proof, all
+                               passed
 f01 to f05, f07                FAIL at steps 11, 11, 11, 27, 6 and 12
 f06                            escapes, PASS to step 40
 f08 to f13                     FAIL at steps 4, 5, 3, 4, 4 and 4

@@ -227,7 +227,7 @@ seed per test.
 | One increment per accept in every fine bin of each zone that holds it, across buffer swaps, line mode with four row buffers | proof | proved by k-induction, depth 3, one tracked bin, with a lemma on the queue of completed buffers | `make formal` |
 | Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data and tap row, passes spaced as in line mode | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser. ZONES 1 and 3 ran past 600 s once each on a loaded machine (known issues) | `make formal` |
 | Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build of one row, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
-| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, f21 and f25 (gate one beat short) in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on f21 and f25. Flash-mode design, run in parts: every baseline passed but the zone-bound one, which was not finished, 21 faults failed with a trace from reset, f06, f26 and f27 escaped as listed, and f16, f21 and f25 were not run (known issues) | `make formal-faults` |
+| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, f21 and f25 (gate one beat short) in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on f21 and f25. Flash-mode design, run in parts: all 8 baselines passed, 21 faults failed with a trace from reset, f06, f26 and f27 escaped as listed, and f16, f21 and f25 were not run (known issues) | `make formal-faults` |
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
 | Planted faults | 30, at most two waived | 40 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 1 added by hand for a row whose line is gone), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.7 % of lines (2202 of 2208), 99.1 % of branches (1120 of 1130), no exclusion | `make coverage` |
@@ -364,9 +364,9 @@ on purpose (test plan, Statistics).
   base cases are 4 steps deep.
 - On the design with flash mode the proofs' faults were run in parts, not
   by one run of `make formal-faults`, and f16, f21 and f25 were not run
-  there. The zone-bound baseline was stopped at step 848 of 960 without a
-  failure, so the zone-bound faults of that design rest on a baseline that
-  did not finish. Faults f07, f08, f10, f11 and f13 are planted on the
+  there. The one-shot checks of f21 and f25 were therefore not made on the
+  new front end, which latches the mask with the shot. Faults f07, f08,
+  f10, f11 and f13 are planted on the
   flash-mode lines that took over the logic of their old lines.
 - Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
   have two rows each from a later draw. Row m11 is waived on an argument
