@@ -348,11 +348,12 @@ on purpose (test plan, Statistics).
   the row buffers, the zone bound of each row, the row select and its
   settle hold, the pixel order of the records and the flash readout are
   checked in simulation only.
-- `make formal` stops a proof after 600 s. On a machine loaded to about 35
-  jobs on eight cores the zone-bound proofs of ZONES 1 and 3 each ran past
-  that once and passed when run again, in 89 s and 379 s. ZONES 2 took
-  575 s, the fine-histogram proof 491 s and the readout proof 554 s. These
-  jobs can fail CI on a busy machine with no change of the design.
+- On a machine loaded to about 35 jobs on eight cores the zone-bound
+  proofs of ZONES 1 and 3 each ran past 600 s once and passed when run
+  again, in 89 s and 379 s. ZONES 2 took 575 s, the fine-histogram proof
+  491 s and the readout proof 554 s. `make formal` therefore stops a proof
+  only after 1,800 s now, because in CI the proofs share the cores with the
+  tests. A proof that runs past that limit still fails.
 - Of the 27 fault runs of the proofs (test plan, Proofs), 23 end in FAIL
   with a trace from reset, 3 escape as listed and 1 was not decided, so the
   last run of `make formal-faults` failed. The accumulator proof cannot find
