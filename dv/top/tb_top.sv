@@ -840,6 +840,9 @@ clm_cover_flash u_cover_flash (
     apb.write(clm_tb_reg("PERIOD", 0), 32'h400, 4'b0010);
     apb.check(clm_tb_reg("PERIOD", 0), 32'h410);
     apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
+    // The apply lands at once, and staging the per-pixel settings of a wide
+    // build can outlast a slot, so the monitor takes the period here
+    u_laser.apply(1040, RST_SEED, 0, RST_KC, RST_KF);
     apb.check(clm_tb_reg("PERIOD", 0), 1040);
     cfg.period = 1040;
     scene_returns(2, 10.0, 2.5);
