@@ -27,6 +27,32 @@ simulator still runs some tests of every testbench in every build. A
 testbench with a single test runs it in both. ``make regress`` runs the whole
 list in every build and both simulators at three seeds.
 
+Run time
+--------
+
+CI has to fit two cores as well as eight, so we measured where its time
+goes before changing how it runs. The figures below are CPU seconds of
+single runs in the default build, taken on a machine loaded with other
+jobs, so only the CPU times are comparable.
+
+================================================ ===========================
+Work                                             CPU time
+================================================ ===========================
+Simulator run of ``top_line``, one thread        about 17 s
+Verilator build of the top-level testbench       573 s at ``-O1``, 352 s at ``-O0``
+Verilator run of ``top_line``                    12.9 s at ``-O1``, 36 s at ``-O0``
+Verilator build of a unit testbench at ``-O0``   5 s to 109 s (``clm_stat``)
+Reference model, one line                        1.04 s started per line, 0.55 s served
+================================================ ===========================
+
+The simulator ran about four threads a run by default, so eight runs on
+eight cores were oversubscribed, and it now runs one. The top-level
+testbench is compiled at ``-O1``, because its runs at ``-O0`` took 1.7 to
+2.8 times as long, and the unit testbenches at ``-O0``. The register unit
+testbench hands its checked accesses to one process, which cut its
+generated C++ from 485k to 123k lines. The model is served once a test. A
+whole CI run of the current tree has not been timed on an idle machine.
+
 Unit tests
 ----------
 

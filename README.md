@@ -211,9 +211,12 @@ SDC are our assumption of the integration, and the file gives the reasons.
 
 ## Measured results
 
-Every figure was printed by a test or a tool run on the current RTL. The
-latency figures are the largest over the tests that measure them, at one
-seed per test.
+Every figure was printed by a test or a tool run. The test and proof
+figures were taken on the current RTL, flash mode included, unless the row
+says otherwise. The rows of synthesis, layout, equivalence and the netlist
+tests were taken on the release 1.0 RTL, before flash mode, unless the row
+names the flash-mode RTL, and have not been run since (Known issues). The latency figures are the largest over the
+tests that measure them, at one seed per test.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
@@ -226,6 +229,12 @@ seed per test.
 | Readout at 32 channels, one coarse and one fine shot a line, period 960, ready memory | capture complete before any bank is reclaimed | complete 2,460 cycles after the last coarse shot, the first bank reclaimed at 3,859, no overrun | `make test` (`top_dma_bandwidth`, ch32) |
 | Readout memory image against the model's coarse histograms, random masks, bases, memory timing, error responses and overruns | every masked byte, nothing outside | exact in every build | `make test` (`top_dma_*`, `top_dense`) |
 | Statistics snapshots against the model over several periods, with returns, dark channels and saturating returns | every snapshot register | equal in every build | `make test` (`top_stat_periods`, `top_stat_alarms`) |
+| Flash mode: zone decision after each row's last coarse gate end | 160 cycles | 28 to 30 cycles in default, ch1, ch32, zones1 and zones3 (simulator) | `make test` (`top_flash_latency` and the other flash tests) |
+| Flash mode: last record after the last fine gate end, sink ready | 640 cycles | ch1 68, ch32 518, zones1 160, zones3 344, default 294 (simulator) | `make test` (`top_flash_line`, `top_flash_dense`, `top_flash_latency`) |
+| Flash mode: every pixel accepting in every cycle of every gate | both histograms exact | exact in default, rows1, ch1, ch32, zones1 and zones3 (simulator), default (Verilator not run) | `make test` (`top_flash_dense`) |
+| Flash mode: sink ready at random 50 %, and mode changes with records queued | no record lost, laser held | no record lost, every record once and in order, in the same builds | `make test` (`top_flash_backpressure`) |
+| Flash mode: `o_row` against every gate | never changes in a gate, settled ROW_SETTLE cycles before each gate of its shot, 0 after the last flash line | held in every test run, in the same builds | `make test` (every top-level test, `top_flash_row`) |
+| Flash mode: records bit-exact to the fixed-point model, one model call per row | every record | every record of the flash tests run | `make test` |
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
 | Stream held stable under backpressure, closed after a port reset (record packer, 2 channels, line mode with room for four rows) | proof | proved (property-directed reachability) | `make formal` |
 | Beat order with row 0, TLAST and payload of the record packer, line mode | proof | bounded check to depth 12 only, about one line | `make formal` |
@@ -244,23 +253,88 @@ seed per test.
 | Hold at the fast corner after synthesis, default build | reported | -14.0 ps, TNS -617 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
 | Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +16 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
 | Hold at the fast corner after synthesis, ch4 | reported | -3.5 ps, TNS -456 ps (ideal clock, no wires, before the layout's hold repair) | `make synth` |
-| Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +9 ps estimated, +198 ps ideal clock, 52k cells | `make synth-run-clm_stat-ch32` |
-| Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.3 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
+| Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels, flash-mode RTL | no negative slack | met, +59 ps estimated, +261.7 ps ideal clock, 57.7k cells | `make synth-run-clm_stat-ch32` |
+| Hold at the fast corner after synthesis, statistics unit alone, 32 channels, flash-mode RTL | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
 | Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 275,649 nets routed, no router DRC violation, setup +556.2 ps (WC) and +1,050.5 ps (BC), hold +40.5 ps (WC) and +7.5 ps (BC), each of the 878 ports with a minimum and a maximum delay | `make pnr` |
 | Routed netlist against the RTL, ch4 | proof | proved equivalent, with the 10 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 record beats of two lines checked against the model, from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
-`make ci` makes 682 test runs (61 tests, all but one in every build, every
+`make ci` makes 851 test runs (70 tests, all but one in every build, every
 test in both simulators in the default build and in one or both elsewhere),
 the coverage runs, the reference models' own checks, thirteen proofs and 40
-planted faults. `make test` and each seed of `make regress` make 1,082 test
+planted faults. `make test` and each seed of `make regress` make 1,382 test
 runs. `top_stat_random` once failed in ch1 in the simulator, because no echo
 of its scenes was valid and unsaturated. Its scenes now place such an echo
 on purpose (test plan, Statistics).
 
+The flash-mode rows above come from these runs on the current RTL: every
+top-level test in the simulator in ch1, ch32, zones1 and zones3 (204 runs,
+all passed after a testbench fix of `top_period_bytes` in ch32), the 51
+top-level tests in the simulator in default and four of them in rows1, and
+`top_line`, `top_stat_alarms`, `top_flash_line` and `regs_apb` in Verilator
+in default. The unit tests of every changed unit passed in default, rows1
+and ch1 in both simulators. A whole `make ci` on this RTL had not finished
+when these figures were written.
+
+A whole CI run is long. We measured where its time goes in the simulator
+and in Verilator (test plan, Run time), and the first CI of this
+tree on eight cores was estimated at about 475 CPU-minutes before flash mode
+was added, which is about 60 minutes on eight idle cores and four hours on
+two. Flash mode adds the rows1 build and nine top-level tests. Neither
+figure is measured yet (Known issues).
+
 ## Known issues
 
+- CI time misses its targets. The requirements aim CI at half an hour, and
+  it must finish on two cores within the 120-minute cut-off. From the
+  measured CPU times, CI of the tree before flash mode needed about 475
+  CPU-minutes, so about 60 minutes on eight idle cores and four hours on
+  two, and flash mode adds about a tenth of the builds and nine tests per
+  build. Neither the eight-core nor the two-core time of the current tree
+  was measured on an idle machine. The remaining cost is mostly the length
+  of the top-level tests in both simulators and the Verilator builds of the
+  unit testbenches (`clm_stat` 109 s and `clm_fe` 66 s of CPU each), which
+  were not restructured.
+- `make regress` (every test in every build and both simulators at three
+  seeds, about 4,100 runs) has not been run. At the CPU times above it
+  takes several hours on eight cores.
+- Flash mode is not released. Its synthesis and layout were not run: the
+  deeper coarse banks take one `fakeram7_128x64` per row region, so ch4
+  has 32 RAM macros instead of 8, and the output FIFO of default, zones3
+  and ch32 now stacks register-file macros. The figures of Setup, Hold,
+  Layout, equivalence and the netlist tests are those of release 1.0.
+  On the flash RTL only units were synthesized alone: the channel slice at
+  one channel (+156 ps estimated), the sequencer (+887 ps), the register
+  block (+1 ps, its APB read path) and the statistics unit at 32 channels
+  (+59 ps).
+- The proofs cover line mode (see the proof items below). No planted fault
+  lies on a line that only flash mode uses, and `make coverage` has not been
+  run on the flash-mode tree, so the flash cover points have not been
+  counted.
+- The flash statistics test runs KC 1 and KF 3 in CI. Its long form at
+  KC = KF = 255 with every SPAD firing is listed in `dv/tests_long.txt`
+  and runs outside CI with `make test TEST_LIST=dv/tests_long.txt`. It was
+  started once in Verilator in the default build, and its result is not
+  part of these figures.
+- FM-3's extreme case (dither 255 on one row, then dither 0 on the next)
+  cannot be drawn, because after a dither of 255 the generator always gives
+  127 or 255. `top_flash_latency` runs 255 then 127, with T0 1023 then 0,
+  and a second pass with no dither.
+- Line mode was checked to be unchanged by a side-by-side run of the old
+  and new channel slice (every output, every cycle, random stimulus, three
+  builds) and by the line-mode tests. No such run was made of the whole
+  block, and the top-level line-mode tests draw different stimulus now,
+  because the SPAD model keeps a scene per pixel.
+- The `o_row` monitor of the testbench expects `o_row` to reach its target
+  within 16 cycles of the last gate's end. That bound is the testbench's,
+  not the specification's.
+- The laser monitor cannot tell at a line start whether a slot held for the
+  row select will fire. If no shot comes, it counts the slot as passed with
+  the timer running on from its original cycle.
+- The order of a channel's row regions in a flash capture is not
+  specified, so the memory model checks only that each region's bursts come
+  in address order and that at most two regions are in progress at once.
 - The covered abstract of the register file is our own repair of the
   platform's. With the platform's abstract an earlier netlist of the block
   ended with 68 router DRC violations on M4, V4 and M5 (spacing,
@@ -278,8 +352,7 @@ on purpose (test plan, Statistics).
 - The layout is made at four channels only. The 16-channel default build
   is synthesized and timed but not laid out, and its hold after synthesis
   is short by 14.0 ps (TNS -617 ps) with ideal clocks, which the layout's
-  hold repair would have to pad. The statistics unit alone at 32 channels
-  meets the clock in synthesis by only 9 ps.
+  hold repair would have to pad.
 - The estimated setup margins after synthesis are small in part because
   synthesis spends spare time on area, and they move between runs of nearly
   the same RTL. Removing two unused ports moved the ch4 estimate from +25 ps
