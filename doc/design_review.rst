@@ -185,8 +185,9 @@ finding changed the plan.
      - The zone finder stays tap-only, and its load must come before the
        next row's first tap word, which a concurrent assertion checks in
        every test. The room between the gates is stated as about 32 cycles.
-     - ``top_flash_latency`` (that dither and T0 pattern on adjacent rows),
-       ``top_flash_line``
+     - ``top_flash_latency`` (T0 1023 then 0 on adjacent rows, with dither
+       255 then 127, because the dither generator never gives 0 after 255,
+       and a second pass without dither), ``top_flash_line``
    * - FM-4
      - major
      - Flash mode at Kc = Kf = 1, with an ARM after the last coarse shot of
