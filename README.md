@@ -175,10 +175,13 @@ stays current. It is empty today.
 `make pnr` synthesizes `clm_top` at four channels and hands the netlist to
 the stock OpenROAD flow on ASAP7, run by the router, with the settings of
 `syn/config.mk` and the constraints of `syn/clm_top.sdc`. The coarse
-histogram banks are `fakeram7_128x64` macros, and the burst buffer of the
-readout, the one FIFO over 4,096 bits, is two `fakeregfile_128x64` macros
-side by side. Setup and hold are timed at the slow (WC) and the fast (BC)
-corner.
+histogram banks are `fakeram7_128x64` macros, one per row region, and the
+burst buffer of the readout, the one FIFO over 4,096 bits at four channels,
+is two `fakeregfile_128x64` macros side by side. Setup and hold are timed
+at the slow (WC) and the fast (BC) corner. The layout figures below are
+those of release 1.0, whose banks had one region each (8 RAM macros at
+four channels against 32 now), and the flash-mode RTL has not been laid
+out.
 
 The script `syn/check_layout.py` then reads the flow's reports and passes
 the layout only if every net is routed, the router reports no DRC
@@ -332,6 +335,13 @@ figure is measured yet (Known issues).
 - The laser monitor cannot tell at a line start whether a slot held for the
   row select will fire. If no shot comes, it counts the slot as passed with
   the timer running on from its original cycle.
+- The cover point of a line held for credits (`clm_cover_seq`) compares
+  the credits with `NUM_CH`, so it counts line mode only. The testbench
+  reads the new registers through the package's offsets, so the C header's
+  new offsets are not checked by a test. The statistics unit testbench goes
+  on printing after its first failed check, which made two planted-fault
+  logs grow past 5 GB, so the planted-fault runner now stops a run whose
+  log passes 16 MB with a failed check in it.
 - The order of a channel's row regions in a flash capture is not
   specified, so the memory model checks only that each region's bursts come
   in address order and that at most two regions are in progress at once.
