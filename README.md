@@ -168,7 +168,8 @@ A test passes only if the simulator exits with 0 and its log holds
 per test, build and simulator, and closes with the line `N passed, N failed`.
 Known failures are listed in `dv/known_failures.txt`. They still run and are
 reported as XFAIL, and a listed test that passes fails the run, so the list
-stays current. It is empty today.
+stays current. It holds one run today, `top_flash_backpressure` in rows1
+(Known issues).
 
 ## Layout
 
@@ -342,6 +343,12 @@ figure is measured yet (Known issues).
   on printing after its first failed check, which made two planted-fault
   logs grow past 5 GB, so the planted-fault runner now stops a run whose
   log passes 16 MB with a failed check in it.
+- `top_flash_backpressure` fails in rows1 in the simulator on its own
+  expectation: it expects the update that switches to flash mode to stay
+  pending while records are queued, but a build of one row has no flash
+  mode, so MODE is ignored and the apply lands at once. The testbench
+  should expect no mode change when `ROWS` is 1. The run is listed in
+  `dv/known_failures.txt` for both simulators.
 - The order of a channel's row regions in a flash capture is not
   specified, so the memory model checks only that each region's bursts come
   in address order and that at most two regions are in progress at once.
