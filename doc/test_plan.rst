@@ -8,11 +8,11 @@ bit for bit in fixed point, and the ranges again in double precision. The
 top-level testbench drives the block from a behavioural SPAD array, writes
 each line's events to a file, runs the model on that file during the
 simulation and compares every record, zone set and histogram as it appears.
-The model is started once for each test (``clm_model.py --serve``) and takes
-the event and result paths of one line at a time through a pipe, because a
-Python start for every line cost about as much CPU time as the model itself.
-Run by hand, ``clm_model.py EVENTS EXPECTED`` writes the same result file for
-one line, byte for byte.
+The testbench starts the model once per line (``clm_model.py EVENTS
+EXPECTED``). The model can also serve a whole test from one process
+(``clm_model.py --serve``, one request a line, the same result files byte for
+byte), but the testbench does not use it, because in Verilator two of 37 runs
+had the served model read an event file that was not yet complete.
 The hardest units (coincidence, zone finder, ranging lane) have testbenches of
 their own against the same model. The coincidence detector is also proved
 against a one-position-per-step model by k-induction.
@@ -50,8 +50,8 @@ eight cores were oversubscribed, and it now runs one. The top-level
 testbench is compiled at ``-O1``, because its runs at ``-O0`` took 1.7 to
 2.8 times as long, and the unit testbenches at ``-O0``. The register unit
 testbench hands its checked accesses to one process, which cut its
-generated C++ from 485k to 123k lines. The model is served once a test. A
-whole CI run of the current tree has not been timed on an idle machine.
+generated C++ from 485k to 123k lines. A whole CI run of the current tree
+has not been timed on an idle machine.
 
 Unit tests
 ----------
@@ -224,8 +224,8 @@ every record) and the writes to ``STAT_PERIOD``, ``CH_ALARM`` and the alarm
 registers, in the order they happened, and gives the period counts, the
 snapshots, ``PERIODS``, the alarm bits and the ``STAT`` events after each.
 It also gives the ambient of every zone decision from the coarse histogram.
-Like the line model, it runs as one process for each test
-(``clm_stat_model.py --serve``), and its one-shot commands remain.
+Like the line model, it is started for each call, and it can also serve a
+whole test (``clm_stat_model.py --serve``), which the testbench does not use.
 Both models are checked against cases worked out by hand in
 ``make model-test``, which ``make ci`` runs beside the tests.
 

@@ -4,15 +4,6 @@ package clm_tb_sb_pkg;
   import clm_tb_cfg_pkg::*;
   import clm_tb_spad_pkg::*;
 
-  // Reference models
-  // Each command is started once, at its first request, and answers one
-  // request a line for the rest of the test. The answer is OK or the reason
-  // of the failure.
-  import "DPI-C" function string clm_tb_model(
-    input string command,
-    input string request
-  );
-
   localparam int ZONE_LIMIT = 160;
   localparam int RECORD_LIMIT = 640;
 
@@ -332,15 +323,13 @@ package clm_tb_sb_pkg;
         string events;
         string expected;
         string reason;
-        string status;
         name = line.cfg.flash ? $sformatf("%s/line%0d_row%0d", dir, lines_made, r) :
             $sformatf("%s/line%0d", dir, lines_made);
         events = {name, ".evt"};
         expected = {name, ".exp"};
         if (!line.write_events(events, r)) $fatal(1, "cannot write %s", events);
-        status = clm_tb_model($sformatf("python3 %s/clm_model.py --serve", model_dir),
-                              {events, " ", expected});
-        if (status != "OK") $fatal(1, "reference model failed on %s: %s", events, status);
+        if ($system($sformatf("python3 %s/clm_model.py %s %s", model_dir, events, expected)) != 0)
+          $fatal(1, "reference model failed on %s", events);
         reason = line.read_expected(expected, r);
         if (reason != "") $fatal(1, "%s: %s", expected, reason);
         line.results.push_back(expected);

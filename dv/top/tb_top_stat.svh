@@ -63,14 +63,9 @@ function automatic int stat_thr_reg(int chan);
 endfunction
 
 // Model runs
-function automatic string stat_model_command();
-  return $sformatf("python3 %s/clm_stat_model.py --serve", sb.model_dir);
-endfunction
-
 function automatic void stat_model_run();
   string path;
   string out;
-  string status;
   string text;
   int fd;
   int last;
@@ -84,8 +79,8 @@ function automatic void stat_model_run();
   $fdisplay(fd, "cfg rows %0d", ROWS);
   foreach (stat_events[i]) $fdisplay(fd, "%s", stat_events[i]);
   $fclose(fd);
-  status = clm_tb_model(stat_model_command(), {path, " ", out});
-  if (status != "OK") $fatal(1, "statistics model failed on %s: %s", path, status);
+  if ($system($sformatf("python3 %s/clm_stat_model.py %s %s", sb.model_dir, path, out)) != 0)
+    $fatal(1, "statistics model failed on %s", path);
 
   // Only the state after the last event is kept
   last  = stat_events.size();
@@ -160,7 +155,6 @@ endfunction
 function automatic void stat_ambient_run(int first);
   string files;
   string out;
-  string status;
   string text;
   int fd;
   int seen;
@@ -173,9 +167,17 @@ function automatic void stat_ambient_run(int first);
     decisions++;
   end
   out = $sformatf("%s/line%0d.amb", sb.dir, stat_fired[first].index);
-  status = clm_tb_model(stat_model_command(),
-                        $sformatf("--ambient %0d %0d %s%s", NUM_CH, ZONES, out, files));
-  if (status != "OK") $fatal(1, "statistics model failed on%s: %s", files, status);
+  if ($system(
+          $sformatf(
+              "python3 %s/clm_stat_model.py --ambient %0d %0d %s%s",
+              sb.model_dir,
+              NUM_CH,
+              ZONES,
+              out,
+              files
+          )
+      ) != 0)
+    $fatal(1, "statistics model failed on%s", files);
   fd = $fopen(out, "r");
   if (fd == 0) $fatal(1, "cannot open %s", out);
   seen = 0;
@@ -1019,15 +1021,16 @@ endfunction
 task automatic stat_add_shots(clm_tb_line line, int first);
   string events;
   string out;
-  string status;
   string text;
   int fd;
   longint singles[NUM_CH];
   longint accepts[NUM_CH];
   events = $sformatf("%s/line%0d.evt", sb.dir, line.index);
   out = $sformatf("%s/line%0d.shots", sb.dir, line.index);
-  status = clm_tb_model(stat_model_command(), {"--shots ", events, " ", out});
-  if (status != "OK") $fatal(1, "statistics model failed on %s: %s", events, status);
+  if ($system(
+          $sformatf("python3 %s/clm_stat_model.py --shots %s %s", sb.model_dir, events, out)
+      ) != 0)
+    $fatal(1, "statistics model failed on %s", events);
   foreach (singles[c]) begin
     singles[c] = 0;
     accepts[c] = 0;

@@ -318,9 +318,10 @@ figure is measured yet (Known issues).
   counted.
 - The flash statistics test runs KC 1 and KF 3 in CI. Its long form at
   KC = KF = 255 with every SPAD firing is listed in `dv/tests_long.txt`
-  and runs outside CI with `make test TEST_LIST=dv/tests_long.txt`. It was
-  started once in Verilator in the default build, and its result is not
-  part of these figures.
+  and runs outside CI with `make test TEST_LIST=dv/tests_long.txt`. It
+  passed once in Verilator in the default build (channel 0: 137,871,360
+  singles and 1,566,720 accepts in one line, past 2^26 and 2^19, counts
+  equal to the model; 1,550 s of CPU). It was not run in the simulator.
 - FM-3's extreme case (dither 255 on one row, then dither 0 on the next)
   cannot be drawn, because after a dither of 255 the generator always gives
   127 or 255. `top_flash_latency` runs 255 then 127, with T0 1023 then 0,
