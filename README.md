@@ -168,8 +168,8 @@ A test passes only if the simulator exits with 0 and its log holds
 per test, build and simulator, and closes with the line `N passed, N failed`.
 Known failures are listed in `dv/known_failures.txt`. They still run and are
 reported as XFAIL, and a listed test that passes fails the run, so the list
-stays current. It holds one run today, `top_flash_backpressure` in rows1
-(Known issues).
+stays current. It holds two tests in rows1 today, `top_flash_backpressure`
+and `top_flash_random` (Known issues).
 
 ## Layout
 
@@ -348,7 +348,10 @@ figure is measured yet (Known issues).
   expectation: it expects the update that switches to flash mode to stay
   pending while records are queued, but a build of one row has no flash
   mode, so MODE is ignored and the apply lands at once. The testbench
-  should expect no mode change when `ROWS` is 1. The run is listed in
+  should expect no mode change when `ROWS` is 1. `top_flash_random` fails
+  in rows1 in the simulator in the same way: it draws flash lines, which a
+  build of one row runs in line mode, and expects them as flash lines. It
+  was not run in Verilator in rows1. Both are listed in
   `dv/known_failures.txt` for both simulators.
 - The order of a channel's row regions in a flash capture is not
   specified, so the memory model checks only that each region's bursts come
