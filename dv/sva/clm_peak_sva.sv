@@ -19,22 +19,31 @@ module clm_peak_sva
   logic             tap_last;
   logic             open_r;
   logic [ROW_W-1:0] row_r;
+  // Cycles since the last tap word while its decision is open. A counter
+  // rather than a sequence over BOUND cycles, which a simulator unrolls
+  // into BOUND states in every channel.
+  logic [      7:0] age_r;
 
   assign tap_last = i_tap_valid && (i_tap_addr == LAST_WORD);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r <= 1'b0;
+      age_r  <= '0;
     end else if (tap_last) begin
       open_r <= 1'b1;
       row_r  <= i_tap_row;
+      age_r  <= 8'd1;
     end else if (i_zone_load) begin
       open_r <= 1'b0;
+    end else if (open_r && (age_r <= 8'(BOUND))) begin
+      age_r <= age_r + 1'b1;
     end
   end
 
   a_decision_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tap_last |-> ##[1:BOUND] i_zone_load)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_r && (age_r == 8'(BOUND)) |-> i_zone_load)
   else $error("clm_peak: zone set not loaded within %0d cycles of the last tap word", BOUND);
 
   a_load_row :
