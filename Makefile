@@ -46,13 +46,14 @@ LINT_WAIVERS := rtl/clm_lint.vlt
 # compiled again for every build.
 VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 VLT_OPT ?= -O0
+VLT_SIZE ?= -fno-inline --unroll-count 32
 VLT_TOP_OPT ?= -O1
 VLT_CACHE := $(shell command -v ccache 2>/dev/null)
 export CCACHE_DIR ?= $(abspath $(OUT))/ccache
 VLT_DPI := { test -z '{dpi}' || cc -c -O2 -fPIC -I$(VLT_ROOT)/include/vltstd \
   -o {dpi_obj} {dpi}; }
 VLT_COMPILE := $(VLT_DPI) && verilator --binary --assert --timing -Wno-fatal \
-  -Werror-USERERROR -Werror-USERFATAL \
+  -Werror-USERERROR -Werror-USERFATAL $(VLT_SIZE) \
   --x-assign unique --x-initial unique --timescale 1ns/1ps \
   --build-jobs {build_jobs} --output-groups {build_units} \
   -MAKEFLAGS "OPT_FAST=$$(test {top} = tb_top && echo '$(VLT_TOP_OPT)' || echo '$(VLT_OPT)') \
