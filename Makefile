@@ -37,17 +37,23 @@ LINT_WAIVERS := rtl/clm_lint.vlt
 # A DPI source is compiled as C first, because Verilator would take it as C++.
 # The generated C++ is built in four units for each core that the runner
 # gives the build ({build_jobs}), because with one unit a core the unit that
-# holds the largest files finished long after the others. The unit
+# holds the largest files finished long after the others. Most unit
 # testbenches are compiled at -O0, which took a third of the compiler time
-# of -Os, and their runs last seconds. The top-level testbench is compiled at
-# -O1. Its build then takes about 1.6 times the CPU time of -O0, but its runs
-# at -O0 took 1.7 to 2.8 times as long, and each build serves many runs.
+# of -Os, and their runs last seconds. The top-level and statistics
+# testbenches are compiled at -O1, because their runs at -O0 took two to
+# four times as long and outweigh the longer build.
+# Without module inlining and with loops of more than 32 passes kept as
+# loops, the generated code of the top-level testbench is 40 MB instead of
+# 57 MB, with the same run time. The testbench's loops over every pixel were
+# unrolled at each inlined call site. Unrolling fewer passes (16 or less)
+# slowed the runs, because the coincidence unit's loops were kept too.
 # ccache, where it is installed, keeps Verilator's own library from being
 # compiled again for every build.
 VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 VLT_OPT ?= -O0
 VLT_SIZE ?= -fno-inline --unroll-count 32
 VLT_TOP_OPT ?= -O1
+VLT_FAST_TOPS ?= tb_top tb_clm_stat
 VLT_CACHE := $(shell command -v ccache 2>/dev/null)
 export CCACHE_DIR ?= $(abspath $(OUT))/ccache
 VLT_DPI := { test -z '{dpi}' || cc -c -O2 -fPIC -I$(VLT_ROOT)/include/vltstd \
@@ -56,7 +62,7 @@ VLT_COMPILE := $(VLT_DPI) && verilator --binary --assert --timing -Wno-fatal \
   -Werror-USERERROR -Werror-USERFATAL $(VLT_SIZE) \
   --x-assign unique --x-initial unique --timescale 1ns/1ps \
   --build-jobs {build_jobs} --output-groups {build_units} \
-  -MAKEFLAGS "OPT_FAST=$$(test {top} = tb_top && echo '$(VLT_TOP_OPT)' || echo '$(VLT_OPT)') \
+  -MAKEFLAGS "OPT_FAST=$$(echo ' $(VLT_FAST_TOPS) ' | grep -q ' {top} ' && echo '$(VLT_TOP_OPT)' || echo '$(VLT_OPT)') \
   OPT_SLOW=-O0 $(if $(VLT_CACHE),OBJCACHE=$(VLT_CACHE))" \
   {files} {dpi_obj} --top-module {top} -Mdir {obj} -o sim
 export CLM_SIM_verilator_COMPILE := $(VLT_COMPILE)
@@ -83,7 +89,7 @@ all: lint elab
 # runner take tokens of make's job server for their parallel jobs, so the
 # stages share the cores that make -j gives, and the long builds and runs
 # start first.
-CI_STAGES := ci-test coverage mutants formal lint elab model-test
+CI_STAGES := ci-test mutants formal lint elab model-test
 
 # The test summary is printed last, because CI reads its closing line
 ci:
@@ -100,13 +106,19 @@ ci:
 ci-stages: $(CI_STAGES)
 
 # Outside the default build, the tests of each testbench alternate between
-# the two simulators (see dv/run_tests.py, --split)
+# the two simulators (see dv/run_tests.py, --split). The Verilator runs of
+# the top-level tests in the default build are those of the coverage build,
+# and the coverage figures are taken from them.
 ci-test:
 	@mkdir -p $(OUT)/ci
-	@$(RUN_TESTS) --sims '$(SIMS)' $(if $(filter 2,$(words $(SIMS))),--split) \
+	@status=0; \
+	$(RUN_TESTS) --sims '$(SIMS)' $(if $(filter 2,$(words $(SIMS))),--split) \
+	  $(if $(filter verilator,$(SIMS)),--cover 'default:$(COVER_DIRS)') \
 	  --out $(OUT)/test > $(OUT)/ci/test.log 2>&1 \
 	  && echo "ci-test: $$(tail -1 $(OUT)/ci/test.log)" \
-	  || { echo "ci-test: $$(tail -1 $(OUT)/ci/test.log), listed at the end"; exit 1; }
+	  || { echo "ci-test: $$(tail -1 $(OUT)/ci/test.log), listed at the end"; status=1; }; \
+	$(if $(filter verilator,$(SIMS)),$(call cover_report,$(OUT)/test/verilator/default,$(OUT)/ci) || status=1;) \
+	exit $$status
 
 # Lint
 lint: lint-files lint-format lint-refused $(addprefix lint-verilator-,$(BUILDS)) \
@@ -229,28 +241,39 @@ coverage:
 	  $(if $(TESTS),--tests '$(TESTS)') \
 	  --builds default --sims coverage --out $(OUT)/coverage \
 	  || { echo "coverage: some runs failed, and the figures include them"; status=1; }; \
-	verilator_coverage --write-info $(OUT)/coverage/merged.info \
-	  $$(find $(OUT)/coverage -name coverage.dat) || status=1; \
-	awk -F'[:,]' -v least=$(COVER_MIN) \
-	  '/^SF:/ { rtl = ($$2 ~ /(^|\/)rtl\//) } \
-	   rtl && /^DA:/ { lines++; if ($$3 > 0) lines_hit++ } \
-	   rtl && /^BRDA:/ { branches++; if ($$5 != "-" && $$5 > 0) branches_hit++ } \
-	   END { if (!lines || !branches) { print "coverage: no RTL line or branch recorded"; exit 1 } \
-	         line_pct = 100 * lines_hit / lines; branch_pct = 100 * branches_hit / branches; \
-	         printf "line coverage %.1f%% (%d of %d)\n", line_pct, lines_hit, lines; \
-	         printf "branch coverage %.1f%% (%d of %d)\n", branch_pct, branches_hit, branches; \
-	         if (line_pct < least || branch_pct < least) { printf "coverage: below %d%%\n", least; exit 1 } }' \
-	  $(OUT)/coverage/merged.info || status=1; \
-	awk -F'[:,]' \
-	  '/^SF:/ { file = $$2; rtl = (file ~ /(^|\/)rtl\//) } \
-	   rtl && /^DA:/ && $$3 == 0 { print file ":" $$2 ": line not run" } \
-	   rtl && /^BRDA:/ && ($$5 == "-" || $$5 == 0) { print file ":" $$2 ": branch " $$4 " not taken" }' \
-	  $(OUT)/coverage/merged.info > $(OUT)/coverage/missed.txt || status=1; \
-	echo "missed RTL lines and branches are listed in $(OUT)/coverage/missed.txt"; \
-	python3 dv/cover/cover_report.py $$(find $(OUT)/coverage -name coverage.dat) \
-	  > $(OUT)/coverage/cover_points.txt || status=1; \
-	cat $(OUT)/coverage/cover_points.txt; \
+	$(call cover_report,$(OUT)/coverage,$(OUT)/coverage) || status=1; \
 	exit $$status
+
+# cover_report: coverage.dat files found under $(1), report written to $(2).
+# A figure below the floor fails, and the missed lines and cover points are
+# still listed.
+cover_report = { \
+	cover_status=0; \
+	data=$$(find $(1) -name coverage.dat); \
+	if [ -z "$$data" ]; then \
+	  echo "coverage: no coverage.dat under $(1)"; cover_status=1; \
+	else \
+	  verilator_coverage --write-info $(2)/merged.info $$data || cover_status=1; \
+	  awk -F'[:,]' -v least=$(COVER_MIN) \
+	    '/^SF:/ { rtl = ($$2 ~ /(^|\/)rtl\//) } \
+	     rtl && /^DA:/ { lines++; if ($$3 > 0) lines_hit++ } \
+	     rtl && /^BRDA:/ { branches++; if ($$5 != "-" && $$5 > 0) branches_hit++ } \
+	     END { if (!lines || !branches) { print "coverage: no RTL line or branch recorded"; exit 1 } \
+	           line_pct = 100 * lines_hit / lines; branch_pct = 100 * branches_hit / branches; \
+	           printf "line coverage %.1f%% (%d of %d)\n", line_pct, lines_hit, lines; \
+	           printf "branch coverage %.1f%% (%d of %d)\n", branch_pct, branches_hit, branches; \
+	           if (line_pct < least || branch_pct < least) { printf "coverage: below %d%%\n", least; exit 1 } }' \
+	    $(2)/merged.info || cover_status=1; \
+	  awk -F'[:,]' \
+	    '/^SF:/ { file = $$2; rtl = (file ~ /(^|\/)rtl\//) } \
+	     rtl && /^DA:/ && $$3 == 0 { print file ":" $$2 ": line not run" } \
+	     rtl && /^BRDA:/ && ($$5 == "-" || $$5 == 0) { print file ":" $$2 ": branch " $$4 " not taken" }' \
+	    $(2)/merged.info > $(2)/missed.txt || cover_status=1; \
+	  echo "missed RTL lines and branches are listed in $(2)/missed.txt"; \
+	  python3 dv/cover/cover_report.py $$data > $(2)/cover_points.txt || cover_status=1; \
+	  cat $(2)/cover_points.txt; \
+	fi; \
+	test $$cover_status = 0; }
 
 clean:
 	rm -rf $(OUT)

@@ -70,14 +70,22 @@ def is_known(known, test, build, sim):
         for t, b, s in known)
 
 
+# Simulator that runs most tests of a testbench outside the default build.
+# A Verilator build of the top-level testbench serves tens of runs, each
+# shorter than in the other simulator, while a unit testbench's build would
+# take longer than its runs.
+BULK_SIM = {"dv/top": "verilator", "": "sim"}
+
+
 def split_sims(tests, sims):
     """Simulators of each test and build when the builds share the work.
 
     The default build runs every test in every simulator. In another build
-    the tests of one testbench alternate between the two simulators, and the
-    starting simulator moves on with the build, so both simulators run tests
-    of every testbench in every build. A testbench with one test in a build
-    runs it in both.
+    one test of each testbench runs in the simulator that is not the
+    testbench's bulk simulator, a different test in each build, and the rest
+    run in the bulk simulator. So both simulators run tests of every
+    testbench in every build. A testbench with one test in a build runs it in
+    both.
     """
     chosen = {}
     for index, build in enumerate(BUILDS):
@@ -85,12 +93,19 @@ def split_sims(tests, sims):
         for name, tb_dir, builds, _ in tests:
             if build in builds:
                 by_dir.setdefault(tb_dir, []).append(name)
-        for names in by_dir.values():
-            for k, name in enumerate(names):
+        for tb_dir, names in by_dir.items():
+            bulk = BULK_SIM.get(tb_dir, BULK_SIM[""])
+            if bulk not in sims:
+                bulk = sims[0]
+            other = [s for s in sims if s != bulk][0]
+            single = names[index % len(names)]
+            for name in names:
                 if build == "default" or len(names) == 1:
                     chosen[(name, build)] = list(sims)
+                elif name == single:
+                    chosen[(name, build)] = [other]
                 else:
-                    chosen[(name, build)] = [sims[(k + index) % len(sims)]]
+                    chosen[(name, build)] = [bulk]
     return chosen
 
 
@@ -225,7 +240,18 @@ CHILD_ENV = {
 }
 
 
+# A run whose log grows past this is stopped, because a testbench that
+# reports an error on every cycle can fill the disk
+LOG_LIMIT = 16 * 1024 * 1024
+
+
+class LogLimit(Exception):
+    pass
+
+
 def run(command, log, timeout):
+    """Exit code of a command, None after a time-out, or "log" once its log
+    passed LOG_LIMIT."""
     with open(log, "a") as out:
         out.write(f"$ {command}\n")
         out.flush()
@@ -239,7 +265,7 @@ def run(command, log, timeout):
         LIVE.add(process)
         start = time.time()
         try:
-            code, cpu = wait_child(process, start + timeout)
+            code, cpu = wait_child(process, start + timeout, log)
             out.write(f"\nexit {code} after {time.time() - start:.1f} s, "
                       f"CPU {cpu:.1f} s\n")
             return code
@@ -248,11 +274,16 @@ def run(command, log, timeout):
             process.wait()
             out.write(f"\nTIMEOUT after {timeout} s\n")
             return None
+        except LogLimit:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            out.write(f"\nSTOPPED, log over {LOG_LIMIT} bytes\n")
+            return "log"
         finally:
             LIVE.discard(process)
 
 
-def wait_child(process, deadline):
+def wait_child(process, deadline, log):
     """Exit code and CPU time of a child and everything it waited for."""
     delay = 0.02
     while True:
@@ -262,6 +293,8 @@ def wait_child(process, deadline):
             return process.returncode, usage.ru_utime + usage.ru_stime
         if time.time() > deadline:
             raise subprocess.TimeoutExpired(process.args, 0)
+        if os.path.getsize(log) > LOG_LIMIT:
+            raise LogLimit()
         time.sleep(delay)
         delay = min(2 * delay, 0.5)
 
@@ -291,6 +324,8 @@ def compile_group(group, template, out_dir, timeout, cores):
     code = run(expand(template, **fields), log, timeout)
     if code is None:
         return "compile time-out", log
+    if code == "log":
+        return "compile log over its limit", log
     if code != 0:
         return f"compile exit {code}", log
     return None, log
@@ -331,6 +366,8 @@ def run_test(item, template, out_dir, timeout):
     code = run(expand(template, **fields), log, timeout)
     if code is None:
         return "time-out", seed, log
+    if code == "log":
+        return "stopped, log over its limit", seed, log
     text = log.read_text(errors="replace")
     if code != 0:
         return f"exit {code}", seed, log
@@ -370,6 +407,17 @@ class Scheduler:
         for item in items:
             self.groups.setdefault((item[1], item[2], item[3]), []).append(item)
 
+    def template(self, group):
+        """Compile and run commands of a testbench, build and simulator.
+
+        The Verilator runs of the groups named by --cover use the coverage
+        build, so that one build serves both the tests and the coverage.
+        """
+        tb_dir, build, sim = group
+        if sim == "verilator" and (build, tb_dir) in self.opts.cover_groups:
+            return self.templates["coverage"]
+        return self.templates[sim]
+
     def push(self, priority, task):
         with self.cond:
             self.order += 1
@@ -389,7 +437,7 @@ class Scheduler:
         for group, runs in self.groups.items():
             longest = max(guess(RUN_GUESS, group[0]) for _ in runs)
             compile_guess = guess(COMPILE_GUESS, group[0])
-            if "{build_jobs}" not in self.templates[group[2]][0]:
+            if "{build_jobs}" not in self.template(group)[0]:
                 compile_guess = 1
             self.push(compile_guess + longest, ("compile", group))
         threading.Thread(target=self.loop, daemon=True).start()
@@ -406,7 +454,7 @@ class Scheduler:
             kind, what = task
             count = 1
             if kind == "compile" and \
-                    "{build_jobs}" in self.templates[what[2]][0]:
+                    "{build_jobs}" in self.template(what)[0]:
                 # A small testbench spends much of its build in the
                 # single-threaded front end, so it gets half the cores
                 count = self.opts.build_cores
@@ -426,7 +474,7 @@ class Scheduler:
                 self.compile(what, grant["count"])
             else:
                 item, left = what
-                result = run_test(item, self.templates[item[3]][1],
+                result = run_test(item, self.template(item[1:4])[1],
                                   self.out_dir, self.opts.timeout)
                 self.finish(item, result)
                 with self.cond:
@@ -442,7 +490,7 @@ class Scheduler:
                 self.cond.notify_all()
 
     def compile(self, group, count):
-        error, log = compile_group(group, self.templates[group[2]][0],
+        error, log = compile_group(group, self.template(group)[0],
                                    self.out_dir, self.opts.timeout, count)
         runs = self.groups[group]
         if error is not None:
@@ -495,6 +543,10 @@ def main():
                         action="store_true",
                         help="share the tests of each build other than "
                         "default between two simulators")
+    parser.add_argument("--cover",
+                        default="",
+                        help="build:folder pairs whose Verilator runs use "
+                        "the coverage build")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--keep",
                         action="store_true",
@@ -514,6 +566,16 @@ def main():
         templates[sim] = (compile_cmd, run_cmd)
     if not sims:
         sys.exit("no simulator given")
+    opts.cover_groups = set()
+    for pair in opts.cover.replace(",", " ").split():
+        build, _, tb_dir = pair.partition(":")
+        opts.cover_groups.add((build, tb_dir.rstrip("/")))
+    if opts.cover_groups:
+        compile_cmd = os.environ.get("CLM_SIM_coverage_COMPILE")
+        run_cmd = os.environ.get("CLM_SIM_coverage_RUN")
+        if not compile_cmd or not run_cmd:
+            sys.exit("no commands for the coverage build (run through make)")
+        templates["coverage"] = (compile_cmd, run_cmd)
     if opts.split and len(sims) != 2:
         sys.exit("--split needs exactly two simulators")
     seeds = [int(s) for s in opts.seeds.replace(",", " ").split()]

@@ -146,12 +146,18 @@ for its three seeds and keeps the logs of each seed apart
 `make ci` runs all of its stages side by side under `make -j$(nproc)`, and
 prints the test results last, so its closing line is the test summary. Any
 stage that fails fails `make ci`. In CI the default build runs every test in
-both simulators. In each other build the tests of one testbench alternate
-between the simulators in the order of `dv/tests.txt`, and the simulator
-that takes the first test moves on by one from build to build, so each
-simulator runs tests of every testbench in every build. A testbench with one
-test in a build runs it in both simulators. `make test` and `make regress`
-run every test in both simulators in every build.
+both simulators, and its Verilator runs of the top-level tests are those of
+the coverage build, so that the coverage figures come from the same runs.
+In each other build one test of each testbench runs in one simulator and the
+rest in the other: the top-level tests run in Verilator, whose one build of
+the testbench serves about sixty runs that are each shorter than in the
+team's simulator, and the unit tests in the team's simulator, where a unit
+testbench needs no C++ build. The test that runs alone moves on by one from
+build to build. So each simulator runs tests of every testbench in every
+build. A testbench with one test in a build runs it in both simulators.
+`make test` and `make regress` run every test in both simulators in every
+build. A run whose log grows past 16 MB is stopped and fails, because a
+testbench that reports an error on every cycle can fill the disk.
 
 Each test runs with one seed per build, which the runner derives from the
 test name and the build and prints on the test's result line (`seed=...`).
