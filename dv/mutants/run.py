@@ -38,10 +38,17 @@ ADDED_TESTS = {"m05": "mutant_seq_final"}
 # What a testbench prints when its checks fail, the cycle watchdog included
 TB_FAIL = re.compile(r"^(ERROR|FATAL|TEST FAILED).*$", re.MULTILINE)
 
-# A testbench that keeps printing after a failed check can fill the disk,
-# so its run is stopped once its log passes this size with a failure in it
+# A testbench that keeps printing after a failed check can fill the disk
+# (7.9 GB once), so a run is stopped as soon as one of its logs passes this
+# size. It counts as killed only if the part of the log written before the
+# stop holds a failed check, and as an error of the runner otherwise. The
+# file size limit is a second guard for growth between two looks.
 FLOOD_BYTES = 16 * 2**20
+FILE_LIMIT = 1 << 30
+POLL_S = 0.25
 STOPPED = re.compile(r"^STOPPED \S+ passed \d+ bytes after a failed check: (.*)$",
+                     re.MULTILINE)
+FLOODED = re.compile(r"^STOPPED \S+ passed \d+ bytes with no failed check$",
                      re.MULTILINE)
 
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
@@ -104,23 +111,30 @@ def apply(row, dest):
     return number, None
 
 
-def first_fail(path):
-    """First failed check of a run log, read line by line."""
-    with open(path, errors="replace") as log:
-        for line in log:
-            if TB_FAIL.match(line):
-                return line.rstrip("\n")
+def first_fail(path, limit=FLOOD_BYTES):
+    """First failed check in the first limit bytes of a run log."""
+    with open(path, "rb") as log:
+        head = log.read(limit)
+    for line in head.decode(errors="replace").splitlines():
+        if TB_FAIL.match(line):
+            return line
     return None
 
 
-def flooded_fail(dest):
-    """A failed check in a run log that has grown past FLOOD_BYTES."""
+def flooded(dest):
+    """A run log of the copy that has grown past FLOOD_BYTES."""
     for path in (dest / "build").rglob("run.log"):
-        if path.stat().st_size > FLOOD_BYTES:
-            line = first_fail(path)
-            if line:
-                return path, line
+        try:
+            if path.stat().st_size > FLOOD_BYTES:
+                return path
+        except FileNotFoundError:
+            continue
     return None
+
+
+def limit_files():
+    import resource
+    resource.setrlimit(resource.RLIMIT_FSIZE, (FILE_LIMIT, FILE_LIMIT))
 
 
 def run_make(dest, tests, build, timeout):
@@ -134,18 +148,26 @@ def run_make(dest, tests, build, timeout):
         process = subprocess.Popen(command, stdout=out,
                                    stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL,
-                                   start_new_session=True)
-        while process.poll() is None:
-            time.sleep(5)
-            flood = flooded_fail(dest)
-            if flood:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                path, line = flood
-                out.write(f"STOPPED {path.relative_to(dest)} passed "
-                          f"{FLOOD_BYTES} bytes after a failed check: "
-                          f"{line}\n")
-                break
+                                   start_new_session=True,
+                                   preexec_fn=limit_files)
+        path = None
+        while path is None and process.poll() is None:
+            time.sleep(POLL_S)
+            path = flooded(dest)
+        if path is not None:
+            os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        # a log can also pass the size in the last second of a run
+        path = path or flooded(dest)
+        if path is not None:
+            line = first_fail(path)
+            where = path.relative_to(dest)
+            if line:
+                out.write(f"STOPPED {where} passed {FLOOD_BYTES} bytes after "
+                          f"a failed check: {line}\n")
+            else:
+                out.write(f"STOPPED {where} passed {FLOOD_BYTES} bytes with "
+                          f"no failed check\n")
     return log.read_text(errors="replace")
 
 
@@ -154,6 +176,8 @@ def verdict(text, dest):
     stopped = STOPPED.search(text)
     if stopped:
         return "killed", f"stopped early: {stopped.group(1)}"
+    if FLOODED.search(text):
+        return "error", "log passed the size limit with no failed check"
     summary = SUMMARY.search(text)
     if not summary:
         return "error", "no test summary in the log"
