@@ -238,8 +238,8 @@ module tb_clm_fhist;
   endtask
 
   // Every row is ready before the first release, so they wait in order
-  task automatic check_rows(int parity);
-    for (int r = 0; r < ROWS; r++) begin
+  task automatic check_rows(int parity, int first = 0);
+    for (int r = first; r < ROWS; r++) begin
       check_buffer(r, 1'b1, r, parity);
       done <= 1'b1;
       @(posedge clk);
@@ -265,6 +265,31 @@ module tb_clm_fhist;
     end
   endtask
 
+  // Row 0 is held until row 2 completes, and released so that row 1 leaves
+  // the queue in the cycle in which row 2 joins it. Row 2 must then take the
+  // queue head, not the slot behind it.
+  task automatic release_on_completion(int parity);
+    @(posedge clk iff ready);
+    check_buffer(0, 1'b1, 0, parity);
+    do
+      @(negedge clk);
+    while (!(ev.valid && ev.last && ev.phase.last && !ev.phase.coarse && ev.phase.row == 2));
+    done = 1'b1;
+    @(posedge clk);
+    done <= 1'b0;
+    @(negedge clk);
+    if (ready) begin
+      $error("ready did not fall after the release of row 0");
+      errors++;
+    end
+    @(negedge clk);
+    if (!ready || info.row != 1) begin
+      $error("row 1 not presented after the release of row 0 (ready %b row %0d)", ready, info.row);
+      errors++;
+    end
+    rows_checked++;
+  endtask
+
   initial begin
     errors = 0;
     reads = 0;
@@ -283,6 +308,26 @@ module tb_clm_fhist;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+
+    if ($test$plusargs("collide")) begin
+      for (int line = 0; line < 2; line++) begin
+        cfg.holdoff = 6'($urandom_range(HOLDOFF_MAX, HOLDOFF_MIN));
+        start_flash_line(line);
+        fork
+          flash_fine(line, 1);
+          release_on_completion(line);
+        join
+        check_rows(line, 1);
+      end
+      if (rows_checked != 2 * ROWS) begin
+        $error("%0d row buffers checked", rows_checked);
+        errors++;
+      end
+      $display("%0d reads checked", reads);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
+    end
 
     for (int line = 0; line < LINES; line++) begin
       cfg.holdoff = 6'($urandom_range(HOLDOFF_MAX, HOLDOFF_MIN));
