@@ -2,28 +2,31 @@
 module clm_chist_probe
   import clm_pkg::*;
 (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  event_t                                    i_event,
-    output logic                                      o_tap_valid,
-    output logic   [  CH_ADDR_W-1:0]                  o_tap_addr,
-    output logic   [      ROW_W-1:0]                  o_tap_row,
-    output logic   [     WORD_W-1:0]                  o_tap_data,
-    input  logic                                      i_dma_req,
-    input  logic                                      i_dma_bank,
-    input  logic   [BANK_ADDR_W-1:0]                  i_dma_addr,
-    output logic                                      o_dma_gnt,
-    output logic                                      o_dma_valid,
-    output logic   [     WORD_W-1:0]                  o_dma_data,
-    output logic   [            1:0]                  o_bank_readable,
-    output logic   [            1:0]                  o_bank_lost,
-    output logic   [            1:0]                  o_ram_en,
-    output logic   [            1:0]                  o_ram_we,
-    output logic   [            1:0][BANK_ADDR_W-1:0] o_ram_addr,
-    output logic   [            1:0][     WORD_W-1:0] o_ram_wdata,
-    output logic   [            1:0][BANK_ADDR_W-1:0] o_track_addr,
-    output logic   [            1:0][     WORD_W-1:0] o_track_data,
-    output logic                                      o_row0_stages
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  event_t                                        i_event,
+    output logic                                          o_tap_valid,
+    output logic   [      CH_ADDR_W-1:0]                  o_tap_addr,
+    output logic   [          ROW_W-1:0]                  o_tap_row,
+    output logic   [         WORD_W-1:0]                  o_tap_data,
+    input  logic                                          i_dma_req,
+    input  logic                                          i_dma_bank,
+    input  logic   [    BANK_ADDR_W-1:0]                  i_dma_addr,
+    output logic                                          o_dma_gnt,
+    output logic                                          o_dma_valid,
+    output logic   [         WORD_W-1:0]                  o_dma_data,
+    output logic   [                1:0]                  o_bank_readable,
+    output logic   [                1:0]                  o_bank_lost,
+    output logic   [                1:0]                  o_ram_en,
+    output logic   [                1:0]                  o_ram_we,
+    output logic   [                1:0][BANK_ADDR_W-1:0] o_ram_addr,
+    output logic   [                1:0][     WORD_W-1:0] o_ram_wdata,
+    output logic   [                1:0][BANK_ADDR_W-1:0] o_track_addr,
+    output logic   [                1:0][     WORD_W-1:0] o_track_data,
+    output logic                                          o_row0_stages,
+    output event_t                                        o_event,
+    output logic   [CH_ADDR_W+ROW_W+3:0]                  o_sum_stage,
+    output logic   [CH_ADDR_W+ROW_W+3:0]                  o_wr_stage
 );
 
   clm_chist u_dut (
@@ -48,6 +51,25 @@ module clm_chist_probe
   assign o_row0_stages = (!u_dut.event_r.valid || (!u_dut.event_r.phase.flash
       && (u_dut.event_r.phase.row == '0))) && (!u_dut.sum_valid_r || ((u_dut.sum_row_r == '0)
       && u_dut.sum_final_r)) && (!u_dut.wr_valid_r || ((u_dut.wr_row_r == '0) && u_dut.wr_final_r));
+
+  // Stage registers, each as {valid, word, bank, last, row, final}
+  assign o_event = u_dut.event_r;
+  assign o_sum_stage = {
+    u_dut.sum_valid_r,
+    u_dut.sum_addr_r,
+    u_dut.sum_bank_r,
+    u_dut.sum_last_r,
+    u_dut.sum_row_r,
+    u_dut.sum_final_r
+  };
+  assign o_wr_stage = {
+    u_dut.wr_valid_r,
+    u_dut.wr_addr_r,
+    u_dut.wr_bank_r,
+    u_dut.wr_last_r,
+    u_dut.wr_row_r,
+    u_dut.wr_final_r
+  };
 
   assign o_ram_en[0] = u_dut.g_bank[0].u_ram.i_en;
   assign o_ram_we[0] = u_dut.g_bank[0].u_ram.i_we;
