@@ -1,4 +1,4 @@
-// Zone decision within its budget after the last tap word, for any tap data
+// Zone decision of each row within its budget and before the next row's tap
 module clm_peak_bound_proof
   import clm_pkg::*;
 (
@@ -7,6 +7,7 @@ module clm_peak_bound_proof
     input cfg_t              i_cfg,
     input logic              i_start,
     input logic [ ROW_W-1:0] i_tap_row,
+    input logic [ ROW_W-1:0] i_idle_row,
     input logic [WORD_W-1:0] i_tap_data
 );
 
@@ -28,27 +29,40 @@ module clm_peak_bound_proof
 
   // Tap passes
   // One counter places every tap of a pass. It holds for one cycle after word
-  // 0 and then counts one a cycle. A new pass waits for the previous decision,
-  // while a real line keeps them far further apart, so a trace that breaks the
-  // bound with real spacing breaks it here as well.
+  // 0 and then counts one a cycle. A new pass may start after the previous
+  // decision, or GAP cycles after the previous tap word 95 whether or not the
+  // decision has come. GAP is the least spacing of a flash line: row r's
+  // gate at dither 255 and T0 1023 starts 31 + 128 cycles after its slot, the
+  // next row's at dither 0 and T0 0 in its slot 960 cycles later, so word 0
+  // of the next row comes at least 960 - 159 + 16 - 776 = 41 cycles after
+  // word 95. Lines and line mode keep passes much further apart.
+  localparam int unsigned GAP = 41;
   localparam int unsigned POS_W = 10;
   localparam logic [POS_W-1:0] POS_TAP_LAST = POS_W'(GATE_CYCLES - WORD_BINS - 2);
   localparam logic [POS_W-1:0] POS_LIMIT = POS_TAP_LAST + POS_W'(BOUND);
+  localparam logic [POS_W-1:0] POS_NEXT = POS_TAP_LAST + POS_W'(GAP);
   localparam logic [POS_W-1:0] POS_STEPS = POS_W'(GATE_CYCLES + 4);
 
   logic                 run_r;
   logic                 hold_r;
   logic                 done_r;
   logic [    POS_W-1:0] pos_r;
+  logic [    ROW_W-1:0] row_r;
   logic                 start;
+  logic                 open;
   logic                 tap_valid;
   logic [CH_ADDR_W-1:0] tap_addr;
+  logic [    ROW_W-1:0] tap_row;
   logic                 zone_load;
 
-  assign start = i_start && rst_n && (!run_r || done_r);
+  assign start = i_start && rst_n && (!run_r || done_r || (pos_r >= POS_NEXT));
+  assign open = run_r && !done_r && (pos_r > POS_TAP_LAST);
   assign tap_valid = start
       || (run_r && !hold_r && (pos_r <= POS_TAP_LAST) && (pos_r[SUB_W-1:0] == SUB_W'(WORD_BINS - 2)));
   assign tap_addr = start ? '0 : CH_ADDR_W'((pos_r + POS_W'(2)) >> SUB_W);
+
+  // The row of a pass is free and held for its words, and free between taps
+  assign tap_row = start ? i_tap_row : (tap_valid ? row_r : i_idle_row);
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -61,20 +75,19 @@ module clm_peak_bound_proof
       hold_r <= 1'b1;
       done_r <= 1'b0;
       pos_r  <= '0;
+      row_r  <= i_tap_row;
     end else begin
       hold_r <= 1'b0;
       if (zone_load) begin
         done_r <= 1'b1;
       end
-      if (run_r && !hold_r && !done_r && (pos_r != '1)) begin
+      if (run_r && !hold_r && (pos_r != '1)) begin
         pos_r <= pos_r + 1'b1;
       end
     end
   end
 
   // Unit
-  // The tap row is left free. It only travels with the decision, so the
-  // bound holds for a pass of any row, spaced as in line mode.
   zone_set_t             zones;
   logic      [ROW_W-1:0] zone_row;
   logic      [AMB_W-1:0] ambient;
@@ -86,7 +99,7 @@ module clm_peak_bound_proof
       .i_cfg      (i_cfg),
       .i_tap_valid(tap_valid),
       .i_tap_addr (tap_addr),
-      .i_tap_row  (i_tap_row),
+      .i_tap_row  (tap_row),
       .i_tap_data (i_tap_data),
       .o_zone_load(zone_load),
       .o_zone_row (zone_row),
@@ -103,8 +116,9 @@ module clm_peak_bound_proof
       if (run_r && !hold_r && (pos_r <= POS_STEPS)) begin
         assert (step == 16'(pos_r));
       end
-      assert (!(run_r && !done_r && (pos_r >= POS_LIMIT) && !zone_load));
-      assert (!zone_load || (run_r && !done_r && (pos_r > POS_TAP_LAST)));
+      assert (!(open && (pos_r >= POS_LIMIT) && !zone_load));
+      assert (!(start && open && !zone_load));
+      assert (!zone_load || (open && (zone_row == row_r)));
     end
   end
 
