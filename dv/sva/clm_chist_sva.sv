@@ -116,6 +116,26 @@ module clm_chist_sva
     tap_row_r  <= {tap_row_r[TAP_LATENCY-2:0], ROW_W'(row)};
   end
 
+  // Expected bank writes, one per coarse word, into the region of its row
+  logic [TAP_LATENCY-1:0]                  write_expect_r;
+  logic [TAP_LATENCY-1:0]                  write_bank_r;
+  logic [TAP_LATENCY-1:0][BANK_ADDR_W-1:0] write_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_expect_r <= '0;
+    end else begin
+      write_expect_r <= {
+        write_expect_r[TAP_LATENCY-2:0], coarse_beat && (i_event.coarse[SUB_W-1:0] == '1)
+      };
+    end
+    write_bank_r <= {write_bank_r[TAP_LATENCY-2:0], bank};
+    write_addr_r <= {
+      write_addr_r[TAP_LATENCY-2:0],
+      BANK_ADDR_W'((row << REGION_W) + int'(i_event.coarse[COARSE_W-1:SUB_W]))
+    };
+  end
+
   // Readout returns, two cycles after the grant
   logic [1:0]             read_r;
   logic [1:0]             read_check_r;
@@ -148,6 +168,18 @@ module clm_chist_sva
         1'(b), addr_row(i_ram_addr[b]), addr_word(i_ram_addr[b])
     ))
     else $error("clm_chist: bank %0d word %0d written with a wrong count", b, i_ram_addr[b]);
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_write
+    a_write_place :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_ram_en[b] && i_ram_we[b]) == (write_expect_r[TAP_LATENCY-1]
+        && (write_bank_r[TAP_LATENCY-1] == 1'(b))) && (!(i_ram_en[b] && i_ram_we[b])
+        || (i_ram_addr[b] == write_addr_r[TAP_LATENCY-1])))
+    else
+      $error(
+          "clm_chist: bank %0d write not once in its row's region three cycles after its word", b
+      );
   end
 
   a_tap_time :

@@ -8,7 +8,9 @@ module clm_fhist_sva
     input logic                                   i_zone_load,
     input logic       [     ROW_W-1:0]            i_zone_row,
     input zone_set_t                              i_zones,
+    input logic                                   i_ready,
     input fine_info_t                             i_info,
+    input logic                                   i_done,
     input logic       [    ZONE_W-1:0]            i_rd_zone,
     input logic       [ZONE_IDX_W-1:0]            i_rd_idx_a,
     input logic       [ZONE_IDX_W-1:0]            i_rd_idx_b,
@@ -158,7 +160,44 @@ module clm_fhist_sva
     expect_b_r <= expect_b;
   end
 
+  // Buffers completed and not yet released, and those presented
+  // A buffer is held from the last beat of its row's or line's last fine gate
+  // to its release, and is handed over once in that time.
+  logic            row_end;
+  logic            handover;
+  logic            ready_r;
+  logic [BUFS-1:0] held_r;
+  logic [BUFS-1:0] shown_r;
+
+  assign row_end  = fine_beat && i_event.last && i_event.phase.last;
+  assign handover = i_ready && !ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+      held_r  <= '0;
+      shown_r <= '0;
+    end else begin
+      ready_r <= i_ready;
+      if (row_end) begin
+        held_r[buffer] <= 1'b1;
+      end
+      if (handover) begin
+        shown_r[shown] <= 1'b1;
+      end
+      if (i_done) begin
+        held_r[shown]  <= 1'b0;
+        shown_r[shown] <= 1'b0;
+      end
+    end
+  end
+
   // Checks
+  a_handover_after_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      handover |-> held_r[shown] && !shown_r[shown])
+  else $error("clm_fhist: buffer %0d handed over before its last fine gate or twice", shown);
+
   for (genvar j = 0; j < LANE_BINS; j++) begin : g_read
     a_read_a_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -180,7 +219,9 @@ bind clm_fhist clm_fhist_sva u_fhist_sva (
     .i_zone_load(i_zone_load),
     .i_zone_row (i_zone_row),
     .i_zones    (i_zones),
+    .i_ready    (o_ready),
     .i_info     (o_info),
+    .i_done     (i_done),
     .i_rd_zone  (i_rd_zone),
     .i_rd_idx_a (i_rd_idx_a),
     .i_rd_idx_b (i_rd_idx_b),
