@@ -1,0 +1,257 @@
+// One increment per accept in the row's own fine buffer, and each buffer handed over once after its row
+module clm_fhist_flash_proof
+  import clm_pkg::*;
+(
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input cfg_t                       i_cfg,
+    input event_t                     i_event,
+    input logic                       i_zone_load,
+    input logic      [     ROW_W-1:0] i_zone_row,
+    input zone_set_t                  i_zones,
+    input logic                       i_done,
+    input logic      [    ZONE_W-1:0] i_rd_zone,
+    input logic      [ZONE_IDX_W-1:0] i_rd_idx_a,
+    input logic      [ZONE_IDX_W-1:0] i_rd_idx_b
+);
+
+  localparam int unsigned READ_W = ZONE_IDX_W + 1;
+
+  // Reset in the first step
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  // Flash mode only, with the row of every event and zone load free
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+    assume (i_event.phase.flash);
+  end
+
+  // Tracked row, zone and bin, free but constant
+  logic [     ROW_W-1:0] track_row_r;
+  logic [    ZONE_W-1:0] track_zone_r;
+  logic [ZONE_IDX_W-1:0] track_bin_r;
+
+  always_ff @(posedge i_clk) begin
+    track_row_r  <= track_row_r;
+    track_zone_r <= track_zone_r;
+    track_bin_r  <= track_bin_r;
+  end
+
+  // Unit
+  logic                                  ready;
+  fine_info_t                            info;
+  logic       [LANE_BINS-1:0][BIN_W-1:0] bins_a;
+  logic       [LANE_BINS-1:0][BIN_W-1:0] bins_b;
+
+  logic       [    BIN_W-1:0]            bin_count;
+  zone_set_t                             unit_zones;
+  logic                                  bufs_ok;
+  logic                                  waits_once;
+  logic       [     ROWS-1:0]            waiting;
+
+  clm_fhist_probe u_probe (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_event           (i_event),
+      .i_zone_load       (i_zone_load),
+      .i_zone_row        (i_zone_row),
+      .i_zones           (i_zones),
+      .o_ready           (ready),
+      .o_info            (info),
+      .i_done            (i_done),
+      .i_rd_zone         (i_rd_zone),
+      .i_rd_idx_a        (i_rd_idx_a),
+      .i_rd_idx_b        (i_rd_idx_b),
+      .o_rd_bins_a       (bins_a),
+      .o_rd_bins_b       (bins_b),
+      .i_probe_buf       (track_row_r),
+      .i_probe_zone      (track_zone_r),
+      .i_probe_bin       (track_bin_r),
+      .o_probe_count     (bin_count),
+      .o_probe_zones     (),
+      .o_probe_bufs      (),
+      .o_probe_buf_zones (unit_zones),
+      .o_probe_flash_bufs(bufs_ok),
+      .o_probe_once      (waits_once),
+      .o_probe_waiting   (waiting)
+  );
+
+  // Buffers completed and not yet released, and those presented
+  // A row's buffer is held from the last beat of the row's last fine gate to
+  // its release. The sequencer fires no fine shot of a row whose buffer is
+  // held, which the unit asserts in simulation, and a lane releases only a
+  // presented buffer.
+  logic            fine_beat;
+  logic            row_end;
+  logic            handover;
+  logic            ready_r;
+  logic [ROWS-1:0] held_r;
+  logic [ROWS-1:0] shown_r;
+  logic [ROWS-1:0] ending_r;
+
+  assign fine_beat = i_event.valid && !i_event.phase.coarse;
+  assign row_end   = fine_beat && i_event.last && i_event.phase.last;
+  assign handover  = ready && !ready_r;
+
+  always_comb begin
+    if (fine_beat) begin
+      assume (!held_r[i_event.phase.row]);
+    end
+    if (i_done) begin
+      assume (ready);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r  <= 1'b0;
+      held_r   <= '0;
+      shown_r  <= '0;
+      ending_r <= '0;
+    end else begin
+      ready_r  <= ready;
+      ending_r <= '0;
+      if (row_end) begin
+        held_r[i_event.phase.row]   <= 1'b1;
+        ending_r[i_event.phase.row] <= 1'b1;
+      end
+      if (handover) begin
+        shown_r[info.row] <= 1'b1;
+      end
+      if (i_done) begin
+        held_r[info.row]  <= 1'b0;
+        shown_r[info.row] <= 1'b0;
+      end
+    end
+  end
+
+  // Zone set of the tracked row
+  zone_set_t zones_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zones_r <= '0;
+    end else if (i_zone_load && (i_zone_row == track_row_r)) begin
+      zones_r <= i_zones;
+    end
+  end
+
+  // Does this accept of the tracked row fall into the tracked bin
+  logic row_beat;
+  logic track_inc;
+  logic track_clear;
+  int   offset;
+
+  assign row_beat = fine_beat && (i_event.phase.row == track_row_r);
+  assign offset = int'({i_event.coarse, i_event.sub}) - int'($signed(zones_r.base[track_zone_r]));
+  assign track_inc = row_beat && i_event.hit && (32'(track_zone_r) < ZONES)
+      && zones_r.valid[track_zone_r] && (offset == int'(track_bin_r));
+  assign track_clear = row_beat && i_event.first && i_event.phase.first;
+
+  // Shadow count, two cycles behind the events as the unit is
+  logic             inc_r;
+  logic             clear_r;
+  logic [BIN_W-1:0] count_r;
+  logic             count_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inc_r   <= 1'b0;
+      clear_r <= 1'b0;
+    end else begin
+      inc_r   <= track_inc;
+      clear_r <= track_clear;
+    end
+    if (init_r) begin
+      count_ok_r <= 1'b0;
+    end else if (clear_r) begin
+      count_ok_r <= 1'b1;
+    end
+    if (clear_r) begin
+      count_r <= BIN_W'(inc_r);
+    end else if (inc_r) begin
+      count_r <= count_r + 1'b1;
+    end
+  end
+
+  // Reads of the tracked bin from the tracked row's presented buffer
+  logic [LANE_BINS-1:0] hit_a;
+  logic [LANE_BINS-1:0] hit_b;
+  logic [LANE_BINS-1:0] hit_a_r;
+  logic [LANE_BINS-1:0] hit_b_r;
+  logic [    BIN_W-1:0] count_q;
+  logic                 shown_row;
+
+  assign shown_row = count_ok_r && info.flash && (info.row == track_row_r)
+      && (i_rd_zone == track_zone_r) && (32'(track_bin_r) < ZONE_BINS);
+
+  always_comb begin
+    for (int j = 0; j < LANE_BINS; j++) begin
+      hit_a[j] = shown_row && ({1'b0, i_rd_idx_a} + READ_W'(j) == {1'b0, track_bin_r});
+      hit_b[j] = shown_row && ({1'b0, i_rd_idx_b} + READ_W'(j) == {1'b0, track_bin_r});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (init_r) begin
+      hit_a_r <= '0;
+      hit_b_r <= '0;
+    end else begin
+      hit_a_r <= hit_a;
+      hit_b_r <= hit_b;
+    end
+    count_q <= count_r;
+  end
+
+  // Checks
+  // The hand-over and the bins are proved in two jobs, because each induction
+  // is far shorter alone. A buffer is handed over only after its row's last
+  // fine gate and once for it. Every held buffer is completing, waiting or
+  // presented, so none is lost. The bin and zone set of the unit are checked
+  // as well, because the induction needs them.
+  always_comb begin
+    if (!init_r) begin
+      assert (bufs_ok);
+`ifdef CHECK_HANDOVER
+      assert (waits_once);
+      if (handover) begin
+        assert (info.flash && held_r[info.row] && !shown_r[info.row]);
+      end
+      if (ready && ready_r) begin
+        assert (held_r[info.row] && shown_r[info.row]);
+      end
+      for (int r = 0; r < ROWS; r++) begin
+        assert (held_r[r] == (ending_r[r] || waiting[r] || (ready && (32'(info.row) == r))));
+        if (ending_r[r] || waiting[r]) begin
+          assert (!shown_r[r] && !(ready && (32'(info.row) == r)));
+        end
+        if (!(ready && ready_r && (32'(info.row) == r))) begin
+          assert (!shown_r[r]);
+        end
+      end
+`endif
+`ifdef CHECK_BINS
+      assert (unit_zones == zones_r);
+      if (count_ok_r && (32'(track_zone_r) < ZONES) && (32'(track_bin_r) < ZONE_BINS)) begin
+        assert (bin_count == count_r);
+      end
+      for (int j = 0; j < LANE_BINS; j++) begin
+        if (hit_a_r[j]) begin
+          assert (bins_a[j] == count_q);
+        end
+        if (hit_b_r[j]) begin
+          assert (bins_b[j] == count_q);
+        end
+      end
+`endif
+    end
+  end
+
+endmodule
