@@ -449,9 +449,10 @@ bind and proof take their model from ``dv/sva/clm_coinc_model.sv``, and the
 packer's bind and proofs take the slot of the next beat from
 ``dv/sva/clm_out_order_model.sv``, so each model is written once.
 
-The proofs cover line mode only. Flash mode (row regions of a bank, one
-fine buffer per row, the zone bound of each row, pixel order of the records)
-is checked in simulation and not yet proved. Each proof runs in a build with
+The accumulator, fine-histogram and zone-finder proofs also cover flash mode:
+the row regions of a bank, the fine buffer of each row and its hand-over, and
+the zone bound of each row. The pixel order of the records, the row select
+and the flash readout are checked in simulation only. Each proof runs in a build with
 the rows of the next table, and either assumes line mode at its inputs or
 leaves a row input free where the property does not depend on it. A proof
 that assumes line mode needs a lemma that the unit's own row registers hold
@@ -465,9 +466,12 @@ clm_out_stream, clm_out_order    4     line mode assumed, every result of row 0,
 clm_fe_gate, clm_tap_timing      4     row of each shot free, T0 and mask from the pixel of that row
 clm_chist_incr                   4     line mode assumed, every shot of row 0, tracked word in row 0's
                                        region
+clm_chist_flash                  4     shots in the sequencer's row order, flash or line mode chosen at
+                                       each line start, tracked word in any row's region
 clm_fhist_incr                   4     line mode assumed, row of each event and zone load free, bins
                                        checked against row 0's zone set
-clm_peak_bound_zones1 to 3       4     row of the tap free
+clm_fhist_flash, _handover       4     flash mode assumed, row of each event and zone load free
+clm_peak_bound_zones1 to 3       4     row of each pass free, passes at least 41 cycles apart
 clm_dma_proof, _reach, _end      1     one channel of one row, so every capture is a line-mode one
 ================================ ===== ===============================================================
 
@@ -494,11 +498,25 @@ clm_chist_incr   Every bank write, tap word and readout of a readable bank carri
                  in each bin the accepts since the bank's lazy clear, across bank
                  swaps, and each tap word comes three cycles after the last beat
                  of its word
+clm_chist_flash  As clm_chist_incr for every row region, in flash and line mode:    k-induction, 16
+                 each bin holds the accepts of its own row since that row's lazy
+                 clear, the tracked word is written three cycles after the last
+                 beat of that word of its own row and at no other time, and each
+                 tap word carries its row
 clm_fhist_incr   Every bin read through either lane port holds the fine accepts     k-induction, 3
                  that the loaded zone set places in it since the clear, across
                  buffer swaps, with every input free
-clm_peak_bound   The zone set loads within 151 cycles of tap word 95 and at no      unbounded (PDR),
-                 other time, for any tap data and settings, ZONES 1, 2 and 3        one job per ZONES
+clm_fhist_flash  Every bin of each row's buffer, and every read of it through       k-induction, 3,
+                 either lane port, holds the accepts of that row that the row's     each job
+                 loaded zone set places in it since the row's clear. In its
+                 second job (``clm_fhist_handover``), a row's buffer is handed
+                 to the lanes only after the last beat of the row's last fine
+                 gate, and once before its release, and every completed buffer
+                 is waiting or presented until its release
+clm_peak_bound   The zone set of a pass loads within 151 cycles of tap word 95,     unbounded (PDR),
+                 before word 0 of the next pass and at no other time, with the      one job per ZONES
+                 row of its own pass, for any tap data, rows and settings, ZONES
+                 1, 2 and 3
 clm_dma_proof    Readout, 1 channel, abstract bank ports (any grant, data a fixed    k-induction, 4
                  function of channel and word, lost when readable falls), an
                  abstract AXI slave (any ready, any response after the last
@@ -531,6 +549,20 @@ readable. The RAM model keeps a word of the whole bank address ({row, word}),
 and the proof assumes it in row 0's region, the only one that a line-mode
 shot uses. One lemma states that every valid stage of the accumulator's
 pipeline (``event_r``, ``sum_*``, ``wr_*``) holds a row 0 line-mode word.
+
+The flash-mode accumulator proof (``clm_chist_flash``) drives shots in the
+sequencer's order. In a flash line rows 0 to 3 take one shot each per round,
+first and last mark each row's first and last round, and every line picks
+flash or line mode at its start. The tracked word may lie in any row's
+region. Instead of the row 0 lemma, the harness keeps its own copies of the
+accumulator's stage registers and asserts that they equal the unit's. The
+tracked word must be written exactly three cycles after the last beat of
+that word of its own row, so a write from another row's beat, or a second
+write, fails the proof. A readout is checked whenever its bank reads as
+readable, except in the one cycle after row 0's first coarse beat of the
+bank's next line. In that cycle the bank still reads as readable and
+returns the last line's count, while the shadow count has already started
+the new line.
 
 The readout proof tracks one word of one channel, free but constant, so it
 covers every word. Its beat buffer is a model that keeps only the slot of the
@@ -572,11 +604,35 @@ increments in flight. The bind follows the same rule: it forgets its shadow
 counts only up to the first reset of the simulation and keeps checking every
 bin through later resets.
 
+The flash-mode proofs of the fine histogram assume flash mode at every event
+and track one row, zone and bin. The harness marks a row's buffer as held
+from the last beat of its last fine gate until a lane releases it, and it
+assumes that no fine beat of a row comes while that row's buffer is held.
+In simulation the unit asserts only the weaker rule that a held buffer is
+neither completed nor cleared (``a_ready_released``,
+``a_clear_released``). Lemmas
+state that every held buffer is completing, waiting in the queue or
+presented, and that the presented and the queued buffers are those of their
+rows. The hand-over (``clm_fhist_handover``) and the bins
+(``clm_fhist_flash``) are two jobs of one harness. With both sets of
+checks in one job the induction had not finished after 16 minutes on a
+loaded machine, when it was stopped. Alone, the hand-over took 81 s and the
+bins 1,656 s on the same machine. No proof covers a change of mode while
+buffers are held.
+
 The zone-finder proof feeds tap passes of 96 words, one every eight cycles,
 with free data and settings, and resets at any time. No part of the data path
 reaches the property, so the proof engine drops it and proves the control path
-whole. A pass may start at any time after reset or after the previous
-decision. The proof also asserts one fact about the inside of the unit, that
+whole. A pass of any row may start after reset, after the previous decision,
+or 41 cycles after the previous tap word 95, whether the decision has come or
+not. That is the least spacing of two rows in a flash line. Word w of a
+shot is tapped in cycle *n0* + 16 + 8w (tap-timing proof, below). Row r's
+*n0* lies at most 159 cycles after its slot (dither 255 and ``T0`` 1023),
+and the next row's *n0* can be its own slot, 960 cycles later (dither 0 and
+``T0`` 0), so word 0 of the next row comes at least 960 - 159 + 16 - 776 =
+41 cycles after word 95. The proof checks that the zone set loads before
+word 0 of the next pass and carries the row of its own pass. The proof also
+asserts one fact about the inside of the unit, that
 the bin serialiser has emitted one bin a cycle since the second cycle after
 word 0, and names the serialiser's step count (``step_r``) for it. Without
 this lemma the engine had not finished after 40 minutes. The bound of 151
@@ -625,10 +681,10 @@ rather than proof:
   pass that the first proves (word 0 first, then one word every eight cycles
   up to word 95) is the pass that the second feeds, but no single job runs
   from the shot to the zone load.
-* The zone-finder proof starts a new pass only after the previous decision.
-  A real line keeps the last coarse shots of two lines at least two shot
-  periods apart, so a trace that broke the bound there would break it here
-  as well, but the sequencer's spacing is not proved.
+* The zone-finder proof starts a new pass no sooner than 41 cycles after
+  the previous tap word 95, the least spacing that the design description's
+  figures give for two rows of a flash line (above), but the sequencer's
+  spacing is not proved.
 * The front-end and tap-timing proofs take no shot until the previous gate
   has left the front end (front-end proof) or its last word has been tapped
   (tap-timing proof), which is at most 904 cycles after the shot. The design
@@ -762,6 +818,32 @@ f16, f21, f25                  not run on the flash-mode design
 
 Every fault that was run ended as before. The fine-histogram baseline took
 1,222 s in a build of four row buffers, where the proof itself took 491 s.
+Rows f14 to f17 were run with the zone-bound harness that started a pass
+only after the previous decision, and have not been run with the harness
+that takes passes 41 cycles apart.
+
+Faults f28 to f33 sit on the row logic of flash mode, and each is checked
+with the flash-mode proof of its property. They were run with the runner
+(``run.py --ids``), each set with the baselines of its checks.
+
+===== ================== ======================================================= ============ ==============================================
+Fault Proof              Planted fault                                           Run          Outcome
+===== ================== ======================================================= ============ ==============================================
+f28   clm_chist_flash    Every row's word written into row 0's region            bmc, 40      FAIL at step 27, write time
+f29   clm_chist_flash    Bank readable after the last word of any row            bmc, 40      FAIL at step 10, stage registers (lemma)
+f30   clm_fhist_flash    Row counted into the buffer of the row before           bmc, 8       FAIL at step 3, tracked bin (lemma)
+f31   clm_fhist_handover Buffer handed over after every fine gate of its row     bmc, 8       FAIL at step 3, held buffers (lemma)
+f32   clm_peak_bound     Decision 32 cycles later, past the next row's word 0    bmc3, 960    FAIL at step 802, load before the next pass
+f33   clm_peak_bound     Zone set row taken at the load, not with word 95        bmc3, 960    FAIL at step 781, row of the load
+===== ================== ======================================================= ============ ==============================================
+
+Every baseline passed on the unchanged RTL: ``clm_chist_flash`` bmc 40 in
+1,408 s, ``clm_fhist_flash`` bmc 8 in 1,788 s, ``clm_fhist_handover`` bmc 8 in
+33 s and ``clm_peak_bound_zones2`` bmc3 960 in 1,874 s, on a machine loaded
+to about 40 jobs on eight cores. f29 is first seen by the lemma on the stage
+registers, because the harness computes the flag that marks a row's last
+region from the beat itself.
+
 
 Cover points
 ------------

@@ -15,7 +15,7 @@ written in SystemVerilog for 384 MHz on ASAP7.
 Release 1.0 was the line-mode block, with its layout at four channels
 passing every criterion and proved equal to its RTL. Flash mode has been
 added since and is tested at the top level in every build, but it is not
-released: its proofs of the row storage, its planted faults, synthesis and
+released: its planted faults of the mutant run, synthesis and
 layout are still to come (Known issues). Each figure under Measured results
 names the make target that measured it and says which RTL it was taken on.
 
@@ -246,9 +246,11 @@ tests that measure them, at one seed per test.
 | Tap word w of the last coarse shot in cycle n0 + 16 + 8w and no other tap (front end, detector and accumulator together), shots of any row | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers and the front end's gate end | `make formal` |
 | One increment per accept in the coarse accumulator, across bank swaps, line mode with four row regions a bank | proof | proved by k-induction, depth 16, one tracked bin of row 0's region, one-word RAM model | `make formal` |
 | One increment per accept in every fine bin of each zone that holds it, across buffer swaps, line mode with four row buffers | proof | proved by k-induction, depth 3, one tracked bin, with a lemma on the queue of completed buffers | `make formal` |
-| Zone set loaded within 151 cycles of the last tap word (160 of the gate end), any tap data and tap row, passes spaced as in line mode | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser. ZONES 1 and 3 ran past 600 s once each on a loaded machine (known issues) | `make formal` |
+| Flash mode: one increment per accept in the row's own region of the coarse bank, none in another row's, across bank swaps, flash and line-mode lines in the sequencer's order | proof | proved by k-induction, depth 16, one tracked bin of any row's region, one-word RAM model | `make formal` (`clm_chist_flash`) |
+| Flash mode: one increment per accept in every fine bin of the row's own buffer, and each buffer handed to the lanes once, after its row's last fine gate | proof | proved by k-induction, depth 3, one tracked bin of any row, in two jobs | `make formal` (`clm_fhist_flash`, `clm_fhist_handover`) |
+| Zone set of each row loaded within 151 cycles of the row's last tap word (160 of the gate end) and before the next row's first tap word, with the row of its own pass, any tap data, passes at least 41 cycles apart | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser. On a machine loaded to about 40 jobs on eight cores ZONES 1 took 261 s, ZONES 2 267 s and ZONES 3 1,846 s (known issues) | `make formal` |
 | Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build of one row, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
-| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, f21 and f25 (gate one beat short) in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on f21 and f25. Flash-mode design, run in parts: all 8 baselines passed, 21 faults failed with a trace from reset, f06, f26 and f27 escaped as listed, and f16, f21 and f25 were not run (known issues) | `make formal-faults` |
+| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, f21 and f25 (gate one beat short) in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on f21 and f25. Flash-mode design, run in parts: all 8 baselines passed, 21 faults failed with a trace from reset, f06, f26 and f27 escaped as listed, and f16, f21 and f25 were not run (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset | `make formal-faults` |
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
 | Planted faults | 30, at most two waived | 40 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 1 added by hand for a row whose line is gone), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.7 % of lines (2202 of 2208), 99.1 % of branches (1120 of 1130), no exclusion | `make coverage` |
@@ -266,7 +268,7 @@ tests that measure them, at one seed per test.
 
 `make ci` makes 851 test runs (70 tests, all but one in every build, every
 test in both simulators in the default build and in one or both elsewhere),
-the coverage runs, the reference models' own checks, thirteen proofs and 40
+the coverage runs, the reference models' own checks, sixteen proofs and 40
 planted faults. `make test` and each seed of `make regress` make 1,382 test
 runs. `top_stat_random` once failed in ch1 in the simulator, because no echo
 of its scenes was valid and unsaturated. Its scenes now place such an echo
@@ -312,10 +314,11 @@ figure is measured yet (Known issues).
   one channel (+156 ps estimated), the sequencer (+887 ps), the register
   block (+1 ps, its APB read path) and the statistics unit at 32 channels
   (+59 ps).
-- The proofs cover line mode (see the proof items below). No planted fault
-  lies on a line that only flash mode uses, and `make coverage` has not been
-  run on the flash-mode tree, so the flash cover points have not been
-  counted.
+- The proofs cover flash mode only in the accumulator, the fine histogram
+  and the zone finder (see the proof items below). The proofs' faults f28 to
+  f33 lie on the row logic of flash mode, but no mutant does, and `make
+  coverage` has not been run on the flash-mode tree, so the flash cover
+  points have not been counted.
 - The flash statistics test runs KC 1 and KF 3 in CI. Its long form at
   KC = KF = 255 with every SPAD firing is listed in `dv/tests_long.txt`
   and runs outside CI with `make test TEST_LIST=dv/tests_long.txt`. It
@@ -421,9 +424,9 @@ figure is measured yet (Known issues).
   control registers of the front end, detector and accumulator in the same
   way. The 9 cycles from the gate end to the last tap word are proved by the
   tap-timing proof, but it is joined to the zone-finder proof by hand, and
-  both take the sequencer's spacing of shots and of lines as given (929
-  cycles between shots, passes at least a decision apart), which is argued
-  and not proved. The Proofs section of the test plan gives what each proof
+  both take the sequencer's spacing of shots and of passes as given (929
+  cycles between shots, passes at least 41 cycles apart, the least of a
+  flash line), which is argued and not proved. The Proofs section of the test plan gives what each proof
   abstracts and assumes.
 - The readout proof covers the one-channel build of one row only, in which
   one of the two read streams works and flash mode does not exist. The interleaving of two streams and the order of
@@ -434,20 +437,28 @@ figure is measured yet (Known issues).
   of the readout through a probe module, so they must follow any change of
   those signals. The cover of a capture's end fixes every grant,
   ready and response, so it shows one reachable end and not every kind.
-- The proofs cover line mode only. The accumulator, fine-histogram and
-  packer proofs assume line mode at their inputs in a build of four rows,
-  the zone-bound proof leaves the tap row free but spaces its passes as in
-  line mode, the front-end and tap-timing proofs leave the row of each shot
-  free, and the readout proof runs in a build of one row. The row regions,
-  the row buffers, the zone bound of each row, the row select and its
-  settle hold, the pixel order of the records and the flash readout are
-  checked in simulation only.
+- The row regions of the coarse banks, the fine buffer of each row and its
+  hand-over, and the zone bound of each row are proved in flash mode
+  (`clm_chist_flash`, `clm_fhist_flash`, `clm_fhist_handover`,
+  `clm_peak_bound`). The fine-histogram proofs take one mode each, so no
+  proof covers a change of mode with buffers held, and they assume that no
+  fine beat of a row comes while its buffer is held, where the unit asserts
+  in simulation only that a held buffer is neither completed nor cleared. The flash accumulator proof does not check a readout in
+  the one cycle after row 0's first coarse beat of the bank's next line.
+  The packer proofs assume line mode, the front-end and tap-timing proofs
+  leave the row of each shot free, and the readout proof runs in a build of
+  one row. The row select and its settle hold, the pixel order of the
+  records and the flash readout are checked in simulation only.
 - On a machine loaded to about 35 jobs on eight cores the zone-bound
   proofs of ZONES 1 and 3 each ran past 600 s once and passed when run
   again, in 89 s and 379 s. ZONES 2 took 575 s, the fine-histogram proof
   491 s and the readout proof 554 s. `make formal` therefore stops a proof
   only after 1,800 s now, because in CI the proofs share the cores with the
-  tests. A proof that runs past that limit still fails.
+  tests. A proof that runs past that limit still fails. On a machine loaded
+  to about 40 jobs on eight cores the zone-bound proof of ZONES 3, with
+  passes 41 cycles apart, took 1,846 s (224 s of CPU) and the flash-mode
+  fine-histogram proof 1,656 s (289 s of CPU), so both would have failed
+  that limit there.
 - Of the 27 fault runs of the proofs (test plan, Proofs), 23 end in FAIL
   with a trace from reset, 3 escape as listed and 1 was not decided, so the
   last run of `make formal-faults` failed. The accumulator proof cannot find
