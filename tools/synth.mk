@@ -1,10 +1,12 @@
 # Synthesis and setup at the ASAP7 slow corner (RVT, SS, 0.63 V, 100 C), then
 # hold at the fast corner (RVT, FF, 0.77 V, 25 C)
 #   make synth         clm_top at SYNTH_BUILD
-#   make synth-full    clm_top at the default build
+#   make synth-full    clm_top at SYNTH_FULL_BUILD (default, or rows1 for
+#                      the one-row build)
 #   make synth-units   each unit alone at the default build
 
 SYNTH_BUILD ?= ch4
+SYNTH_FULL_BUILD ?= default
 SYNTH_UNITS ?= clm_chan clm_rng clm_out clm_regs clm_seq clm_dma clm_stat
 SYNTH_THREADS ?= 2
 SYNTH_SDC ?= syn/clm_top.sdc
@@ -37,7 +39,7 @@ SYNTH_HOLD_LIBS = \
 
 synth: synth-run-clm_top-$(SYNTH_BUILD)
 
-synth-full: synth-run-clm_top-default
+synth-full: synth-run-clm_top-$(SYNTH_FULL_BUILD)
 
 # Every unit is run, also after one fails, and the summaries are repeated
 # at the end
