@@ -7,9 +7,10 @@ module tb_netlist_reset;
 
   logic clk = 1'b0;
   logic rst_n;
-  int   errors = 0;
+  int errors = 0;
 
   logic laser_fire;
+  logic [ROW_W-1:0] row;
   logic pready;
   logic tvalid;
   logic awvalid;
@@ -25,6 +26,7 @@ module tb_netlist_reset;
       .i_spad_hit   ('0),
       .o_laser_fire (laser_fire),
       .o_laser_phase(),
+      .o_row        (row),
       .i_psel       (1'b0),
       .i_penable    (1'b0),
       .i_pwrite     (1'b0),
@@ -59,17 +61,18 @@ module tb_netlist_reset;
   );
 
   // Outputs that the reset closes, and every control output
-  function automatic logic [5:0] closed_ports();
-    return {laser_fire, pready, tvalid, awvalid, wvalid, bready};
+  function automatic logic [ROW_W+5:0] closed_ports();
+    return {row, laser_fire, pready, tvalid, awvalid, wvalid, bready};
   endfunction
 
-  function automatic logic [6:0] control_outputs();
+  function automatic logic [ROW_W+6:0] control_outputs();
     return {closed_ports(), irq};
   endfunction
 
   function automatic string show();
     return $sformatf(
-        "fire %b pready %b tvalid %b awvalid %b wvalid %b bready %b irq %b",
+        "row %b fire %b pready %b tvalid %b awvalid %b wvalid %b bready %b irq %b",
+        row,
         laser_fire,
         pready,
         tvalid,
