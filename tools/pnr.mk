@@ -1,7 +1,7 @@
 # Layout of clm_top on ASAP7 at PNR_BUILD: gatesyn, then the stock
 # OpenROAD-flow-scripts on laypnr, and the checks of their netlists
 #   make pnr            synthesis, layout and the pass criteria
-#   make netlist-test   top_line on the synthesized netlist in poppy
+#   make netlist-test   PNR_NETLIST_TESTS on the synthesized netlist in poppy
 #   make netlist-reset  the synthesized netlist from X through reset in poppy
 #   make equiv          the routed netlist against the RTL in eqcheck
 
@@ -10,6 +10,7 @@ PNR_CORES ?= $(shell nproc)
 PNR_TIMEOUT ?= 5400
 PNR_EQ_TIMEOUT ?= 3600
 PNR_SEED ?= 1
+PNR_NETLIST_TESTS ?= top_line top_flash_line
 PNR_EXE ?= $(shell command -v laypnr)
 
 PNR_DIR = $(abspath $(or $(OUT),build))/pnr
@@ -69,13 +70,19 @@ pnr-check: pnr-layout
 	@python3 syn/check_layout.py --status $(PNR_DIR)/flow.status \
 	  --results $(PNR_RESULTS) --reports $(PNR_REPORTS) --logs $(PNR_LOGS)
 
+# Every test runs, also after one fails
 netlist-test: pnr-synth
-	@mkdir -p $(PNR_DIR)/netlist-test
-	@$(PNR_SIM) +define+CLM_TB_PORTS_ONLY -f dv/top/files.f dv/top/dpi.c --top tb_top \
-	  --seed $(PNR_SEED) +dir=$(PNR_DIR)/netlist-test +seed=$(PNR_SEED) +test=top_line \
-	  > $(PNR_DIR)/netlist-test/run.log 2>&1; \
-	status=$$?; \
-	$(call pnr_sim_verdict,$(PNR_DIR)/netlist-test/run.log,netlist-test top_line $(PNR_BUILD))
+	@failed=0; \
+	for test in $(PNR_NETLIST_TESTS); do \
+	  dir=$(PNR_DIR)/netlist-test/$$test; \
+	  mkdir -p $$dir; \
+	  $(PNR_SIM) +define+CLM_TB_PORTS_ONLY -f dv/top/files.f dv/top/dpi.c --top tb_top \
+	    --seed $(PNR_SEED) +dir=$$dir +seed=$(PNR_SEED) +test=$$test \
+	    > $$dir/run.log 2>&1; \
+	  status=$$?; \
+	  ( $(call pnr_sim_verdict,$$dir/run.log,netlist-test $$test $(PNR_BUILD)) ) || failed=1; \
+	done; \
+	exit $$failed
 
 netlist-reset: pnr-synth
 	@mkdir -p $(PNR_DIR)/netlist-reset
