@@ -253,13 +253,17 @@ tests that measure them, at one seed per test.
 | Planted faults | 30, at most two waived | 40 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 1 added by hand for a row whose line is gone), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.7 % of lines (2202 of 2208), 99.1 % of branches (1120 of 1130), no exclusion | `make coverage` |
 | Cover points of the test plan, top-level tests, default build | every point listed | 76 of 76 bins hit | `make coverage` |
-| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +50 ps estimated with wires, +48 ps ideal clock, 810k cells | `make synth-full` |
-| Hold at the fast corner after synthesis, default build | reported | -14.0 ps, TNS -617 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +16 ps estimated, +202 ps ideal clock, 247k cells | `make synth` |
-| Hold at the fast corner after synthesis, ch4 | reported | -3.5 ps, TNS -456 ps (ideal clock, no wires, before the layout's hold repair) | `make synth` |
+| Setup at the slow corner, 384 MHz, default build, flash-mode RTL | no negative slack | MISSED: +8 ps estimated with wires, -99.1 ps ideal clock (TNS -71,316 ps), 1,045k cells, 190k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros | `make synth-full` |
+| Hold at the fast corner after synthesis, default build, flash-mode RTL | reported | -15.7 ps, TNS -2,271 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
+| Setup at the slow corner, 384 MHz, rows1, flash-mode RTL | no negative slack | met, +14 ps estimated, +45.6 ps ideal clock, 765k cells, 135k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros | `make synth-full SYNTH_FULL_BUILD=rows1` |
+| Hold at the fast corner after synthesis, rows1, flash-mode RTL | reported | not measured: the hold timing of this run had not finished when the figures were taken | `make synth-full SYNTH_FULL_BUILD=rows1` |
+| Setup at the slow corner, 384 MHz, ch4, flash-mode RTL | no negative slack | met, +16 ps estimated, +101.2 ps ideal clock, 310k cells, 60k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros | `make pnr` (its synthesis step) |
+| Hold at the fast corner after synthesis, ch4, flash-mode RTL | reported | -5.5 ps, TNS -458 ps (ideal clock, no wires, before the layout's hold repair) | `make pnr` (its synthesis step) |
 | Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels, flash-mode RTL | no negative slack | met, +59 ps estimated, +261.7 ps ideal clock, 57.7k cells | `make synth-run-clm_stat-ch32` |
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels, flash-mode RTL | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
 | Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 275,649 nets routed, no router DRC violation, setup +556.2 ps (WC) and +1,050.5 ps (BC), hold +40.5 ps (WC) and +7.5 ps (BC), each of the 878 ports with a minimum and a maximum delay | `make pnr` |
+| Layout of `clm_top` at ch4, whole, 384 MHz, flash-mode RTL | every net routed, no DRC violation, no negative slack at either corner | FAILED: the flow ran out of its 5,400 s limit in detailed placement (exit 124 after 5,531 s), so nothing was routed. After global placement and repair it had 336,523 instances at 41 % utilization on a 374.6 um square die, and +463.9 ps of setup slack at WC with placement parasitics, before the clock tree | `make pnr` |
+| Routed netlist against the RTL, ch4, flash-mode RTL | proof | not run, because the layout gave no routed netlist | `make equiv` |
 | Routed netlist against the RTL, ch4 | proof | proved equivalent, with the 10 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 record beats of two lines checked against the model, from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
@@ -303,15 +307,29 @@ figure is measured yet (Known issues).
 - `make regress` (every test in every build and both simulators at three
   seeds, about 4,100 runs) has not been run. At the CPU times above it
   takes several hours on eight cores.
-- Flash mode is not released. Its synthesis and layout were not run: the
-  deeper coarse banks take one `fakeram7_128x64` per row region, so ch4
-  has 32 RAM macros instead of 8, and the output FIFO of default, zones3
-  and ch32 now stacks register-file macros. The figures of Setup, Hold,
-  Layout, equivalence and the netlist tests are those of release 1.0.
-  On the flash RTL only units were synthesized alone: the channel slice at
-  one channel (+156 ps estimated), the sequencer (+887 ps), the register
-  block (+1 ps, its APB read path) and the statistics unit at 32 channels
-  (+59 ps).
+- Flash mode is not released. Its synthesis was run at the default, rows1
+  and ch4 builds (Measured results), but its layout at ch4 did not finish
+  (it ran out of its time limit in detailed placement). Its steps got
+  about a tenth of a core each on a machine loaded far past its cores, so
+  the run says little about the time the layout needs, and it should be
+  repeated on a quieter machine. The rows of the layout, the equivalence
+  check and the netlist tests that do not name the flash-mode RTL are
+  those of release 1.0. With flash mode ch4 has 32 `fakeram7_128x64`
+  macros against 8 before, and 310k cells after synthesis against 247k.
+- Setup after synthesis is missed in the default build of the flash-mode
+  RTL. The estimate with wires, clock tree and port buffers meets the clock
+  by 8 ps, but the ideal-clock timing misses it by 99.1 ps (TNS -71,316 ps).
+  The 200 worst endpoints of the report all lie in the fine histogram of
+  channel 13. Their paths run from the stage-1 bin offset (`s1_off_r`)
+  through the bin select over all four buffers, the increment and the
+  write decode into `bins_r`, 34 cells deep with two unbuffered nets of 96
+  and 98 loads. In the ch4 build the worst path is of the same kind (from
+  `s1_row_r`) and meets the clock with 101 ps to spare. How synthesis
+  builds the larger netlist differently was not looked into.
+  The RTL was not changed. A fix would register the decoded bin select in
+  stage 1 (one bit per zone and bin) so that stage 2 starts from a one-hot
+  select, and its planted-fault and mutant rows on `clm_fhist.sv` would have
+  to be moved with it.
 - The proofs cover line mode (see the proof items below). No planted fault
   lies on a line that only flash mode uses, and `make coverage` has not been
   run on the flash-mode tree, so the flash cover points have not been
@@ -372,8 +390,8 @@ figure is measured yet (Known issues).
   tree or of the extraction can turn it negative.
 - The layout is made at four channels only. The 16-channel default build
   is synthesized and timed but not laid out, and its hold after synthesis
-  is short by 14.0 ps (TNS -617 ps) with ideal clocks, which the layout's
-  hold repair would have to pad.
+  is short by 15.7 ps (TNS -2,271 ps) with ideal clocks, which the
+  layout's hold repair would have to pad.
 - The estimated setup margins after synthesis are small in part because
   synthesis spends spare time on area, and they move between runs of nearly
   the same RTL. Removing two unused ports moved the ch4 estimate from +25 ps
