@@ -256,7 +256,7 @@ tests that measure them, at one seed per test.
 | Setup at the slow corner, 384 MHz, default build, flash-mode RTL | no negative slack | MISSED: +8 ps estimated with wires, -99.1 ps ideal clock (TNS -71,316 ps), 1,045k cells, 190k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros | `make synth-full` |
 | Hold at the fast corner after synthesis, default build, flash-mode RTL | reported | -15.7 ps, TNS -2,271 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
 | Setup at the slow corner, 384 MHz, rows1, flash-mode RTL | no negative slack | met, +14 ps estimated, +45.6 ps ideal clock, 765k cells, 135k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros | `make synth-run-clm_top-rows1` (the same run as `make synth-full SYNTH_FULL_BUILD=rows1`) |
-| Hold at the fast corner after synthesis, rows1, flash-mode RTL | reported | not measured: the hold timing of this run had not finished when the figures were taken | `make synth-run-clm_top-rows1` (the same run as `make synth-full SYNTH_FULL_BUILD=rows1`) |
+| Hold at the fast corner after synthesis, rows1, flash-mode RTL | reported | -14.0 ps, TNS -1,485 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-run-clm_top-rows1` (the same run as `make synth-full SYNTH_FULL_BUILD=rows1`) |
 | Setup at the slow corner, 384 MHz, ch4, flash-mode RTL | no negative slack | met, +16 ps estimated, +101.2 ps ideal clock, 310k cells, 60k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros | `make pnr` (its synthesis step) |
 | Hold at the fast corner after synthesis, ch4, flash-mode RTL | reported | -5.5 ps, TNS -458 ps (ideal clock, no wires, before the layout's hold repair) | `make pnr` (its synthesis step) |
 | Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels, flash-mode RTL | no negative slack | met, +59 ps estimated, +261.7 ps ideal clock, 57.7k cells | `make synth-run-clm_stat-ch32` |
