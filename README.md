@@ -265,6 +265,8 @@ tests that measure them, at one seed per test.
 | Layout of `clm_top` at ch4, whole, 384 MHz, flash-mode RTL | every net routed, no DRC violation, no negative slack at either corner | FAILED: the flow ran out of its 5,400 s limit in detailed placement (exit 124 after 5,531 s), so nothing was routed. After global placement and repair it had 336,523 instances at 41 % utilization on a 374.6 um square die, and +463.9 ps of setup slack at WC with placement parasitics, before the clock tree | `make pnr` |
 | Routed netlist against the RTL, ch4, flash-mode RTL | proof | not run, because the layout gave no routed netlist | `make equiv` |
 | Routed netlist against the RTL, ch4 | proof | proved equivalent, with the 10 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
+| Synthesized netlist, ch4, flash-mode RTL | `top_line` passes | passed `top_line` (16 record beats of two lines) and `top_flash_line` (64 record beats of two four-row flash lines), checked at the ports against the model from an unknown state | `make netlist-test` |
+| Synthesized netlist from an unknown state, ch4, flash-mode RTL | every control output known after reset | passed: known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3 | `make netlist-reset` |
 | Synthesized netlist, ch4 | `top_line` passes | passed, 16 record beats of two lines checked against the model, from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
 
