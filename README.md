@@ -405,8 +405,9 @@ figure is measured yet (Known issues).
   `o_prdata` has no register, so its margin rests on that assumption.
 - The netlist test checks the ports alone (records, register reads and
   the laser), because the netlist keeps none of the internal access points
-  of the verification access table. Only `top_line` runs on the netlist.
-  The equivalence check treats an x of the RTL as a free value
+  of the verification access table, and the bound assertions and cover
+  points find no target there. Only `top_line` and `top_flash_line` run
+  on the netlist. The equivalence check treats an x of the RTL as a free value
   (`golden_x: dont_care`).
 - The cover points of requests that meet are hit by APB accesses aimed at
   one cycle. DONE, STAT and an apply at a line boundary show at no port in
