@@ -2,6 +2,7 @@
 """Reference model of Clematis-dToF at transaction level."""
 
 import math
+import os
 import sys
 import traceback
 from dataclasses import dataclass, field
@@ -646,17 +647,35 @@ def serve(command):
     of the one-shot command. The answer is OK, or FAILED with the reason.
     A testbench keeps one process for a whole test this way, because
     starting Python and importing NumPy for every line took about half of
-    the model's CPU time."""
+    the model's CPU time.
+
+    A request may begin with a tag (@N), which starts its answer, so that
+    the testbench can tell the answer of each request. ``--bytes PATH N``
+    pairs after the tag name input files and the bytes the testbench wrote
+    to them. A file of another size is refused before the command runs,
+    because a model reading a file that is still being written would give
+    a wrong result with no error."""
     for request in sys.stdin:
+        words = request.split()
+        tag = ""
+        if words and words[0].startswith("@"):
+            tag = words.pop(0) + " "
         try:
-            command(request.split())
+            while words[:1] == ["--bytes"]:
+                if len(words) < 3:
+                    raise ValueError("--bytes needs PATH BYTES")
+                size = os.path.getsize(words[1])
+                if size != int(words[2]):
+                    raise ValueError("%s has %d bytes, %s were written" % (words[1], size, words[2]))
+                del words[:3]
+            command(words)
             status = "OK"
         except (OSError, ValueError) as exc:
             status = "FAILED %s" % exc
         except Exception as exc:  # noqa: BLE001
             traceback.print_exc()
             status = "FAILED %s: %s" % (type(exc).__name__, exc)
-        sys.stdout.write(" ".join(status.split())[:1000] + "\n")
+        sys.stdout.write(tag + " ".join(status.split())[:1000] + "\n")
         sys.stdout.flush()
     return 0
 

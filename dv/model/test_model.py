@@ -649,6 +649,30 @@ def serve_answers_as_one_shot():
         assert open(good + ".shots.one", "rb").read() == open(good + ".shots.served", "rb").read()
 
 
+@check
+def serve_tags_and_sizes():
+    # a tagged request is answered with its tag, and a file whose size is
+    # not the one written is refused before the model reads it
+    walk = "\n".join("walk %d 0" % i for i in range(32))
+    with tempfile.TemporaryDirectory() as tmp:
+        good = os.path.join(tmp, "good.txt")
+        with open(good, "w") as f:
+            f.write(LINE_EVENTS.format(walk=walk))
+        size = os.path.getsize(good)
+        answers = serve("clm_model.py", [
+            "@1 --bytes %s %d %s %s.a" % (good, size, good, good),
+            "@2 --bytes %s %d %s %s.b" % (good, size + 1, good, good),
+            "@3 --bytes %s" % good,
+            "@4 %s %s.c" % (good, good)])
+        assert answers[0] == "@1 OK" and answers[3] == "@4 OK"
+        assert answers[1] == "@2 FAILED %s has %d bytes, %d were written" % (good, size, size + 1)
+        assert answers[2].startswith("@3 FAILED --bytes needs")
+        assert not os.path.exists(good + ".b")
+        assert open(good + ".a", "rb").read() == open(good + ".c", "rb").read()
+        answers = serve("clm_stat_model.py", ["@7 --bytes %s %d --shots %s %s.s" % (good, size, good, good)])
+        assert answers == ["@7 OK"]
+
+
 # Statistics
 
 

@@ -4,6 +4,27 @@ package clm_tb_sb_pkg;
   import clm_tb_cfg_pkg::*;
   import clm_tb_spad_pkg::*;
 
+  // Reference models
+  // Each command is started once, at its first request, and answers one
+  // request a line for the rest of the test. The answer is OK or the reason
+  // of the failure. A model that gives no answer within the timeout, in
+  // seconds, fails the request.
+  import "DPI-C" function string clm_tb_model(
+    input string command,
+    input string request,
+    input int timeout
+  );
+
+  int model_timeout = 300;
+
+  // One request to a served model, which must succeed
+  function automatic void model_run(string model_dir, string script, string request);
+    string status;
+    status =
+        clm_tb_model($sformatf("python3 %s/%s --serve", model_dir, script), request, model_timeout);
+    if (status != "OK") $fatal(1, "%s failed on '%s': %s", script, request, status);
+  endfunction
+
   localparam int ZONE_LIMIT = 160;
   localparam int RECORD_LIMIT = 640;
 
@@ -99,11 +120,13 @@ package clm_tb_sb_pkg;
       foreach (shots[k]) hit_count += shots[k].hits.size();
     endfunction
 
-    // One row's shots as a line-mode event file
-    function bit write_events(string path, int row);
+    // One row's shots as a line-mode event file. Returns the bytes written,
+    // or -1.
+    function int write_events(string path, int row);
       int fd;
+      int bytes;
       fd = $fopen(path, "w");
-      if (fd == 0) return 0;
+      if (fd == 0) return -1;
       $fdisplay(fd, "# line %0d", index);
       $fdisplay(fd, "cfg num_ch %0d", NUM_CH);
       $fdisplay(fd, "cfg spads %0d", SPADS);
@@ -145,8 +168,9 @@ package clm_tb_sb_pkg;
             )
         );
       end
+      bytes = $ftell(fd);
       $fclose(fd);
-      return 1;
+      return bytes;
     endfunction
 
     // One row's results. Returns an empty string or the reason the file was
@@ -323,13 +347,15 @@ package clm_tb_sb_pkg;
         string events;
         string expected;
         string reason;
+        int bytes;
         name = line.cfg.flash ? $sformatf("%s/line%0d_row%0d", dir, lines_made, r) :
             $sformatf("%s/line%0d", dir, lines_made);
         events = {name, ".evt"};
         expected = {name, ".exp"};
-        if (!line.write_events(events, r)) $fatal(1, "cannot write %s", events);
-        if ($system($sformatf("python3 %s/clm_model.py %s %s", model_dir, events, expected)) != 0)
-          $fatal(1, "reference model failed on %s", events);
+        bytes = line.write_events(events, r);
+        if (bytes < 0) $fatal(1, "cannot write %s", events);
+        model_run(model_dir, "clm_model.py", $sformatf(
+                  "--bytes %s %0d %s %s", events, bytes, events, expected));
         reason = line.read_expected(expected, r);
         if (reason != "") $fatal(1, "%s: %s", expected, reason);
         line.results.push_back(expected);

@@ -1,9 +1,21 @@
-/* Register offsets for the top-level testbench */
+/* Register offsets and reference model processes for the top-level testbench */
+#define _GNU_SOURCE
+#include <errno.h>
+#include <fcntl.h>
+#include <poll.h>
+#include <signal.h>
+#include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
+#include <sys/types.h>
+#include <sys/wait.h>
+#include <time.h>
+#include <unistd.h>
 #include "../../include/clm_regs.h"
 
 #ifdef __cplusplus
 extern "C" int clm_tb_reg(const char *name, int index);
+extern "C" const char *clm_tb_model(const char *command, const char *request, int timeout);
 #endif
 
 int clm_tb_reg(const char *name, int index)
@@ -39,4 +51,219 @@ int clm_tb_reg(const char *name, int index)
     if (!strcmp(name, "PEAK_CFAR_K_SHIFT")) return CLM_PEAK_CFAR_K_SHIFT;
     if (!strcmp(name, "PEAK_MIN_SEP_SHIFT")) return CLM_PEAK_MIN_SEP_SHIFT;
     return -1;
+}
+
+/* Model processes, one for each command, started at its first request */
+#define MODEL_MAX 4
+#define ANSWER_MAX 4096
+
+struct model {
+    char *command;
+    pid_t pid;
+    int to;
+    int from;
+    unsigned long serial;
+    char answer[ANSWER_MAX];
+    size_t have;
+};
+
+static struct model models[MODEL_MAX];
+static int model_count;
+static char reason[ANSWER_MAX + 256];
+
+/* Ends a model process and waits for it, so that its CPU time is counted
+   with the simulator's. Returns its exit status as the shell gives it. */
+static int model_stop(struct model *m, int kill_it)
+{
+    int status = 0;
+
+    if (m->to >= 0) close(m->to);
+    if (m->from >= 0) close(m->from);
+    m->to = -1;
+    m->from = -1;
+    if (m->pid <= 0) return -1;
+    if (kill_it) kill(m->pid, SIGKILL);
+    while (waitpid(m->pid, &status, 0) < 0 && errno == EINTR) {
+    }
+    m->pid = 0;
+    if (WIFEXITED(status)) return WEXITSTATUS(status);
+    if (WIFSIGNALED(status)) return 128 + WTERMSIG(status);
+    return -1;
+}
+
+static void models_stop(void)
+{
+    for (int i = 0; i < model_count; i++) model_stop(&models[i], 0);
+}
+
+static int model_start(struct model *m, const char *command)
+{
+    int request[2];
+    int reply[2];
+    long open_max;
+
+    m->to = -1;
+    m->from = -1;
+    if (pipe2(request, O_CLOEXEC) != 0) return -1;
+    if (pipe2(reply, O_CLOEXEC) != 0) {
+        close(request[0]);
+        close(request[1]);
+        return -1;
+    }
+
+    /* Buffered output of the simulator would otherwise be written twice */
+    fflush(NULL);
+    open_max = sysconf(_SC_OPEN_MAX);
+    if (open_max < 0 || open_max > 65536) open_max = 65536;
+    m->pid = fork();
+    if (m->pid == 0) {
+        dup2(request[0], 0);
+        dup2(reply[1], 1);
+
+        /* The model keeps no descriptor of the simulator's own files or of
+           another model's pipes, so no end of a pipe outlives its owner */
+        for (int fd = 3; fd < open_max; fd++) close(fd);
+        execl("/bin/sh", "sh", "-c", command, (char *)NULL);
+        _exit(127);
+    }
+    close(request[0]);
+    close(reply[1]);
+    if (m->pid < 0) {
+        close(request[1]);
+        close(reply[0]);
+        m->pid = 0;
+        return -1;
+    }
+    m->to = request[1];
+    m->from = reply[0];
+    return 0;
+}
+
+static const char *model_fail(struct model *m, const char *what)
+{
+    int status = model_stop(m, 1);
+    snprintf(reason, sizeof reason, "%s (model process status %d)", what, status);
+    return reason;
+}
+
+static int write_all(int fd, const char *text, size_t length)
+{
+    while (length > 0) {
+        ssize_t done = write(fd, text, length);
+        if (done < 0 && errno == EINTR) continue;
+        if (done <= 0) return -1;
+        text += done;
+        length -= (size_t)done;
+    }
+    return 0;
+}
+
+static double seconds_now(void)
+{
+    struct timespec now;
+    clock_gettime(CLOCK_MONOTONIC, &now);
+    return (double)now.tv_sec + 1e-9 * (double)now.tv_nsec;
+}
+
+/* Reads one answer line into m->answer. Returns 0, or -1 with reason set.
+   A model that answers nothing within timeout seconds fails the request,
+   because the cycle watchdog cannot run while the simulator waits here. */
+static int read_line(struct model *m, int timeout)
+{
+    double deadline = seconds_now() + timeout;
+
+    m->have = 0;
+    for (;;) {
+        struct pollfd wait_for = {m->from, POLLIN, 0};
+        double left = deadline - seconds_now();
+        int ready;
+        ssize_t got;
+
+        if (left <= 0) {
+            snprintf(reason, sizeof reason, "no answer within %d s", timeout);
+            return -1;
+        }
+        ready = poll(&wait_for, 1, (int)(left * 1000.0) + 1);
+        if (ready < 0 && errno == EINTR) continue;
+        if (ready < 0) {
+            snprintf(reason, sizeof reason, "poll failed: %s", strerror(errno));
+            return -1;
+        }
+        if (ready == 0) continue;
+
+        /* One byte at a time, so nothing past the answer is taken */
+        got = read(m->from, m->answer + m->have, 1);
+        if (got < 0 && errno == EINTR) continue;
+        if (got <= 0) {
+            snprintf(reason, sizeof reason, "the model process closed its output");
+            return -1;
+        }
+        if (m->answer[m->have] == '\n') {
+            m->answer[m->have] = 0;
+            return 0;
+        }
+        if (++m->have == ANSWER_MAX - 1) {
+            snprintf(reason, sizeof reason, "an answer line of over %d bytes", ANSWER_MAX);
+            return -1;
+        }
+    }
+}
+
+/* Sends one request line and returns the answer: "OK", or the reason of the
+   failure. Each request carries a serial number that the answer must repeat,
+   so an answer of an earlier request is never taken for this one. A process
+   that failed is not started again, so every later request of the test
+   fails as well. */
+const char *clm_tb_model(const char *command, const char *request, int timeout)
+{
+    struct model *m = NULL;
+    struct sigaction ignore;
+    struct sigaction old;
+    char tag[32];
+    char *line;
+    size_t tag_length;
+    int sent;
+
+    for (int i = 0; i < model_count; i++)
+        if (!strcmp(models[i].command, command)) m = &models[i];
+    if (!m) {
+        if (model_count == MODEL_MAX) return "too many model commands";
+        m = &models[model_count++];
+        m->command = strdup(command);
+        if (model_count == 1) atexit(models_stop);
+        if (!m->command || model_start(m, command) != 0) {
+            snprintf(reason, sizeof reason, "cannot start '%s'", command);
+            model_stop(m, 1);
+            return reason;
+        }
+    }
+    if (m->to < 0) return "the model process has ended";
+    if (strchr(request, '\n')) return model_fail(m, "a request of more than one line");
+
+    m->serial++;
+    tag_length = (size_t)snprintf(tag, sizeof tag, "@%lu ", m->serial);
+    line = (char *)malloc(tag_length + strlen(request) + 2);
+    if (!line) return model_fail(m, "out of memory");
+    sprintf(line, "%s%s\n", tag, request);
+
+    /* A write to a process that has ended must fail, not stop the simulator */
+    memset(&ignore, 0, sizeof ignore);
+    ignore.sa_handler = SIG_IGN;
+    sigaction(SIGPIPE, &ignore, &old);
+    sent = write_all(m->to, line, strlen(line)) == 0;
+    sigaction(SIGPIPE, &old, NULL);
+    free(line);
+    if (!sent) return model_fail(m, "the model process took no request");
+
+    if (read_line(m, timeout) != 0) {
+        char what[sizeof reason];
+        snprintf(what, sizeof what, "%s", reason);
+        return model_fail(m, what);
+    }
+    if (strncmp(m->answer, tag, tag_length) != 0) {
+        char what[sizeof reason];
+        snprintf(what, sizeof what, "answer '%.200s' to request %s", m->answer, tag);
+        return model_fail(m, what);
+    }
+    return m->answer + tag_length;
 }

@@ -1586,6 +1586,7 @@ clm_cover_flash u_cover_flash (
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_line";
     if ($value$plusargs("dir=%s", dir)) sb.dir = dir;
     if ($value$plusargs("model=%s", dir)) sb.model_dir = dir;
+    if ($value$plusargs("model_timeout=%d", limit)) model_timeout = int'(limit);
     void'($system($sformatf("mkdir -p %s", sb.dir)));
     if ($value$plusargs("watchdog=%d", limit)) watchdog = limit;
     void'($urandom(seed));

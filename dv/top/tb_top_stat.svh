@@ -70,6 +70,7 @@ function automatic void stat_model_run();
   int fd;
   int last;
   bit found;
+  int bytes;
   path = {sb.dir, "/stat.evt"};
   out  = {sb.dir, "/stat.exp"};
   fd   = $fopen(path, "w");
@@ -78,9 +79,10 @@ function automatic void stat_model_run();
   $fdisplay(fd, "cfg zones %0d", ZONES);
   $fdisplay(fd, "cfg rows %0d", ROWS);
   foreach (stat_events[i]) $fdisplay(fd, "%s", stat_events[i]);
+  bytes = $ftell(fd);
   $fclose(fd);
-  if ($system($sformatf("python3 %s/clm_stat_model.py %s %s", sb.model_dir, path, out)) != 0)
-    $fatal(1, "statistics model failed on %s", path);
+  model_run(sb.model_dir, "clm_stat_model.py", $sformatf(
+            "--bytes %s %0d %s %s", path, bytes, path, out));
 
   // Only the state after the last event is kept
   last  = stat_events.size();
@@ -167,17 +169,8 @@ function automatic void stat_ambient_run(int first);
     decisions++;
   end
   out = $sformatf("%s/line%0d.amb", sb.dir, stat_fired[first].index);
-  if ($system(
-          $sformatf(
-              "python3 %s/clm_stat_model.py --ambient %0d %0d %s%s",
-              sb.model_dir,
-              NUM_CH,
-              ZONES,
-              out,
-              files
-          )
-      ) != 0)
-    $fatal(1, "statistics model failed on%s", files);
+  model_run(sb.model_dir, "clm_stat_model.py", $sformatf(
+            "--ambient %0d %0d %s%s", NUM_CH, ZONES, out, files));
   fd = $fopen(out, "r");
   if (fd == 0) $fatal(1, "cannot open %s", out);
   seen = 0;
@@ -1027,10 +1020,7 @@ task automatic stat_add_shots(clm_tb_line line, int first);
   longint accepts[NUM_CH];
   events = $sformatf("%s/line%0d.evt", sb.dir, line.index);
   out = $sformatf("%s/line%0d.shots", sb.dir, line.index);
-  if ($system(
-          $sformatf("python3 %s/clm_stat_model.py --shots %s %s", sb.model_dir, events, out)
-      ) != 0)
-    $fatal(1, "statistics model failed on %s", events);
+  model_run(sb.model_dir, "clm_stat_model.py", {"--shots ", events, " ", out});
   foreach (singles[c]) begin
     singles[c] = 0;
     accepts[c] = 0;
