@@ -239,6 +239,26 @@ package clm_tb_spad_pkg;
         end
       end
     endfunction
+
+    // COUNT returns of row 0's channels, spaced by more than the peak
+    // finder's separation and placed at random in the gate
+    function void add_returns(clm_tb_cfg cfg, int count, real photons, real sigma, real ambient);
+      for (int c = 0; c < NUM_CH; c++) begin
+        clm_tb_scene sc;
+        int gate;
+        sc = scene[c];
+        sc.ambient = ambient;
+        sc.dead_bins = 4;
+        sc.crosstalk = 0.02;
+        sc.afterpulse = 0.01;
+        gate = $urandom_range(200, 1500);
+        for (int r = 0; r < count; r++) begin
+          sc.add_return(real'(cfg.t0[c] + gate) + uniform() * 8.0, sigma, photons);
+          gate = gate + 8 * (cfg.min_sep + cfg.boxcar) + $urandom_range(64, 4000 / count);
+          if (gate > GATE_BINS - 200) break;
+        end
+      end
+    endfunction
   endclass
 
 endpackage

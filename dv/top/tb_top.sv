@@ -497,11 +497,6 @@ clm_cover_flash u_cover_flash (
     end
   endtask
 
-  task automatic configure(clm_tb_cfg c);
-    stage(c);
-    apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
-    u_laser.apply(c.period, c.seed, c.dither_en, c.kc, c.kf, c.flash, c.row_settle);
-  endtask
 
   // Staged register words of a configuration, in write order. A PIX_ROW
   // word selects the row of the pixel words after it, and is written by
@@ -513,10 +508,12 @@ clm_cover_flash u_cover_flash (
   } reg_word_t;
 
   function automatic logic [31:0] flash_word(clm_tb_cfg c);
+    /* verilator no_inline_task */
     return 32'(c.flash) | (32'(c.row_settle) << 8);
   endfunction
 
   function automatic void staged_words(clm_tb_cfg c, ref reg_word_t words[$]);
+    /* verilator no_inline_task */
     words.delete();
     words.push_back('{clm_tb_reg("LINE", 0), c.kc | (c.kf << 8), 0});
     words.push_back('{clm_tb_reg("PERIOD", 0), c.period, 0});
@@ -541,13 +538,51 @@ clm_cover_flash u_cover_flash (
     words.push_back('{int'(REG_PIX_ROW), 0, 1});
   endfunction
 
-  // Staging writes only
-  task automatic stage(clm_tb_cfg c);
-    reg_word_t words[$];
-    c.clamp_all();
-    staged_words(c, words);
-    foreach (words[i]) apb.write(words[i].addr, words[i].value);
+  // Shared calls
+  // The Verilator build copies a task into every place that calls it, and
+  // through the tests these tasks are called from about a hundred places.
+  // Each call hands its argument to one process that runs the task, and
+  // waits for it within the same time step, so the copies hold only the
+  // hand-over.
+  clm_tb_cfg configure_arg;
+  bit configure_busy = 0;
+  clm_tb_cfg stage_arg;
+  bit stage_busy = 0;
+
+  task automatic configure(clm_tb_cfg c);
+    configure_arg  = c;
+    configure_busy = 1;
+    wait (!configure_busy);
   endtask
+
+  task automatic stage(clm_tb_cfg c);
+    stage_arg  = c;
+    stage_busy = 1;
+    wait (!stage_busy);
+  endtask
+
+  initial
+    forever begin
+      wait (configure_busy);
+      stage(configure_arg);
+      apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
+      u_laser.apply(configure_arg.period, configure_arg.seed, configure_arg.dither_en,
+                    configure_arg.kc, configure_arg.kf, configure_arg.flash,
+                    configure_arg.row_settle);
+      configure_busy = 0;
+    end
+
+  // Staging writes only
+  initial
+    forever begin
+      reg_word_t words[$];
+      wait (stage_busy);
+      stage_arg.clamp_all();
+      staged_words(stage_arg, words);
+      foreach (words[i]) apb.write(words[i].addr, words[i].value);
+      stage_busy = 0;
+    end
+
 
   // A read that also returns the cycle of its access phase
   task automatic read_timed(int addr, output logic [31:0] data, output longint when);
@@ -598,15 +633,30 @@ clm_cover_flash u_cover_flash (
       sb.fail($sformatf("%0d shots after the run had ended", u_laser.fires - fires));
   endtask
 
-  // Draw and model the lines, then start a counted run
+  // Draw and model the lines, then start a counted run. One process runs
+  // every call, see configure.
+  int run_lines_count;
+  bit run_lines_wait;
+  bit run_lines_busy = 0;
+
   task automatic run_lines(int count, bit wait_done = 1);
-    cfg.line_count = count;
-    cfg.clamp_all();
-    repeat (count) sb.make_line(cfg, spad);
-    configure(cfg);
-    apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
-    if (wait_done) wait_idle();
+    run_lines_count = count;
+    run_lines_wait  = wait_done;
+    run_lines_busy  = 1;
+    wait (!run_lines_busy);
   endtask
+
+  initial
+    forever begin
+      wait (run_lines_busy);
+      cfg.line_count = run_lines_count;
+      cfg.clamp_all();
+      repeat (run_lines_count) sb.make_line(cfg, spad);
+      configure(cfg);
+      apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
+      if (run_lines_wait) wait_idle();
+      run_lines_busy = 0;
+    end
 
   task automatic wait_idle();
     do @(posedge clk); while (!sb.idle());
@@ -625,21 +675,7 @@ clm_cover_flash u_cover_flash (
   endfunction
 
   function automatic void scene_returns(int count, real photons, real sigma, real ambient = 2.0e-4);
-    for (int c = 0; c < NUM_CH; c++) begin
-      clm_tb_scene sc;
-      int gate;
-      sc = spad.scene[c];
-      sc.ambient = ambient;
-      sc.dead_bins = 4;
-      sc.crosstalk = 0.02;
-      sc.afterpulse = 0.01;
-      gate = $urandom_range(200, 1500);
-      for (int r = 0; r < count; r++) begin
-        sc.add_return(real'(cfg.t0[c] + gate) + uniform() * 8.0, sigma, photons);
-        gate = gate + 8 * (cfg.min_sep + cfg.boxcar) + $urandom_range(64, 4000 / count);
-        if (gate > GATE_BINS - 200) break;
-      end
-    end
+    spad.add_returns(cfg, count, photons, sigma, ambient);
   endfunction
 
   function automatic void cfg_random_channels();
@@ -1335,6 +1371,11 @@ clm_cover_flash u_cover_flash (
   endfunction
 
   function automatic void print_random(string title, clm_tb_cfg c);
+    print_settings(title, c, spad);
+  endfunction
+
+  function automatic void print_settings(string title, clm_tb_cfg c, clm_tb_spad_model model);
+    /* verilator no_inline_task */
     string text;
     $display("%s: KC %0d KF %0d P %0d LINE_COUNT %0d SEED %04h DITHER_EN %0d", title, c.kc, c.kf,
              c.period, c.line_count, c.seed, c.dither_en);
@@ -1345,7 +1386,7 @@ clm_cover_flash u_cover_flash (
     $display("%s", text);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       clm_tb_scene sc;
-      sc = spad.scene[ch];
+      sc = model.scene[ch];
       text = $sformatf(
           "  ch %0d: MASK %0h T0 %0d CAL %0d, ambient %.3g dead %0d crosstalk %.3f afterpulse %.3f (%0d to %0d)",
           ch,

@@ -243,7 +243,26 @@ task automatic dma_wait_end(string where, output logic [31:0] status, output lon
            status, last_busy, done_read);
 endtask
 
+// One process runs every call, see configure
+string dma_image_where;
+int dma_image_entry;
+bit dma_image_busy = 0;
+
 task automatic dma_check_image(string where, int entry);
+  dma_image_where = where;
+  dma_image_entry = entry;
+  dma_image_busy  = 1;
+  wait (!dma_image_busy);
+endtask
+
+initial
+  forever begin
+    wait (dma_image_busy);
+    dma_check_image_run(dma_image_where, dma_image_entry);
+    dma_image_busy = 0;
+  end
+
+task automatic dma_check_image_run(string where, int entry);
   clm_tb_line line;
   int wrong;
   int compared;

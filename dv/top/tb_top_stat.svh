@@ -64,6 +64,18 @@ endfunction
 
 // Model runs
 function automatic void stat_model_run();
+  stat_model_state(sb.dir, sb.model_dir, stat_events, stat_period_model, stat_periods_model,
+                   stat_alarm_model, stat_alarm_before, stat_snap_model, stat_thr_model,
+                   stat_irq_model, stat_recross_model, stat_end_model);
+  stat_dirty = 0;
+endfunction
+
+// The model's state after the last event, and the alarms before it
+function automatic void stat_model_state(
+    string dir, string model_dir, ref string events[$], ref int period, ref int periods,
+    ref logic [31:0] alarm[2], ref logic [31:0] alarm_before[2], ref longint snap[NUM_CH][4],
+    ref logic [31:0] thr[NUM_CH], ref bit irq, ref bit recross, ref bit period_end);
+  /* verilator no_inline_task */
   string path;
   string out;
   string text;
@@ -71,21 +83,21 @@ function automatic void stat_model_run();
   int last;
   bit found;
   int bytes;
-  path = {sb.dir, "/stat.evt"};
-  out  = {sb.dir, "/stat.exp"};
+  path = {dir, "/stat.evt"};
+  out  = {dir, "/stat.exp"};
   fd   = $fopen(path, "w");
   if (fd == 0) $fatal(1, "cannot write %s", path);
   $fdisplay(fd, "cfg num_ch %0d", NUM_CH);
   $fdisplay(fd, "cfg zones %0d", ZONES);
   $fdisplay(fd, "cfg rows %0d", ROWS);
-  foreach (stat_events[i]) $fdisplay(fd, "%s", stat_events[i]);
+  foreach (events[i]) $fdisplay(fd, "%s", events[i]);
   bytes = $ftell(fd);
   $fclose(fd);
-  model_run(sb.model_dir, "clm_stat_model.py", $sformatf(
-            "--bytes %s %0d %s %s", path, bytes, path, out));
+  model_run(model_dir, "clm_stat_model.py", $sformatf("--bytes %s %0d %s %s", path, bytes, path, out
+            ));
 
   // Only the state after the last event is kept
-  last  = stat_events.size();
+  last  = events.size();
   found = 0;
   fd    = $fopen(out, "r");
   if (fd == 0) $fatal(1, "cannot open %s", out);
@@ -109,8 +121,8 @@ function automatic void stat_model_run();
               index,
               noret,
               sat,
-              stat_alarm_before[0],
-              stat_alarm_before[1]
+              alarm_before[0],
+              alarm_before[1]
           ) != 5)
         $fatal(1, "%s: bad line %s", out, text);
     end
@@ -120,36 +132,35 @@ function automatic void stat_model_run();
               text,
               "state %d period %d periods %d alarm_noret %h alarm_sat %h end %d irq %d recross %d",
               index,
-              stat_period_model,
-              stat_periods_model,
-              stat_alarm_model[0],
-              stat_alarm_model[1],
+              period,
+              periods,
+              alarm[0],
+              alarm[1],
               end_bit,
               irq_bit,
               recross_bit
           ) != 8)
         $fatal(1, "%s: bad line %s", out, text);
-      stat_irq_model = irq_bit != 0;
-      stat_recross_model = recross_bit != 0;
-      stat_end_model = end_bit != 0;
+      irq = irq_bit != 0;
+      recross = recross_bit != 0;
+      period_end = end_bit != 0;
       found = 1;
     end else if (kind == "snap") begin
       if ($sscanf(
               text, "snap %d %d %d %d %d %d", index, c, count[0], count[1], count[2], count[3]
           ) != 6 || c < 0 || c >= NUM_CH)
         $fatal(1, "%s: bad line %s", out, text);
-      foreach (count[k]) stat_snap_model[c][k] = count[k];
+      foreach (count[k]) snap[c][k] = count[k];
     end else if (kind == "thr") begin
       if ($sscanf(text, "thr %d %d %d %d", index, c, noret, sat) != 4 || c < 0 || c >= NUM_CH)
         $fatal(1, "%s: bad line %s", out, text);
-      stat_thr_model[c] = 32'(noret) | (32'(sat) << 16);
+      thr[c] = 32'(noret) | (32'(sat) << 16);
     end else begin
       $fatal(1, "%s: unknown line %s", out, text);
     end
   end
   $fclose(fd);
   if (!found) $fatal(1, "%s: no state after event %0d", out, last);
-  stat_dirty = 0;
 endfunction
 
 // The ambient of the zone decisions of the lines from first on, from the
@@ -198,9 +209,15 @@ endfunction
 // A line is unsettled from the end of its last gate, before which it cannot
 // be written, until STAT_SETTLE cycles after its last beat
 function automatic bit stat_unsettled(longint at);
-  foreach (stat_fired[k]) begin
-    if (stat_fired[k].fine_end < 0 || at < stat_fired[k].fine_end) continue;
-    if (k >= stat_streamed || at < stat_settled[k]) return 1;
+  return stat_unsettled_in(at, stat_fired, stat_settled, stat_streamed);
+endfunction
+
+function automatic bit stat_unsettled_in(longint at, ref clm_tb_line fired[$],
+                                         ref longint settled[$], input int streamed);
+  /* verilator no_inline_task */
+  foreach (fired[k]) begin
+    if (fired[k].fine_end < 0 || at < fired[k].fine_end) continue;
+    if (k >= streamed || at < settled[k]) return 1;
   end
   return 0;
 endfunction
@@ -326,12 +343,21 @@ endtask
 task automatic stat_expect(int addr, logic [31:0] expected, string where, string name);
   logic [31:0] data;
   longint when;
+  string fault;
   read_timed(addr, data, when);
-  if (stat_unsettled(when))
-    sb.fail($sformatf("testbench: %s read in cycle %0d, while a line was unsettled", name, when));
-  else if (data !== expected)
-    sb.fail($sformatf("%s: %s reads %08h, model %08h", where, name, data, expected));
+  fault = stat_read_fault(data, expected, stat_unsettled(when), when, where, name);
+  if (fault != "") sb.fail(fault);
 endtask
+
+function automatic string stat_read_fault(logic [31:0] data, logic [31:0] expected, bit unsettled,
+                                          longint when, string where, string name);
+  /* verilator no_inline_task */
+  if (unsettled)
+    return $sformatf("testbench: %s read in cycle %0d, while a line was unsettled", name, when);
+  if (data !== expected)
+    return $sformatf("%s: %s reads %08h, model %08h", where, name, data, expected);
+  return "";
+endfunction
 
 // The registers of one channel against the model
 task automatic stat_check_channel(int c, string where);
@@ -407,7 +433,24 @@ task automatic stat_check_irq(string where);
 endtask
 
 // Every statistics register against the model
+// One process runs every call, see configure
+string stat_check_arg;
+bit stat_check_busy = 0;
+
 task automatic stat_check(string where);
+  stat_check_arg  = where;
+  stat_check_busy = 1;
+  wait (!stat_check_busy);
+endtask
+
+initial
+  forever begin
+    wait (stat_check_busy);
+    stat_check_run(stat_check_arg);
+    stat_check_busy = 0;
+  end
+
+task automatic stat_check_run(string where);
   int streamed;
   stat_wait_settled();
   if (stat_dirty) stat_model_run();
