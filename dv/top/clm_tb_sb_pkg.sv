@@ -17,6 +17,20 @@ package clm_tb_sb_pkg;
 
   int model_timeout = 300;
 
+  // Event files
+  import "DPI-C" function int clm_tb_events_open(input string path);
+  import "DPI-C" function void clm_tb_events_line(
+    input int file,
+    input string text
+  );
+  import "DPI-C" function void clm_tb_events_hit(
+    input int file,
+    input int chan,
+    input int spad,
+    input int offset
+  );
+  import "DPI-C" function int clm_tb_events_close(input int file);
+
   // One request to a served model, which must succeed
   function automatic void model_run(string model_dir, string script, string request);
     string status;
@@ -121,56 +135,43 @@ package clm_tb_sb_pkg;
     endfunction
 
     // One row's shots as a line-mode event file. Returns the bytes written,
-    // or -1.
+    // or -1 if it could not be written whole.
     function int write_events(string path, int row);
-      int fd;
-      int bytes;
-      fd = $fopen(path, "w");
-      if (fd == 0) return -1;
-      $fdisplay(fd, "# line %0d", index);
-      $fdisplay(fd, "cfg num_ch %0d", NUM_CH);
-      $fdisplay(fd, "cfg spads %0d", SPADS);
-      $fdisplay(fd, "cfg win_max %0d", WIN_MAX);
-      $fdisplay(fd, "cfg zones %0d", ZONES);
-      $fdisplay(fd, "cfg kc %0d", cfg.kc);
-      $fdisplay(fd, "cfg kf %0d", cfg.kf);
-      $fdisplay(fd, "cfg period %0d", cfg.period);
-      $fdisplay(fd, "cfg n %0d", cfg.coinc_n);
-      $fdisplay(fd, "cfg window %0d", cfg.window);
-      $fdisplay(fd, "cfg holdoff %0d", cfg.holdoff);
-      $fdisplay(fd, "cfg blank %0d", cfg.blank);
-      $fdisplay(fd, "cfg boxcar %0d", cfg.boxcar);
-      $fdisplay(fd, "cfg cfar_k %0d", cfg.cfar_k);
-      $fdisplay(fd, "cfg min_sep %0d", cfg.min_sep);
-      if (cfg.flash) $fdisplay(fd, "cfg row %0d", row);
+      int file;
+      file = clm_tb_events_open(path);
+      if (file < 0) return -1;
+      clm_tb_events_line(file, $sformatf("# line %0d", index));
+      clm_tb_events_line(file, $sformatf("cfg num_ch %0d", NUM_CH));
+      clm_tb_events_line(file, $sformatf("cfg spads %0d", SPADS));
+      clm_tb_events_line(file, $sformatf("cfg win_max %0d", WIN_MAX));
+      clm_tb_events_line(file, $sformatf("cfg zones %0d", ZONES));
+      clm_tb_events_line(file, $sformatf("cfg kc %0d", cfg.kc));
+      clm_tb_events_line(file, $sformatf("cfg kf %0d", cfg.kf));
+      clm_tb_events_line(file, $sformatf("cfg period %0d", cfg.period));
+      clm_tb_events_line(file, $sformatf("cfg n %0d", cfg.coinc_n));
+      clm_tb_events_line(file, $sformatf("cfg window %0d", cfg.window));
+      clm_tb_events_line(file, $sformatf("cfg holdoff %0d", cfg.holdoff));
+      clm_tb_events_line(file, $sformatf("cfg blank %0d", cfg.blank));
+      clm_tb_events_line(file, $sformatf("cfg boxcar %0d", cfg.boxcar));
+      clm_tb_events_line(file, $sformatf("cfg cfar_k %0d", cfg.cfar_k));
+      clm_tb_events_line(file, $sformatf("cfg min_sep %0d", cfg.min_sep));
+      if (cfg.flash) clm_tb_events_line(file, $sformatf("cfg row %0d", row));
       for (int c = 0; c < NUM_CH; c++) begin
         int p;
         p = row * NUM_CH + c;
-        $fdisplay(fd, "ch %0d %0h %0d %0d", c, cfg.mask[p], cfg.t0[p], cfg.cal[p]);
+        clm_tb_events_line(file, $sformatf(
+                           "ch %0d %0h %0d %0d", c, cfg.mask[p], cfg.t0[p], cfg.cal[p]));
       end
-      foreach (cfg.walk[i]) $fdisplay(fd, "walk %0d %0d", i, cfg.walk[i]);
+      foreach (cfg.walk[i]) clm_tb_events_line(file, $sformatf("walk %0d %0d", i, cfg.walk[i]));
       for (int j = 0; j < cfg.kc + cfg.kf; j++) begin
         clm_tb_shot shot;
         shot = shots[j*cfg.rows()+row];
-        $fdisplay(fd, "shot %0d", j);
+        clm_tb_events_line(file, $sformatf("shot %0d", j));
         foreach (shot.hits[i])
-        $fdisplay(
-            fd,
-            "hit %0d %0d %0d",
-            hit_chan(
-                shot.hits[i]
-            ),
-            hit_spad(
-                shot.hits[i]
-            ),
-            hit_offset(
-                shot.hits[i]
-            )
-        );
+        clm_tb_events_hit(file, hit_chan(shot.hits[i]), hit_spad(shot.hits[i]), hit_offset(
+                          shot.hits[i]));
       end
-      bytes = $ftell(fd);
-      $fclose(fd);
-      return bytes;
+      return clm_tb_events_close(file);
     endfunction
 
     // One row's results. Returns an empty string or the reason the file was

@@ -16,6 +16,10 @@
 #ifdef __cplusplus
 extern "C" int clm_tb_reg(const char *name, int index);
 extern "C" const char *clm_tb_model(const char *command, const char *request, int timeout);
+extern "C" int clm_tb_events_open(const char *path);
+extern "C" void clm_tb_events_line(int file, const char *text);
+extern "C" void clm_tb_events_hit(int file, int chan, int spad, int offset);
+extern "C" int clm_tb_events_close(int file);
 #endif
 
 int clm_tb_reg(const char *name, int index)
@@ -266,4 +270,55 @@ const char *clm_tb_model(const char *command, const char *request, int timeout)
         return model_fail(m, what);
     }
     return m->answer + tag_length;
+}
+
+/* Event files, written here because formatting every hit in the simulator
+   took most of its time in the dense tests */
+#define EVENT_FILES 4
+
+static FILE *event_files[EVENT_FILES];
+
+int clm_tb_events_open(const char *path)
+{
+    for (int i = 0; i < EVENT_FILES; i++) {
+        if (event_files[i]) continue;
+        event_files[i] = fopen(path, "w");
+        if (!event_files[i]) return -1;
+        setvbuf(event_files[i], NULL, _IOFBF, 1 << 20);
+        return i;
+    }
+    return -1;
+}
+
+static FILE *event_file(int file)
+{
+    return file >= 0 && file < EVENT_FILES ? event_files[file] : NULL;
+}
+
+void clm_tb_events_line(int file, const char *text)
+{
+    FILE *f = event_file(file);
+    if (f) fprintf(f, "%s\n", text);
+}
+
+void clm_tb_events_hit(int file, int chan, int spad, int offset)
+{
+    FILE *f = event_file(file);
+    if (f) fprintf(f, "hit %d %d %d\n", chan, spad, offset);
+}
+
+/* Closes the file and returns the bytes written, or -1 after any error,
+   so that a short file fails the test */
+int clm_tb_events_close(int file)
+{
+    FILE *f = event_file(file);
+    long bytes;
+    int failed;
+
+    if (!f) return -1;
+    event_files[file] = NULL;
+    bytes = ftell(f);
+    failed = ferror(f) != 0;
+    if (fclose(f) != 0 || failed || bytes < 0 || bytes > 0x7fffffffL) return -1;
+    return (int)bytes;
 }
