@@ -7,8 +7,9 @@ package clm_tb_sb_pkg;
   // Reference models
   // Each command is started once, at its first request, and answers one
   // request a line for the rest of the test. The answer is OK or the reason
-  // of the failure. A model that gives no answer within the timeout, in
-  // seconds, fails the request.
+  // of the failure. A model that uses no CPU for model_timeout seconds
+  // before it answers, or four times as many seconds of CPU, fails the
+  // request.
   import "DPI-C" function string clm_tb_model(
     input string command,
     input string request,

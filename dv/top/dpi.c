@@ -1,6 +1,7 @@
 /* Register offsets and reference model processes for the top-level testbench */
 #define _GNU_SOURCE
 #include <errno.h>
+#include <dirent.h>
 #include <fcntl.h>
 #include <poll.h>
 #include <signal.h>
@@ -169,31 +170,110 @@ static double seconds_now(void)
     return (double)now.tv_sec + 1e-9 * (double)now.tv_nsec;
 }
 
-/* Reads one answer line into m->answer. Returns 0, or -1 with reason set.
-   A model that answers nothing within timeout seconds fails the request,
-   because the cycle watchdog cannot run while the simulator waits here. */
-static int read_line(struct model *m, int timeout)
+/* CPU seconds of a process and of every process below it, from /proc */
+static double tree_seconds(pid_t root)
 {
-    double deadline = seconds_now() + timeout;
+    static pid_t parents[1 << 16];
+    static double own[1 << 16];
+    static pid_t pids[1 << 16];
+    double ticks = (double)sysconf(_SC_CLK_TCK);
+    double total = 0;
+    int count = 0;
+    int grown = 1;
+    char in_tree[1 << 16];
+    char path[64];
+    char text[1024];
+    DIR *dir = opendir("/proc");
+    struct dirent *entry;
+
+    if (!dir) return -1;
+    while ((entry = readdir(dir)) != NULL && count < (1 << 16)) {
+        unsigned long utime, stime;
+        long cutime, cstime;
+        int ppid;
+        char *close_paren;
+        FILE *f;
+        pid_t pid = (pid_t)atoi(entry->d_name);
+        if (pid <= 0) continue;
+        snprintf(path, sizeof path, "/proc/%d/stat", (int)pid);
+        f = fopen(path, "r");
+        if (!f) continue;
+        if (!fgets(text, sizeof text, f)) text[0] = 0;
+        fclose(f);
+
+        /* The command name may hold spaces, so the fields are read after it */
+        close_paren = strrchr(text, ')');
+        if (!close_paren) continue;
+        if (sscanf(close_paren + 2, "%*c %d %*d %*d %*d %*d %*u %*u %*u %*u %*u %lu %lu %ld %ld",
+                   &ppid, &utime, &stime, &cutime, &cstime) != 5)
+            continue;
+        pids[count] = pid;
+        parents[count] = (pid_t)ppid;
+        own[count] = (double)(utime + stime + (unsigned long)(cutime + cstime)) / ticks;
+        count++;
+    }
+    closedir(dir);
+
+    memset(in_tree, 0, (size_t)count);
+    for (int i = 0; i < count; i++) in_tree[i] = pids[i] == root;
+    while (grown) {
+        grown = 0;
+        for (int i = 0; i < count; i++) {
+            if (in_tree[i]) continue;
+            for (int j = 0; j < count; j++) {
+                if (in_tree[j] && pids[j] == parents[i]) {
+                    in_tree[i] = 1;
+                    grown = 1;
+                    break;
+                }
+            }
+        }
+    }
+    for (int i = 0; i < count; i++)
+        if (in_tree[i]) total += own[i];
+    return total;
+}
+
+/* Reads one answer line into m->answer. Returns 0, or -1 with reason set.
+   The cycle watchdog cannot run while the simulator waits here, so a model
+   that uses no CPU for idle seconds fails the request, and so does one that
+   uses more than busy seconds of CPU on it. The limit is on CPU and not on
+   the wall clock, because a dense line took over 300 s of wall time on a
+   loaded machine. */
+static int read_line(struct model *m, int idle, int busy)
+{
+    double start = tree_seconds(m->pid);
+    double seen = start;
+    double seen_at = seconds_now();
 
     m->have = 0;
     for (;;) {
         struct pollfd wait_for = {m->from, POLLIN, 0};
-        double left = deadline - seconds_now();
         int ready;
         ssize_t got;
 
-        if (left <= 0) {
-            snprintf(reason, sizeof reason, "no answer within %d s", timeout);
-            return -1;
-        }
-        ready = poll(&wait_for, 1, (int)(left * 1000.0) + 1);
+        ready = poll(&wait_for, 1, 1000);
         if (ready < 0 && errno == EINTR) continue;
         if (ready < 0) {
             snprintf(reason, sizeof reason, "poll failed: %s", strerror(errno));
             return -1;
         }
-        if (ready == 0) continue;
+        if (ready == 0) {
+            double used = tree_seconds(m->pid);
+            if (used > seen) {
+                seen = used;
+                seen_at = seconds_now();
+            }
+            if (seconds_now() - seen_at > idle) {
+                snprintf(reason, sizeof reason, "no answer, and no CPU used for %d s", idle);
+                return -1;
+            }
+            if (used - start > busy) {
+                snprintf(reason, sizeof reason, "no answer after %d s of CPU", busy);
+                return -1;
+            }
+            continue;
+        }
 
         /* One byte at a time, so nothing past the answer is taken */
         got = read(m->from, m->answer + m->have, 1);
@@ -259,7 +339,7 @@ const char *clm_tb_model(const char *command, const char *request, int timeout)
     free(line);
     if (!sent) return model_fail(m, "the model process took no request");
 
-    if (read_line(m, timeout) != 0) {
+    if (read_line(m, timeout, 4 * timeout) != 0) {
         char what[sizeof reason];
         snprintf(what, sizeof what, "%s", reason);
         return model_fail(m, what);
