@@ -8,11 +8,18 @@ bit for bit in fixed point, and the ranges again in double precision. The
 top-level testbench drives the block from a behavioural SPAD array, writes
 each line's events to a file, runs the model on that file during the
 simulation and compares every record, zone set and histogram as it appears.
-The testbench starts the model once per line (``clm_model.py EVENTS
-EXPECTED``). The model can also serve a whole test from one process
-(``clm_model.py --serve``, one request a line, the same result files byte for
-byte), but the testbench does not use it, because in Verilator two of 37 runs
-had the served model read an event file that was not yet complete.
+The testbench keeps one model process for a whole test (``clm_model.py
+--serve``), which answers one request a line and writes the same result files
+byte for byte as ``clm_model.py EVENTS EXPECTED``. Each request carries a
+serial number, which its answer must repeat, and the size of the event file
+as the testbench wrote it, which the model checks before it reads the file.
+A model that ends, answers out of turn, or uses no CPU for 300 s or
+1,200 s of CPU on one request fails the test (``+model_timeout`` sets the
+first limit, and the second is four times it). The limits are on CPU time,
+because the model took over 300 s of wall time on the dense line of a loaded
+machine. The event files are written by
+a C function of the testbench, which also fails the test when a file could
+not be written whole.
 The hardest units (coincidence, zone finder, ranging lane) have testbenches of
 their own against the same model. The coincidence detector is also proved
 against a one-position-per-step model by k-induction.
@@ -224,8 +231,8 @@ every record) and the writes to ``STAT_PERIOD``, ``CH_ALARM`` and the alarm
 registers, in the order they happened, and gives the period counts, the
 snapshots, ``PERIODS``, the alarm bits and the ``STAT`` events after each.
 It also gives the ambient of every zone decision from the coarse histogram.
-Like the line model, it is started for each call, and it can also serve a
-whole test (``clm_stat_model.py --serve``), which the testbench does not use.
+Like the line model, it serves a whole test from one process
+(``clm_stat_model.py --serve``).
 Both models are checked against cases worked out by hand in
 ``make model-test``, which ``make ci`` runs beside the tests.
 
