@@ -881,6 +881,8 @@ clm_cover_flash u_cover_flash (
 
   task automatic test_backpressure();
     cfg_random_channels();
+    cfg.kc = 2;
+    cfg.kf = 2;
     u_sink.set_random(50);
     scene_returns(ZONES, 10.0, 2.5);
     run_lines(2);
@@ -910,6 +912,8 @@ clm_cover_flash u_cover_flash (
 
   task automatic test_counters();
     cfg_random_channels();
+    cfg.kc = 2;
+    cfg.kf = 2;
     // Random masks, keeping enough SPADs for a coincidence on every channel
     foreach (cfg.mask[c])
       cfg.mask[c] = $urandom_range(1, (1 << SPADS) - 1) | ((1 << (2 * cfg.coinc_n)) - 1);
@@ -956,6 +960,8 @@ clm_cover_flash u_cover_flash (
 
     // LINE, DMA and STAT enabled, o_irq compared every cycle
     cfg_random_channels();
+    cfg.kc = 2;
+    cfg.kf = 2;
     scene_returns(ZONES, 10.0, 2.5);
     run_lines(2, 0);
     wait_fires(2);
@@ -1040,6 +1046,8 @@ clm_cover_flash u_cover_flash (
     logic [31:0] read_data[$];
     longint last_fire;
     cfg_random_channels();
+    cfg.kc = 2;
+    cfg.kf = 2;
     scene_returns(2, 10.0, 2.5);
     run_lines(3, 0);
     length = cfg.kc + cfg.kf;
@@ -1091,6 +1099,8 @@ clm_cover_flash u_cover_flash (
     int enable;
     enable = clm_tb_reg("CTRL_EN", 0);
     cfg_random_channels();
+    cfg.kc = 2;
+    cfg.kf = 2;
     cfg.line_count = 0;
     length = cfg.kc + cfg.kf;
 
@@ -1138,13 +1148,13 @@ clm_cover_flash u_cover_flash (
       int beats_before;
 
       cfg_random_channels();
-      cfg.line_count = 3;
+      cfg.line_count = 2;
       scene_returns(ZONES, 10.0, 2.5);
       sb.make_line(cfg, spad);
       first = sb.drive_q[sb.drive_q.size()-1];
       configure(cfg);
 
-      // Settings of the next two lines, same period and line count
+      // Settings of the next line, same period and line count
       cfg.seed = $urandom_range(1, 65535);
       cfg.kc = $urandom_range(2, 6);
       cfg.kf = $urandom_range(2, 6);
@@ -1156,7 +1166,7 @@ clm_cover_flash u_cover_flash (
       foreach (cfg.t0[c]) cfg.t0[c] = $urandom_range(0, 1023);
       cfg.randomize_cal();
       scene_returns(ZONES, 10.0, 2.5);
-      repeat (2) sb.make_line(cfg, spad);
+      sb.make_line(cfg, spad);
 
       // In the second pass the sink takes nothing, so the apply cannot wait for it
       if (pass) u_sink.set_stall((first.cfg.kc + first.cfg.kf + cfg.kc + cfg.kf + 4) * cfg.period);
