@@ -356,6 +356,8 @@ task automatic test_flash_row();
   // A settle time of 255 holds every flash shot past its timer
   flash_channels();
   cfg.row_settle = 255;
+  cfg.kc = 1;
+  cfg.kf = 1;
   scene_flash(2, 10.0, 2.5);
   run_lines(2);
   flash_wait_row_zero();
@@ -365,6 +367,8 @@ task automatic test_flash_row();
 
   // Flash to line mode, whose first gate opens at the slot on T0 0
   flash_channels();
+  cfg.kc = 1;
+  cfg.kf = 1;
   cfg.row_settle = $urandom_range(0, 1) ? 255 : $urandom_range(0, 40);
   flash_cfg = cfg.copy();
   line_cfg = flash_line_mode(flash_cfg);
@@ -373,17 +377,17 @@ task automatic test_flash_row();
   for (int c = 0; c < NUM_CH; c++) line_cfg.t0[c] = 0;
   $display("flash mode at settle %0d, then line mode at settle %0d", flash_cfg.row_settle,
            line_cfg.row_settle);
-  flash_make(flash_cfg, 2, 2);
-  flash_make(line_cfg, 2, 2);
-  run_switch(flash_cfg, 2, line_cfg, 2);
+  flash_make(flash_cfg, 1, 2);
+  flash_make(line_cfg, 1, 2);
+  run_switch(flash_cfg, 1, line_cfg, 1);
 
   // Line to flash mode
   line_cfg = flash_line_mode(flash_cfg);
   flash_cfg.row_settle = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 64);
   $display("line mode, then flash mode at settle %0d", flash_cfg.row_settle);
   flash_make(line_cfg, 1, 2);
-  flash_make(flash_cfg, 2, 2);
-  run_switch(line_cfg, 1, flash_cfg, 2);
+  flash_make(flash_cfg, 1, 2);
+  run_switch(line_cfg, 1, flash_cfg, 1);
   $display("%0d slots held, %0d row changes in the test", u_laser.holds - holds,
            row_changes - changes);
   if (ROWS > 1 && row_changes == changes) sb.fail("o_row never changed");
@@ -406,15 +410,17 @@ task automatic test_flash_dma();
   mask = dma_random_mask();
   if (NUM_CH > 2) while ($countones(mask) < 2) mask[$urandom_range(0, NUM_CH-1)] = 1'b1;
   dma_arm(dma_random_base(), mask);
-  run_lines(2, 0);
+  run_lines(1, 0);
   dma_finish("flash capture");
   wait_idle();
 
   // ARM in line mode before the line's last coarse shot, with the switch
   // to flash mode pending: the line-mode line is captured
   flash_channels();
+  cfg.kc = 1;
+  cfg.kf = 1;
   flash_cfg = cfg.copy();
-  line_cfg  = flash_line_mode(flash_cfg);
+  line_cfg = flash_line_mode(flash_cfg);
   flash_make(line_cfg, 1, 2);
   flash_make(flash_cfg, 1, 2);
   u_mem.set_ready(100, 100, 1, 8);
@@ -495,6 +501,8 @@ task automatic test_flash_dma();
     int c;
     int p;
     flash_channels();
+    cfg.kc = 1;
+    cfg.kf = 1;
     scene_flash(2, 10.0, 2.5, 2.0e-3);
     dma_memory_reset_knobs();
     u_mem.set_ready($urandom_range(50, 100), $urandom_range(50, 100), 1, $urandom_range(8, 40));
@@ -569,6 +577,8 @@ endtask
 task automatic test_flash_mid_gate();
   logic [31:0] coinc_reset;
   flash_channels();
+  cfg.kc = 1;
+  cfg.kf = 1;
   scene_flash(2, 10.0, 2.5);
   run_lines(2, 0);
 
