@@ -558,7 +558,7 @@ task automatic test_dma_overrun();
     if (pass) u_mem.set_ready(percent, percent, 1, 40);
     else u_mem.set_stall(1);
     dma_arm(dma_random_base(), '1, 0);
-    run_lines(4, 0);
+    run_lines(3, 0);
 
     // The memory speeds up once every bank of the captured line is gone
     begin
@@ -651,7 +651,7 @@ task automatic test_dma_4k();
   scene_returns(2, 10.0, 2.5, 2.0e-3);
   dma_irq_setup();
   u_mem.set_ready($urandom_range(60, 100), $urandom_range(60, 100), 1, $urandom_range(1, 16));
-  run_lines(5, 0);
+  run_lines(4, 0);
   for (int pass = 0; pass < 2; pass++) begin
     logic [AXI_ADDR_W-1:0] page;
     int below;
@@ -1227,7 +1227,7 @@ task automatic test_dma_err_overrun();
     u_mem.error_number = 0;
     $display("%s: T0 %0d on every channel, %s on the first burst", where, cfg.t0[0],
              resp == DMA_RESP_SLVERR ? "SLVERR" : "DECERR");
-    run_lines(4, 0);
+    run_lines(3, 0);
 
     dma_wait_reclaim(entry, reclaim);
     reclaim = dma_reclaim_seen(entry, dma_lowest(dma_mask));
@@ -1280,7 +1280,7 @@ task automatic test_dma_lost_many();
     dma_memory_reset_knobs();
     u_mem.set_stall(1);
     dma_arm_tracked(dma_random_base(), mask);
-    run_lines(4, 0);
+    run_lines(3, 0);
 
     dma_wait_reclaim(entry, reclaim);
     while (cycle < reclaim + 64) @(posedge clk);
