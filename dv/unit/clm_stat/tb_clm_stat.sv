@@ -70,9 +70,13 @@ module tb_clm_stat;
 
   int errors = 0;
 
+  // A fault that fails a check in every cycle would fill the disk
+  localparam int ERROR_LIMIT = 10;
+
   task automatic fail(string what);
     errors++;
     $error("cycle %0d: %s", cycle, what);
+    if (errors >= ERROR_LIMIT) $fatal(1, "TEST FAILED: stopped after %0d errors", errors);
   endtask
 
   // Model of the statistics rules
