@@ -49,6 +49,13 @@ module tb_clm_chist;
   int unsigned cycle;
   int unsigned errors;
 
+  // A fault that fails a check in every cycle would fill the disk
+  localparam int ERROR_LIMIT = 10;
+
+  always @(errors)
+    if (errors >= ERROR_LIMIT)
+      $fatal(1, "TEST FAILED: stopped after %0d errors", errors);
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin

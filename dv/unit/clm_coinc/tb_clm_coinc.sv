@@ -42,9 +42,13 @@ module tb_clm_coinc;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // A fault that fails a check in every cycle would fill the disk
+  localparam int ERROR_LIMIT = 10;
+
   function automatic void fail(input string msg);
     errors++;
     $error("%s", msg);
+    if (errors >= ERROR_LIMIT) $fatal(1, "TEST FAILED: stopped after %0d errors", errors);
   endfunction
 
   // Driver

@@ -102,9 +102,13 @@ module tb_clm_dma;
 
   int errors = 0;
 
+  // A fault that fails a check in every cycle would fill the disk
+  localparam int ERROR_LIMIT = 10;
+
   task automatic fail(string what);
     errors++;
     $error("cycle %0d: %s", now, what);
+    if (errors >= ERROR_LIMIT) $fatal(1, "TEST FAILED: stopped after %0d errors", errors);
   endtask
 
   // Word of a bank, from its channel, the line it holds and the bank address

@@ -49,9 +49,13 @@ module tb_clm_fe;
   int                 beat_index = 0;
   logic               in_gate = 1'b0;
 
+  // A fault that fails a check in every cycle would fill the disk
+  localparam int ERROR_LIMIT = 10;
+
   function automatic void fail(input string msg);
     errors++;
     $error("%s", msg);
+    if (errors >= ERROR_LIMIT) $fatal(1, "TEST FAILED: stopped after %0d errors", errors);
   endfunction
 
   // Random hits with a density of 1 / 2^density_shift per bin

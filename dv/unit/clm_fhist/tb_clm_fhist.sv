@@ -59,6 +59,13 @@ module tb_clm_fhist;
   int        reads;
   int        rows_checked;
 
+  // A fault that fails a check in every cycle would fill the disk
+  localparam int ERROR_LIMIT = 10;
+
+  always @(errors)
+    if (errors >= ERROR_LIMIT)
+      $fatal(1, "TEST FAILED: stopped after %0d errors", errors);
+
   task automatic count_accept(int parity, int g);
     int off;
     for (int z = 0; z < ZONES; z++) begin

@@ -61,9 +61,13 @@ module tb_clm_out;
 
   int errors = 0;
 
+  // A fault that fails a check in every cycle would fill the disk
+  localparam int ERROR_LIMIT = 10;
+
   task automatic fail(string what);
     errors++;
     $error("%s", what);
+    if (errors >= ERROR_LIMIT) $fatal(1, "TEST FAILED: stopped after %0d errors", errors);
   endtask
 
   // Expected beats in stream order, packed from the record table

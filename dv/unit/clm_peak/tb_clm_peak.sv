@@ -59,6 +59,13 @@ module tb_clm_peak;
   logic                    held_valid;
   int unsigned             errors;
 
+  // A fault that fails a check in every cycle would fill the disk
+  localparam int ERROR_LIMIT = 10;
+
+  always @(errors)
+    if (errors >= ERROR_LIMIT)
+      $fatal(1, "TEST FAILED: stopped after %0d errors", errors);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       held_valid <= 1'b0;

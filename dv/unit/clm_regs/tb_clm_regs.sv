@@ -206,9 +206,13 @@ module tb_clm_regs;
 
   int errors = 0;
 
+  // A fault that fails a check in every cycle would fill the disk
+  localparam int ERROR_LIMIT = 10;
+
   task automatic fail(string what);
     errors++;
     $error("%s", what);
+    if (errors >= ERROR_LIMIT) $fatal(1, "TEST FAILED: stopped after %0d errors", errors);
   endtask
 
   function automatic bit [31:0] strobed(bit [31:0] data, bit [3:0] strb);

@@ -162,6 +162,14 @@ module tb_clm_rng_lane;
   int received;
 
   int errors;
+
+  // A fault that fails a check in every cycle would fill the disk
+  localparam int ERROR_LIMIT = 10;
+
+  always @(errors)
+    if (errors >= ERROR_LIMIT)
+      $fatal(1, "TEST FAILED: stopped after %0d errors", errors);
+
   int counted;
   int hits;
   int review_seen;

@@ -45,6 +45,14 @@ module tb_mutant_seq;
   );
 
   int errors = 0;
+
+  // A fault that fails a check in every cycle would fill the disk
+  localparam int ERROR_LIMIT = 10;
+
+  always @(errors)
+    if (errors >= ERROR_LIMIT)
+      $fatal(1, "TEST FAILED: stopped after %0d errors", errors);
+
   int cycle = 0;
 
   always @(posedge clk) begin
