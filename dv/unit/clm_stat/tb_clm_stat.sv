@@ -15,6 +15,15 @@ module tb_clm_stat;
   localparam int NONE = -1000;
   localparam int RANDOM_LINES = 160;
 
+  // Counter limits. A period of 65535 lines with every pixel dark and every
+  // echo saturated is the most that a legal period holds, so NORET and SAT
+  // end it at these values, which the fields must hold without wrapping.
+  localparam int LIMIT_LINES = 65535;
+  localparam longint NORET_LIMIT = longint'(LIMIT_LINES) * ROWS;
+  localparam longint SAT_LIMIT = NORET_LIMIT * ZONES;
+  localparam int LIMIT_LINE_CYCLES = ROWS * ZONES + 12;
+  localparam int unsigned LIMITS_WATCHDOG = LIMIT_LINES * LIMIT_LINE_CYCLES + 1000000;
+
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -60,10 +69,11 @@ module tb_clm_stat;
   );
 
   int unsigned cycle = 0;
+  int unsigned watchdog = WATCHDOG_CYCLES;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle > watchdog) begin
       $fatal(1, "TEST FAILED: watchdog after %0d cycles", cycle);
     end
   end
@@ -80,17 +90,17 @@ module tb_clm_stat;
   endtask
 
   // Model of the statistics rules
-  longint                                   m_line_singles      [NUM_CH] [2];
-  longint                                   m_line_accepts      [NUM_CH] [2];
-  bit                                       m_line_seen         [NUM_CH] [2] [ROWS];
-  bit                                       m_line_echo         [NUM_CH] [2] [ROWS];
-  int                                       m_line_sat          [NUM_CH] [2];
+  longint                                   m_line_singles        [NUM_CH] [2];
+  longint                                   m_line_accepts        [NUM_CH] [2];
+  bit                                       m_line_seen           [NUM_CH] [2] [ROWS];
+  bit                                       m_line_echo           [NUM_CH] [2] [ROWS];
+  int                                       m_line_sat            [NUM_CH] [2];
   bit                                       m_parity;
   int                                       m_lines;
-  longint                                   m_singles           [NUM_CH];
-  longint                                   m_accepts           [NUM_CH];
-  longint                                   m_noret             [NUM_CH];
-  longint                                   m_sat               [NUM_CH];
+  longint                                   m_singles             [NUM_CH];
+  longint                                   m_accepts             [NUM_CH];
+  longint                                   m_noret               [NUM_CH];
+  longint                                   m_sat                 [NUM_CH];
   bit                                       model_on = 1'b0;
 
   // Expected outputs of the current cycle, and changes due in later cycles
@@ -100,10 +110,10 @@ module tb_clm_stat;
   logic       [      NUM_CH-1:0]            exp_alarm_sat;
   logic       [STAT_COUNT_W-1:0]            exp_periods;
   logic                                     exp_irq;
-  bit                                       due_snap            [  RING];
-  stat_snap_t [      NUM_CH-1:0]            due_data            [  RING];
-  logic       [      NUM_CH-1:0]            due_noret           [  RING];
-  logic       [      NUM_CH-1:0]            due_sat             [  RING];
+  bit                                       due_snap              [  RING];
+  stat_snap_t [      NUM_CH-1:0]            due_data              [  RING];
+  logic       [      NUM_CH-1:0]            due_noret             [  RING];
+  logic       [      NUM_CH-1:0]            due_sat               [  RING];
 
   // Scenario tallies, so that no check passes for want of its case
   int                                       n_lines = 0;
@@ -121,6 +131,7 @@ module tb_clm_stat;
   int                                       n_flash_lines = 0;
   int                                       n_wide_lines = 0;
   int                                       n_noret_rows = 0;
+  int                                       n_periods_wrapped = 0;
 
   function automatic stat_snap_t model_snap(int ch);
     stat_snap_t s;
@@ -306,6 +317,7 @@ module tb_clm_stat;
       if (due_snap[slot]) begin
         exp_snap    = due_data[slot];
         exp_periods = exp_periods + 1'b1;
+        if (exp_periods == '0) n_periods_wrapped++;
       end
       due_snap[slot]  = 1'b0;
       due_noret[slot] = '0;
@@ -420,6 +432,8 @@ module tb_clm_stat;
   int                            h_tail = 0;
   int                            h_noret_pct = 30;
   int                            h_sat_pct = 25;
+  // Channels whose pixels get lane results
+  logic       [      NUM_CH-1:0] result_channels = '1;
   logic       [      NUM_CH-1:0] h_force_noret = '0;
   logic       [      NUM_CH-1:0] h_force_echo = '0;
   // Outputs seen around the line written, from two cycles before to five after
@@ -459,7 +473,8 @@ module tb_clm_stat;
     ev_pct[!p] = next_pct;
     if (tb_rows > 1) n_flash_lines++;
     for (int row = 0; row < tb_rows; row++) begin
-      for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int ch = 0; ch < NUM_CH; ch++)
+      if (result_channels[ch]) begin
         bit none = h_force_noret[ch] || (!h_force_echo[ch] && $urandom_range(0, 99) < h_noret_pct);
         for (int z = 0; z < ZONES; z++) begin
           lane_res_t r = $bits(lane_res_t)'({$urandom(), $urandom()});
@@ -712,31 +727,8 @@ module tb_clm_stat;
     end
   endtask
 
-  initial begin
-    int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    rst_n        = 1'b0;
-    cnt          = '0;
-    zone_load    = '0;
-    ambient      = '0;
-    res_valid    = '0;
-    res          = '0;
-    line_written = 1'b0;
-    period       = '0;
-    restart      = 1'b0;
-    thr          = '0;
-    clr_noret    = '0;
-    clr_sat      = '0;
-    ev_pct[0]    = 0;
-    ev_pct[1]    = 0;
-    clear_hooks();
-
-    repeat (4) tick();
-    rst_now = 1'b1;
-    tick();
-    check_reset_values("first cycle after reset");
-
+  // Every directed case, random lines, and the worst rates
+  task automatic run_unit();
     // Statistics off, then periods of one and of several lines
     set_thresholds(2, 3);
     for (int l = 0; l < 3; l++) run_line(20, 30);
@@ -785,6 +777,152 @@ module tb_clm_stat;
     if (ROWS > 1 && (n_flash_lines < 20 || n_noret_rows < 5))
       fail("too few flash lines or lines with several dark pixels");
     if (ROWS > 2 && n_wide_lines < 1) fail("line singles never passed 26 bits");
+  endtask
+
+  // A line with one lane result and little else, three cycles long
+  task automatic quick_line();
+    lane_res_t r = $bits(lane_res_t)'({$urandom(), $urandom()});
+    int ch = $urandom_range(0, NUM_CH - 1);
+    r.flash  = 1'b0;
+    r.row    = '0;
+    r.chan   = CH_W'(ch);
+    r.echo   = '0;
+    r.parity = tb_parity;
+    res_queue[ch%LANES].push_back(r);
+    ev_pct[tb_parity]  = 50;
+    ev_pct[!tb_parity] = 0;
+    while (res_queue[ch%LANES].size() != 0) tick();
+    ev_pct[0] = 0;
+    ev_pct[1] = 0;
+    tick();
+    lw_now = 1'b1;
+    tick();
+    tb_parity = !tb_parity;
+  endtask
+
+  // One threshold near or at the top of its field, or off
+  function automatic logic [STAT_THR_W-1:0] limit_threshold();
+    case ($urandom_range(
+        0, 5
+    ))
+      0: return '0;
+      1: return '1;
+      2: return '1 - 1'b1;
+      3: return STAT_THR_W'($urandom_range(1, 1000));
+      default: return STAT_THR_W'($urandom_range(1, 65535));
+    endcase
+  endfunction
+
+  // Counter limits: a period of LIMIT_LINES lines, each with every pixel
+  // dark and every echo saturated, alarms at thresholds up to the top of
+  // their field and cleared now and then, so that a count past 16 bits
+  // cannot raise one again unseen. Then PERIODS through its wrap.
+  // Only two channels, one on each lane, get results, because a line of
+  // every channel would take PIXELS * ZONES / 2 cycles. The others must
+  // stay at zero.
+  task automatic run_limits();
+    int armed;
+    int lines;
+    int even;
+    int odd;
+    watchdog = LIMITS_WATCHDOG;
+    even = 2 * $urandom_range(0, (NUM_CH - 1) / 2);
+    odd = NUM_CH > 1 ? 2 * $urandom_range(0, NUM_CH / 2 - 1) + 1 : 0;
+    result_channels = '0;
+    result_channels[even] = 1'b1;
+    result_channels[odd] = 1'b1;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      thr[ch].noret = limit_threshold();
+      thr[ch].sat   = limit_threshold();
+    end
+    thr[even].noret = '1;
+    thr[odd].sat = '1;
+    armed = 0;
+    for (int ch = 0; ch < NUM_CH; ch++)
+      if (result_channels[ch]) armed += int'(thr[ch].noret != 0) + int'(thr[ch].sat != 0);
+    $display("channels %0d and %0d at the limit, NORET thresholds %0d and %0d, SAT %0d and %0d",
+             even, odd, thr[even].noret, thr[odd].noret, thr[even].sat, thr[odd].sat);
+
+    write_period_now(LIMIT_LINES);
+    tb_rows   = ROWS;
+    res_pct   = 100;
+    h_sat_pct = 100;
+    for (int l = 0; l < LIMIT_LINES; l++) begin
+      h_force_noret = '1;
+      h_pre = 1;
+      h_tail = (l == LIMIT_LINES - 1) ? 6 : 1;
+      if (l % 4096 == 4095) begin
+        h_clr_rel   = 0;
+        h_clr_noret = '1;
+        h_clr_sat   = '1;
+      end
+      run_line(1, 0);
+      if (l % 16384 == 16383) $display("cycle %0d: %0d lines of the period", cycle, l + 1);
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      longint noret = result_channels[ch] ? NORET_LIMIT : 0;
+      longint sat = result_channels[ch] ? SAT_LIMIT : 0;
+      if (longint'(seen_snap[ch].noret) != noret || longint'(seen_snap[ch].sat) != sat)
+        fail($sformatf(
+             "channel %0d after the period: NORET %0d SAT %0d, expected %0d and %0d",
+             ch,
+             seen_snap[ch].noret,
+             seen_snap[ch].sat,
+             noret,
+             sat
+             ));
+    end
+    $display("period of %0d lines: NORET %0d in %0d bits, SAT %0d in %0d bits", LIMIT_LINES,
+             seen_snap[even].noret, STAT_NORET_W, seen_snap[even].sat, STAT_SAT_W);
+    $display("alarms armed %0d, raised %0d", armed, n_alarm_sets);
+    if (n_alarm_sets != armed) fail("an armed alarm was not raised exactly once");
+    if (n_period_ends != 1) fail("the long period did not end once");
+
+    // The counts start again from zero after the period at the limit
+    result_channels = '1;
+    tb_rows = 1;
+    h_sat_pct = 25;
+    write_period_now(1);
+    for (int l = 0; l < 3; l++) run_line(20, 30);
+
+    // PERIODS through its wrap, a period of one line at a time
+    lines = (1 << STAT_COUNT_W) - int'(exp_periods) + 3;
+    for (int l = 0; l < lines; l++) quick_line();
+    repeat (10) tick();
+    $display("PERIODS wrapped %0d times, reads %0d", n_periods_wrapped, seen_periods);
+    if (n_periods_wrapped != 1) fail("PERIODS did not wrap once");
+  endtask
+
+  initial begin
+    int seed;
+    string test_name;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "stat_unit";
+    void'($urandom(seed));
+    rst_n        = 1'b0;
+    cnt          = '0;
+    zone_load    = '0;
+    ambient      = '0;
+    res_valid    = '0;
+    res          = '0;
+    line_written = 1'b0;
+    period       = '0;
+    restart      = 1'b0;
+    thr          = '0;
+    clr_noret    = '0;
+    clr_sat      = '0;
+    ev_pct[0]    = 0;
+    ev_pct[1]    = 0;
+    clear_hooks();
+
+    repeat (4) tick();
+    rst_now = 1'b1;
+    tick();
+    check_reset_values("first cycle after reset");
+
+    if (test_name == "stat_limits") run_limits();
+    else if (test_name == "stat_unit") run_unit();
+    else fail({"unknown test ", test_name});
 
     if (errors == 0) begin
       $display("TEST PASSED");
