@@ -616,7 +616,9 @@ function automatic real flash_line_hits(clm_tb_cfg c);
   flash_line_hits = flash_line_hits * (c.kc + c.kf);
 endfunction
 
-function automatic void flash_random_scene(clm_tb_cfg c);
+// Only the first line of a run may cut the shot counts, because the lines
+// modelled before share the run's settings
+function automatic void flash_random_scene(clm_tb_cfg c, bit first_line);
   real hits;
   scene_clear();
   for (int p = 0; p < PIXELS; p++) begin
@@ -627,7 +629,7 @@ function automatic void flash_random_scene(clm_tb_cfg c);
     end
   end
   hits = flash_line_hits(c);
-  while (hits > FLASH_LINE_HITS && c.kc + c.kf > 2) begin
+  while (first_line && hits > FLASH_LINE_HITS && c.kc + c.kf > 2) begin
     if (c.kc > c.kf) c.kc--;
     else c.kf--;
     hits = flash_line_hits(c);
@@ -693,13 +695,13 @@ task automatic test_flash_random();
 
     cfg = first;
     for (int i = 0; i < first_lines; i++) begin
-      flash_random_scene(first);
+      flash_random_scene(first, i == 0);
       sb.make_line(first, spad);
     end
     if (second_lines > 0) begin
       cfg = second;
       for (int i = 0; i < second_lines; i++) begin
-        flash_random_scene(second);
+        flash_random_scene(second, i == 0);
         sb.make_line(second, spad);
       end
     end
