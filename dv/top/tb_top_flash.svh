@@ -72,6 +72,17 @@ task automatic run_switch(clm_tb_cfg first, int first_lines, clm_tb_cfg second, 
   flash_wait_row_zero();
 endtask
 
+// With one row MODE reads 0 and ignores writes, so a switch to flash mode
+// leaves the staged settings of line mode as they were
+int mode_writes_ignored = 0;
+
+task automatic flash_mode_ignored(clm_tb_cfg c);
+  if (ROWS > 1) return;
+  apb.write(int'(REG_FLASH), 32'h1 | (32'(c.row_settle) << 8));
+  apb.check(int'(REG_FLASH), 32'(c.row_settle) << 8);
+  mode_writes_ignored++;
+endtask
+
 // o_row is back at 0 once the last gate of the run has closed
 task automatic flash_wait_row_zero();
   while (cycle <= row_hold_until + ROW_SLACK && cycle < watchdog - 10) @(posedge clk);
@@ -276,7 +287,10 @@ task automatic test_flash_backpressure();
   clm_tb_cfg flash_cfg;
   int started;
   int skipped;
-  int length;
+  string to_flash;
+  string to_line;
+  to_flash = ROWS > 1 ? "line mode, switch to flash pending" : "line mode, MODE write ignored";
+  to_line  = ROWS > 1 ? "flash mode, switch to line mode pending" : "line mode, second update";
   flash_channels();
   u_sink.set_random(50);
   scene_flash(ZONES, 10.0, 2.5);
@@ -294,21 +308,24 @@ task automatic test_flash_backpressure();
   flash_make(flash_cfg, 2, ZONES);
   flash_make(line_cfg, 2, ZONES);
 
-  // Line mode, stalled, with the switch to flash pending
+  // Line mode, stalled, with the switch to flash pending. With one row the
+  // MODE write is ignored, so the apply needs no empty FIFO and lands once
+  // the running line's records are queued, with the sink still stalled.
   u_sink.set_stall(1 << 30);
   started = sb.started;
   skipped = u_laser.skipped;
   configure(line_cfg);
   stage(flash_cfg);
+  flash_mode_ignored(flash_cfg);
   apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
   wait_fire_total(u_laser.fires + line_cfg.shots() + 1);
   u_laser.first_fire_after = -1;
-  u_laser.request(flash_cfg.seed, flash_cfg.dither_en, flash_cfg.kc, flash_cfg.kf, 1,
+  u_laser.request(flash_cfg.seed, flash_cfg.dither_en, flash_cfg.kc, flash_cfg.kf, flash_cfg.flash,
                   flash_cfg.row_settle);
   apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0) | clm_tb_reg("CTRL_UPDATE", 0));
-  flash_change_pending = 1;
-  flash_check_held(started, line_cfg, "line mode, switch to flash pending");
-  check_status("switch to flash pending", 1, 1);
+  flash_change_pending = ROWS > 1;
+  flash_check_held(started, line_cfg, to_flash);
+  check_status(to_flash, 1, ROWS > 1);
 
   // Released, then stalled again once the first flash line has fired
   started = sb.started;
@@ -320,9 +337,9 @@ task automatic test_flash_backpressure();
   u_laser.request(line_cfg.seed, line_cfg.dither_en, line_cfg.kc, line_cfg.kf, 0,
                   line_cfg.row_settle);
   apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0) | clm_tb_reg("CTRL_UPDATE", 0));
-  flash_change_pending = 1;
-  flash_check_held(started, flash_cfg, "flash mode, switch to line mode pending");
-  check_status("switch to line mode pending", 1, 1);
+  flash_change_pending = ROWS > 1;
+  flash_check_held(started, flash_cfg, to_line);
+  check_status(to_line, 1, ROWS > 1);
   started = sb.started;
   u_sink.set_random(50);
   wait_idle();
@@ -342,6 +359,8 @@ task automatic test_flash_backpressure();
   $display("slots passed without a shot: %0d", u_laser.skipped - skipped);
   if (u_laser.skipped == skipped) sb.fail("the stalled sink never held a line");
   check_status("after the run", 0, 0);
+  if (ROWS == 1 && mode_writes_ignored != 1)
+    sb.fail($sformatf("%0d MODE writes checked, expected 1", mode_writes_ignored));
 endtask
 
 // o_row in flash mode with long and short settle times, and at both switches
@@ -659,14 +678,19 @@ function automatic void flash_draw(clm_tb_cfg c, int period);
 endfunction
 
 // Runs that mix modes, settings and sink timing, some with a mode change
-// in mid-run
+// in mid-run. With one row every run is in line mode, and each switch
+// writes MODE 1, which must read 0 and change nothing. The last run
+// starts in flash mode if no earlier one did, and switches if no earlier
+// one did.
 task automatic test_flash_random();
   int runs;
   int period;
-  int modes  [2];
+  int modes[2];
+  int switches;
   runs = $urandom_range(3, 4);
   period = $urandom_range(PERIOD_MIN, 1100);
   modes = '{0, 0};
+  switches = 0;
   irq_check = 1;
   apb.write(clm_tb_reg("IRQ_ENABLE", 0), $urandom & 'h1);
   for (int run = 0; run < runs; run++) begin
@@ -676,22 +700,23 @@ task automatic test_flash_random();
     int second_lines;
     first = new();
     flash_draw(first, period);
+    if (run == runs - 1 && modes[1] == 0 && !first.flash) begin
+      first.flash = 1;
+      first.kc = $urandom_range(1, 2);
+      first.kf = $urandom_range(1, 3);
+    end
     first.clamp_all();
-    first_lines = $urandom_range(1, 2);
+    first_lines  = $urandom_range(1, 2);
     second_lines = $urandom_range(0, 1);
+    if (run == runs - 1 && switches == 0) second_lines = 1;
     second = first;
     if (second_lines > 0) begin
       second = new();
       flash_draw(second, period);
       if ($urandom_range(0, 2) != 0) second.flash = !first.flash;
       second.clamp_all();
+      switches++;
     end
-    $display(
-        "run %0d: %0d lines in %s mode (KC %0d KF %0d settle %0d), then %0d in %s mode (KC %0d KF %0d settle %0d)",
-        run, first_lines, first.flash ? "flash" : "line", first.kc, first.kf, first.row_settle,
-        second_lines, second.flash ? "flash" : "line", second.kc, second.kf, second.row_settle);
-    modes[first.flash]++;
-    if (second_lines > 0) modes[second.flash]++;
 
     cfg = first;
     for (int i = 0; i < first_lines; i++) begin
@@ -706,6 +731,12 @@ task automatic test_flash_random();
       end
     end
     cfg = first;
+    $display(
+        "run %0d: %0d lines in %s mode (KC %0d KF %0d settle %0d), then %0d in %s mode (KC %0d KF %0d settle %0d)",
+        run, first_lines, first.flash ? "flash" : "line", first.kc, first.kf, first.row_settle,
+        second_lines, second.flash ? "flash" : "line", second.kc, second.kf, second.row_settle);
+    modes[first.flash]++;
+    if (second_lines > 0) modes[second.flash]++;
 
     case ($urandom_range(
         0, 5
@@ -726,7 +757,13 @@ task automatic test_flash_random();
     endcase
     watchdog = cycle + 8 * longint'(first_lines * first.shots() + second_lines * second.shots()) *
         period + 200000;
-    run_switch(first, first_lines, second, second_lines);
+    switch_start(first, first_lines, second, second_lines);
+    if (second_lines > 0) begin
+      flash_mode_ignored(second);
+      switch_update(first, second);
+    end
+    wait_idle();
+    flash_wait_row_zero();
     cfg = second_lines > 0 ? second : first;
     u_sink.set_always();
   end
@@ -734,5 +771,9 @@ task automatic test_flash_random();
   check_status("after the random flash runs", 0, 0);
   check_counters("after the random flash runs");
   check_staged(cfg);
-  $display("runs in line mode %0d, in flash mode %0d", modes[0], modes[1]);
+  $display("runs in line mode %0d, in flash mode %0d, MODE writes ignored %0d", modes[0], modes[1],
+           mode_writes_ignored);
+  if (ROWS > 1 && modes[1] == 0) sb.fail("no run in flash mode");
+  if (ROWS == 1 && (modes[1] != 0 || mode_writes_ignored != switches))
+    sb.fail($sformatf("%0d MODE writes checked in %0d switches", mode_writes_ignored, switches));
 endtask
