@@ -9,8 +9,11 @@
 # one core a run. Each run is held to one simulation and one build thread.
 SIM_CMD := poppy sim
 SIM_OPTS := --timescale 1ns/1ps --threads 1 --build-threads 1
+# A fault that fails a bound assertion on every cycle is stopped at its
+# tenth error, so that its log stays small
+SIM_RUN_OPTS := --stop-after-errors 10
 export CLM_SIM_sim_COMPILE := $(SIM_CMD) --lint-only $(SIM_OPTS) {files} --top {top} {dpi}
-export CLM_SIM_sim_RUN := $(SIM_CMD) $(SIM_OPTS) {files} --top {top} {dpi} \
+export CLM_SIM_sim_RUN := $(SIM_CMD) $(SIM_OPTS) $(SIM_RUN_OPTS) {files} --top {top} {dpi} \
   --seed {seed} --two-state=random:{seed} --two-state-module {top} \
   --cache {obj}/cache {plusargs}
 
