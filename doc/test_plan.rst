@@ -809,11 +809,17 @@ exactly the counts of the gate cycles after one cycle, the same cycle for
 every channel, and that this cycle lies inside every channel's gate. With
 these four tests ``make coverage`` hits all 76 bins of the points below.
 
-The flash-mode points are taken from the testbench's view of the block
-rather than bound into a unit: the shot that fires and its row (from the
-scoreboard), a mode change that the test has requested and not yet seen
-applied, a slot held by the laser monitor, and the stream's ``TVALID``. They
-sit in ``clm_cover_flash``, which the top-level testbench instantiates.
+The flash-mode points are counted in two places. The sequencer's own points
+are bound into ``clm_seq``, like those of the other units: the last coarse and
+fine shot of each row as the shot leaves the sequencer, a line held for
+credits in each mode, a mode change waiting for the records of the old mode,
+and a slot held while ``o_row`` settles on the shot's row. The testbench's
+view is kept in ``clm_cover_flash``, which the top-level testbench
+instantiates: the shot that fires and its row (from the scoreboard), a mode
+change that the test has requested and not yet seen applied, a slot held by
+the laser monitor, the stream's ``TVALID``, and the FM-3 pattern, which needs
+the dither and ``T0`` of the shots. A line-mode slot is held for the row
+select only at the first line after a flash run.
 
 ======================================== ======================================================== ===============
 Point                                    What it shows                                            Sampled in
@@ -843,9 +849,20 @@ cg_lane.cp_offset                        Centroid numerator negative, zero and p
 clm_cover_lane.c_saturated_echo          A valid echo flagged saturated                           clm_rng_stage_b
 clm_cover_lane.c_invalid_echo_valid_zone An invalid echo of a valid zone, with no peak or no      clm_rng_stage_b
                                          signal
-clm_cover_seq.c_credit_hold              A line start held because the output buffer lacks room,  clm_seq
-                                         so the laser is held
+clm_cover_seq.c_credit_hold              A line start held in line mode because the output buffer clm_seq
+                                         lacks room, so the laser is held
+clm_cover_seq.c_credit_hold_flash        A flash line start held because the output buffer lacks  clm_seq
+                                         room for ``PIXELS`` records
 clm_cover_seq.c_apply_running            An apply at a line boundary while EN is set              clm_seq
+clm_cover_seq.c_mode_change_queued       An update that changes the mode, pending with no line    clm_seq
+                                         running and records of the old mode not yet accepted
+clm_cover_seq.c_settle_hold_flash        A flash slot held until ``o_row`` has shown the shot's   clm_seq
+                                         row for ``ROW_SETTLE`` cycles
+clm_cover_seq.c_settle_hold_line         A line-mode slot held the same way, after a flash run    clm_seq
+cg_seq.cp_last_coarse                    Each row's last coarse shot of a flash line, as it       clm_seq
+                                         leaves the sequencer
+cg_seq.cp_last_fine                      Each row's last fine shot of a flash line, as it leaves  clm_seq
+                                         the sequencer
 clm_cover_out.c_stall                    The stream held with TVALID high and TREADY low          clm_out
 clm_cover_out.c_stall_last               The last beat of a line held                             clm_out
 clm_cover_out.c_stall_long               Four stalled cycles followed by a transfer               clm_out

@@ -60,8 +60,12 @@ bind clm_seq clm_cover_seq u_cover (
     .i_rst_n(i_rst_n),
     .i_enable(i_enable),
     .i_apply(o_apply),
+    .i_flash(flash),
     .i_credit_hold(slot_next && !in_line_r && i_enable && count_left && !i_upd_pending && !apply_r
-        && (credit_r < CREDIT_W'(NUM_CH)))
+        && (credit_r < line_credits)),
+    .i_mode_wait(i_upd_pending && i_mode_change && !in_line_r && !credits_back),
+    .i_settle_hold(timer_done && shot_wanted && (row_nxt == row_idx_r) && !row_ok),
+    .i_shot(o_shot)
 );
 
 bind clm_out clm_cover_out u_cover (
