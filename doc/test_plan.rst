@@ -385,6 +385,10 @@ top_flash_mid_gate      Staged writes of COINC, FLASH and a pixel of another row
 top_flash_random        Three or four runs, each in one mode or switching mode in mid-run, with
                         random settings, ``ROW_SETTLE`` (0, 1 to 40 or 255), scenes with hot
                         SPADs, and sink timing, every draw printed
+top_flash_run_control   An endless flash run stopped by clearing ``EN`` in its second line, ``EN``
+                        cleared and set again inside a flash line, an apply of new flash settings
+                        between two flash lines, and a counted flash run that clears ``EN``
+                        itself, every record against the model
 ======================= =========================================================================
 
 A line count of the old width wraps once a channel sees 683 shots with

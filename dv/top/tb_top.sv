@@ -462,6 +462,7 @@ module tb_top;
   `include "tb_top_stat.svh"
   `include "tb_top_cover.svh"
   `include "tb_top_flash.svh"
+  `include "tb_top_corner.svh"
 
 clm_cover_flash u_cover_flash (
       .i_clk           (clk),
@@ -1562,6 +1563,7 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST("top_flash_stat", test_flash_stat)
   `CLM_TB_TEST("top_flash_mid_gate", test_flash_mid_gate)
   `CLM_TB_TEST("top_flash_random", test_flash_random)
+  `CLM_TB_TEST("top_flash_run_control", test_flash_run_control)
 
   initial begin
     int seed;
