@@ -37,15 +37,16 @@ LINT_WAIVERS := rtl/clm_lint.vlt
 # A DPI source is compiled as C first, because Verilator would take it as C++.
 # The generated C++ is built in four units for each core that the runner
 # gives the build ({build_jobs}), because with one unit a core the unit that
-# holds the largest files finished long after the others. Most unit
+# holds the largest files finished long after the others. The unit
 # testbenches are compiled at -O0, which took a third of the compiler time
-# of -Os, and their runs last seconds. The top-level and statistics
-# testbenches are compiled at -O1, because their runs at -O0 took two to
-# four times as long and outweigh the longer build.
+# of -Os, and their runs last seconds. The statistics unit testbench took
+# over 13 minutes of one core to compile at -O1, against about two minutes
+# at -O0. The top-level testbench is compiled at -O1, because its runs at
+# -O0 took 1.7 to 2.8 times as long and each build serves many runs.
 # Without module inlining and with loops of more than 32 passes kept as
 # loops, the generated code of the top-level testbench is 40 MB instead of
-# 57 MB, with the same run time. The testbench's loops over every pixel were
-# unrolled at each inlined call site. Unrolling fewer passes (16 or less)
+# 57 MB. The testbench's loops over every pixel were unrolled at each
+# inlined call site. Unrolling fewer passes (16 or less)
 # slowed the runs, because the coincidence unit's loops were kept too.
 # ccache, where it is installed, keeps Verilator's own library from being
 # compiled again for every build.
@@ -53,7 +54,7 @@ VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 VLT_OPT ?= -O0
 VLT_SIZE ?= -fno-inline --unroll-count 32
 VLT_TOP_OPT ?= -O1
-VLT_FAST_TOPS ?= tb_top tb_clm_stat
+VLT_FAST_TOPS ?= tb_top
 VLT_CACHE := $(shell command -v ccache 2>/dev/null)
 export CCACHE_DIR ?= $(abspath $(OUT))/ccache
 VLT_DPI := { test -z '{dpi}' || cc -c -O2 -fPIC -I$(VLT_ROOT)/include/vltstd \
