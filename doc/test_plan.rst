@@ -39,51 +39,86 @@ Run time
 
 CI has to fit two cores as well as eight, so we measured where its time
 goes before changing how it runs. The figures below are CPU seconds of
-single runs in the default build, taken on a machine loaded with other
-jobs, so only the CPU times are comparable.
+single runs in the default build. Those marked idle were taken with nothing
+else running, the others on a machine loaded with other jobs, whose CPU
+times can be up to half as long again.
 
-================================================ ===========================
-Work                                             CPU time
-================================================ ===========================
-Simulator run of ``top_line``, one thread        about 17 s
-Verilator build of the top-level testbench       573 s at ``-O1``, 352 s at ``-O0``
-Verilator run of ``top_line``                    12.9 s at ``-O1``, 36 s at ``-O0``
-Verilator build of a unit testbench at ``-O0``   5 s to 109 s (``clm_stat``)
-Reference model, one line                        1.04 s started per line, 0.55 s served
-================================================ ===========================
+========================================================= ==========================================
+Work                                                      CPU time
+========================================================= ==========================================
+Verilator run of ``top_line``, 151-cycle bound sequence   11.3 s (idle)
+Verilator run of ``top_line``, bound counted              7.9 s (idle)
+Verilator build of the top-level testbench, 57 MB of C++  905 s at ``-O1`` (idle)
+The same with ``-fno-inline --unroll-count 32``, 40 MB    616 s to 670 s at ``-O1``
+The same with loops of more than 20 statements kept       421 s, but ``top_line`` ran 15.2 s
+Simulator run of ``top_line``                             10.7 s (idle), 2.4 s of it starting up
+Reference model, one line                                 0.51 s started per line, 0.15 s served
+Top-level tests, one run each                             5 s to 200 s, most 10 s to 30 s
+========================================================= ==========================================
 
-The simulator ran about four threads a run by default, so eight runs on
-eight cores were oversubscribed, and it now runs one. The top-level
-testbench is compiled at ``-O1``, because its runs at ``-O0`` took 1.7 to
-2.8 times as long, and the unit testbenches at ``-O0``. The register unit
-testbench hands its checked accesses to one process, which cut its
-generated C++ from 485k to 123k lines. A whole CI run of the current tree
-has not been timed on an idle machine.
+Most of Verilator's run time went into the zone-decision bound assertion.
+Its ``##[1:151]`` sequence was unrolled into 151 states in every channel,
+each asking the assertion control on every cycle, which took about 65 % of
+a ``top_line`` run. The bound is now counted in a register instead.
+Verilator also inlined the testbench's tasks at every call site and
+unrolled its loops over every pixel in each copy, so the top-level
+testbench's own code was 12 MB of the 57 MB. Without module inlining and
+with loops of more than 32 passes kept as loops the total is 40 MB, and the
+busiest tasks (``configure``, ``stage``, ``run_lines``, the statistics and
+readout checks) now run in one process each that the callers hand their
+arguments to, which leaves the testbench's own code at 5.8 MB. Keeping
+more loops cut the build further but slowed the coincidence unit's loops.
+The remaining cost of a run is mostly the design itself (in ``top_line``
+about 62 %, a third of it in the coincidence units), the reference model
+(16 %) and the assertions and cover points (11 %).
+
+The event files of the reference model are written by a C function of the
+testbench, because formatting each hit in the simulator took about half of
+the dense test's time. One model process serves a whole test (see above),
+which cut the statistics tests' CPU time by about two thirds. Thirteen
+top-level tests were shortened where they ran more lines, or longer lines,
+than what they check needs (``top_backpressure``, ``top_line_count``,
+``top_disable_mid_line``, ``top_update_busy``, ``top_counters``,
+``top_irq_status``, ``top_flash_row``, ``top_flash_dma``,
+``top_flash_mid_gate`` and the four readout overrun and 4 KB tests). Each
+still reaches what its row below says.
+
+In CI the top-level tests of each build other than the default one run in
+Verilator, whose one build of the testbench serves about sixty runs, and
+one of them in the simulator. The unit tests run the other way round,
+because a unit testbench's Verilator build takes longer than its runs. The
+default build runs every test in both simulators, and its Verilator runs of
+the top-level tests are the coverage runs. The simulator runs one thread a
+run, the top-level and statistics testbenches are compiled at ``-O1`` and
+the other unit testbenches at ``-O0``.
 
 Unit tests
 ----------
 
-==================== ==================== =====================================================
-Test                 Unit                 What it shows
-==================== ==================== =====================================================
-fe_align             clm_fe               Gate alignment for T0 of 0, 7, 8 and 1023 at every sub-phase, SPAD mask, blanking
-coinc_straddle       clm_coinc            Windows that straddle a cycle boundary
-coinc_dr1            clm_coinc            One hit with a window wider than the holdoff is accepted once
-coinc_wide           clm_coinc            Returns wider than the holdoff, no ghost accept
-coinc_extremes       clm_coinc            N of 1 and of SPADS, every window and holdoff at its limits
-coinc_sunlight       clm_coinc            Every SPAD in every bin: an accept in every cycle at holdoff 8
-coinc_random         clm_coinc            Random hits at several densities, counters and their clear
-clm_chist_accum      clm_chist            Read-modify-write over several shots, lazy clear, both banks, tap, readout port
-clm_chist_full       clm_chist            255 coarse shots with an accept in every cycle
-clm_peak_directed    clm_peak             Both greedy-selection review cases, edge bins, close returns, empty and single-count histograms
-clm_peak_random      clm_peak             Random histograms against the model in one to three zones, decision time
-fhist_counting       clm_fhist            Overlapping and clipped zones, guard sums, clear, read and release
-rng_lane_ranging     clm_rng              2,000 synthetic pixels, saturation, clipped zones, empty and invalid zones, zone rate
-seq_schedule         clm_seq              Slot timing after reset, dither sequence, line count, credit hold, apply timing
-out_stream           clm_out              Lane results in scrambled order, beat order, TLAST, stability, credits
-regs_apb             clm_regs             Every register, reset values, strobes, clamping at apply, PSLVERR, W1C, first access after reset
-mutant_seq_final     clm_seq              End of a counted run, added for a surviving mutant
-==================== ==================== =====================================================
+========================= ==================== =====================================================
+Test                      Unit                 What it shows
+========================= ==================== =====================================================
+fe_align                  clm_fe               Gate alignment for T0 of 0, 7, 8 and 1023 at every sub-phase, SPAD mask, blanking
+coinc_straddle            clm_coinc            Windows that straddle a cycle boundary
+coinc_dr1                 clm_coinc            One hit with a window wider than the holdoff is accepted once
+coinc_wide                clm_coinc            Returns wider than the holdoff, no ghost accept
+coinc_extremes            clm_coinc            N of 1 and of SPADS, every window and holdoff at its limits
+coinc_sunlight            clm_coinc            Every SPAD in every bin: an accept in every cycle at holdoff 8
+coinc_random              clm_coinc            Random hits at several densities, counters and their clear
+clm_chist_accum           clm_chist            Read-modify-write over several shots, lazy clear, both banks, tap, readout port
+clm_chist_full            clm_chist            255 coarse shots with an accept in every cycle
+clm_peak_directed         clm_peak             Both greedy-selection review cases, edge bins, close returns, empty and single-count histograms
+clm_peak_random           clm_peak             Random histograms against the model in one to three zones, decision time
+fhist_counting            clm_fhist            Overlapping and clipped zones, guard sums, clear, read and release
+fhist_release_collide     clm_fhist            A buffer released in the cycle in which the next flash row completes, which must then take the queue head
+rng_lane_ranging          clm_rng              2,000 synthetic pixels, saturation, clipped zones, empty and invalid zones, zone rate
+seq_schedule              clm_seq              Slot timing after reset, dither sequence, line count, credit hold, apply timing
+out_stream                clm_out              Lane results in scrambled order, beat order, TLAST, stability, credits
+regs_apb                  clm_regs             Every register, reset values, strobes, clamping at apply, PSLVERR, W1C, first access after reset
+mutant_seq_final          clm_seq              End of a counted run, added for a surviving mutant
+stat_unit                 clm_stat             Periods, snapshots, alarms and their clear against the statistics model
+stat_limits               clm_stat             A period of 65535 lines with every pixel dark and every echo saturated, alarm thresholds up to 65535, PERIODS through its wrap
+========================= ==================== =====================================================
 
 Top-level tests
 ---------------

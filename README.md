@@ -15,8 +15,9 @@ written in SystemVerilog for 384 MHz on ASAP7.
 Release 1.0 was the line-mode block, with its layout at four channels
 passing every criterion and proved equal to its RTL. Flash mode has been
 added since and is tested at the top level in every build, but it is not
-released: its planted faults of the mutant run, synthesis and
-layout are still to come (Known issues). Each figure under Measured results
+released: its proofs of the row storage are in, but the mutant run has no
+planted fault on its lines yet, the default build misses setup after
+synthesis, and its layout did not finish (Known issues). Each figure under Measured results
 names the make target that measured it and says which RTL it was taken on.
 
 ```
@@ -174,8 +175,7 @@ A test passes only if the simulator exits with 0 and its log holds
 per test, build and simulator, and closes with the line `N passed, N failed`.
 Known failures are listed in `dv/known_failures.txt`. They still run and are
 reported as XFAIL, and a listed test that passes fails the run, so the list
-stays current. It holds two tests in rows1 today, `top_flash_backpressure`
-and `top_flash_random` (Known issues).
+stays current. It is empty today.
 
 ## Layout
 
@@ -366,22 +366,31 @@ figure is measured yet (Known issues).
 - The laser monitor cannot tell at a line start whether a slot held for the
   row select will fire. If no shot comes, it counts the slot as passed with
   the timer running on from its original cycle.
-- The cover point of a line held for credits (`clm_cover_seq`) compares
-  the credits with `NUM_CH`, so it counts line mode only. The testbench
-  reads the new registers through the package's offsets, so the C header's
-  new offsets are not checked by a test. The statistics unit testbench goes
-  on printing after its first failed check, which made two planted-fault
-  logs grow past 5 GB, so the planted-fault runner now stops a run whose
-  log passes 16 MB with a failed check in it.
-- `top_flash_backpressure` fails in rows1 in the simulator on its own
-  expectation: it expects the update that switches to flash mode to stay
-  pending while records are queued, but a build of one row has no flash
-  mode, so MODE is ignored and the apply lands at once. The testbench
-  should expect no mode change when `ROWS` is 1. `top_flash_random` fails
-  in rows1 in the simulator in the same way: it draws flash lines, which a
-  build of one row runs in line mode, and expects them as flash lines. It
-  was not run in Verilator in rows1. Both are listed in
-  `dv/known_failures.txt` for both simulators.
+- The testbench reads the new registers through the package's offsets, so
+  the C header's new offsets are not checked by a test.
+- The served reference model once read an event file that was not complete,
+  in two of 37 Verilator runs. The cause was not found: 150 requests that
+  rewrote the same event file under load gave no wrong result. Each request
+  now carries a serial number, which the answer must repeat, and the size of
+  the event file, which the model checks before it reads the file, and an
+  event file that could not be written whole fails the test.
+- The testbench tasks that run in one process each (`configure`, `stage`,
+  `run_lines`, the statistics and readout checks) are not re-entrant. No
+  test calls one of them from two processes at once, and nothing guards
+  against it.
+- In `top_flash_random` the hit budget of a line shortens most flash
+  settings to KC 1 and KF 1, so that test seldom runs a flash line with KF
+  above 1. `top_flash_line` and `top_flash_latency` draw KC 1 to 2 and KF 1
+  to 3.
+- `stat_limits` runs a statistics period of 65535 lines, so NORET, SAT, the
+  line counts and PERIODS reach their limits, but SINGLES and ACCEPTS do not
+  reach their widths, which would take about 10^11 gate cycles. Only one
+  channel of each lane is driven to the limits, and NORET and SAT cannot
+  reach all ones with legal input except NORET in rows1.
+- Unit testbenches stop after ten errors of their own, and the simulator
+  stops a run at its tenth error. Verilator stops at the first failed
+  assertion. A testbench whose error count is watched by a separate process
+  can print more than ten errors in a loop that takes no time.
 - The order of a channel's row regions in a flash capture is not
   specified, so the memory model checks only that each region's bursts come
   in address order and that at most two regions are in progress at once.
@@ -480,12 +489,12 @@ figure is measured yet (Known issues).
   proofs of ZONES 1 and 3 each ran past 600 s once and passed when run
   again, in 89 s and 379 s. ZONES 2 took 575 s, the fine-histogram proof
   491 s and the readout proof 554 s. `make formal` therefore stops a proof
-  only after 1,800 s now, because in CI the proofs share the cores with the
+  only after 3,600 s now, because in CI the proofs share the cores with the
   tests. A proof that runs past that limit still fails. On a machine loaded
   to about 40 jobs on eight cores the zone-bound proof of ZONES 3, with
   passes 41 cycles apart, took 1,846 s (224 s of CPU) and the flash-mode
   fine-histogram proof 1,656 s (289 s of CPU), so both would have failed
-  that limit there.
+  the earlier limit of 1,800 s there.
 - Of the 27 fault runs of the proofs (test plan, Proofs), 23 end in FAIL
   with a trace from reset, 3 escape as listed and 1 was not decided, so the
   last run of `make formal-faults` failed. The accumulator proof cannot find
