@@ -370,7 +370,7 @@ build's Verilator runs.
   the timer running on from its original cycle.
 - `stat_unit` fails in spads4 in Verilator at CI's seed on its own check
   that a line's singles pass 26 bits: with four SPADs the scene drawn at that
-  seed stays below. It passes in every other build and in the simulator. It
+  seed stays below. Every other run of it in that CI passed. It
   is listed in `dv/known_failures.txt`, and the scene should be drawn so
   that four SPADs reach the count.
 - The testbench reads the new registers through the package's offsets, so
