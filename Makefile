@@ -46,8 +46,9 @@ LINT_WAIVERS := rtl/clm_lint.vlt
 # Without module inlining and with loops of more than 32 passes kept as
 # loops, the generated code of the top-level testbench is 40 MB instead of
 # 57 MB. The testbench's loops over every pixel were unrolled at each
-# inlined call site. Unrolling fewer passes (16 or less)
-# slowed the runs, because the coincidence unit's loops were kept too.
+# inlined call site. Keeping every loop of more than 20 statements cut the
+# build further but made top_line's run take 15.2 s of CPU instead of 9.0 s,
+# because the coincidence unit's loops were kept too.
 # ccache, where it is installed, keeps Verilator's own library from being
 # compiled again for every build.
 VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
@@ -106,10 +107,10 @@ ci:
 
 ci-stages: $(CI_STAGES)
 
-# Outside the default build, the tests of each testbench alternate between
-# the two simulators (see dv/run_tests.py, --split). The Verilator runs of
-# the top-level tests in the default build are those of the coverage build,
-# and the coverage figures are taken from them.
+# Outside the default build, one test of each testbench runs in one
+# simulator and the rest in the other (see dv/run_tests.py, --split). The
+# Verilator runs of the top-level tests in the default build are those of
+# the coverage build, and the coverage figures are taken from them.
 ci-test:
 	@mkdir -p $(OUT)/ci
 	@status=0; \
