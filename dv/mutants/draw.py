@@ -52,6 +52,40 @@ LATER_DRAWS = {
             "rtl/clm_stat.sv": (2, 2),
         },
     },
+    # Only lines that flash mode added or rewrote since release 1.0. The
+    # RAM wrappers and the top level have no testbench of their own, so they
+    # run the tests of the units that hold them. The stacked branches of the
+    # two-port RAM exist only where a bank passes 128 words, as in zones3.
+    "flash": {
+        "seed": "flash",
+        "first": 44,
+        "since": "19f5f57",
+        "revised": True,
+        "counts": {
+            "rtl/clm_chist.sv": (1, 0),
+            "rtl/clm_ram_1rw.sv": (1, 0),
+            "rtl/clm_ram_1r1w.sv": (1, 0),
+            "rtl/clm_regs.sv": (1, 0),
+            "rtl/clm_rng_stage_a.sv": (1, 0),
+            "rtl/clm_peak.sv": (1, 0),
+            "rtl/clm_dma.sv": (1, 1),
+            "rtl/clm_fhist.sv": (1, 2),
+            "rtl/clm_out.sv": (1, 1),
+            "rtl/clm_seq.sv": (1, 2),
+            "rtl/clm_fe.sv": (0, 1),
+            "rtl/clm_rng_stage_b.sv": (0, 1),
+            "rtl/clm_stat.sv": (0, 1),
+            "rtl/clm_top.sv": (0, 1),
+        },
+        "tests": {
+            "rtl/clm_ram_1rw.sv": "clm_chist_accum,clm_chist_full",
+            "rtl/clm_ram_1r1w.sv": "out_stream,dma_unit",
+            "rtl/clm_top.sv": "top_flash_line,top_flash_row",
+        },
+        "blocks": {
+            "rtl/clm_ram_1r1w.sv": {"g_sel": "zones3", "g_mux": "zones3"},
+        },
+    },
 }
 
 HEADER = """\
@@ -347,7 +381,27 @@ def mutate(text, split):
     return None
 
 
-def candidates(unit):
+def changed_lines(unit, since):
+    """Numbers of the lines of unit that were added or changed since a commit."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", unit],
+                          cwd=ROOT, capture_output=True, text=True,
+                          check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def candidates(unit, block_build=None, revised=False):
+    """Eligible lines of a unit. The revised rules, which later draws may
+    choose, also leave out the port reset's assignments and the logic under
+    a "Checks" label, which only feeds assertions, and keep the condition
+    of an "end else if" that closes a reset branch. The first rules stay as
+    they were, so that the earlier draws can be repeated."""
+    block_build = BLOCK_BUILD if block_build is None else block_build
+    reset = "i_rst_n|i_port_rst_n" if revised else "i_rst_n"
     path = ROOT / unit
     lines = path.read_text().splitlines()
     clean = strip_comments(lines)
@@ -356,12 +410,21 @@ def candidates(unit):
     in_decl = False
     in_header = False
     blocks = []
+    in_checks = False
     for number, (raw, (text, skipped)) in enumerate(zip(lines, clean), 1):
+        if revised and raw.strip() == "// Checks":
+            in_checks = True
         words = [t for t in tokens(text) if not t.isspace()]
         if skipped or not words:
             continue
+        if words[0] == "endmodule":
+            in_checks = False
+        if in_checks:
+            continue
         in_reset = "reset" in blocks
-        build = next((BLOCK_BUILD[b] for b in blocks if b in BLOCK_BUILD),
+        if revised and words[0] == "end":
+            in_reset = "reset" in blocks[:-1]
+        build = next((block_build[b] for b in blocks if b in block_build),
                      "default")
         for i, word in enumerate(words):
             if word == "end" and blocks:
@@ -370,7 +433,7 @@ def candidates(unit):
                 label = ""
                 if i + 2 < len(words) and words[i + 1] == ":":
                     label = words[i + 2]
-                elif re.search(r"\bif\s*\(\s*!\s*i_rst_n\s*\)", text):
+                elif re.search(rf"\bif\s*\(\s*!\s*(?:{reset})\s*\)", text):
                     label = "reset"
                 blocks.append(label)
         if words[0] == "module":
@@ -461,7 +524,14 @@ def add_rows(name, write):
 
     out = [marker]
     for unit, per_class in draw["counts"].items():
-        pool = candidates(unit)
+        pool = candidates(unit,
+                          dict(BLOCK_BUILD, **draw.get("blocks", {}).get(unit, {})),
+                          draw.get("revised", False))
+        if "since" in draw:
+            # an elaboration check is not logic
+            changed = changed_lines(unit, draw["since"])
+            pool = [r for r in pool
+                    if r["line"] in changed and not r["old"].startswith("$")]
         by_key = {f"{r['unit']}:{r['line']}": r for r in pool}
         for cls, count in zip(("control", "data"), per_class):
             keys = [k for k, r in by_key.items() if r["class"] == cls]
@@ -473,7 +543,8 @@ def add_rows(name, write):
                 fields = [
                     f"m{number:02d}", row["unit"], str(row["line"]),
                     row["class"], row["operator"], row["old"], row["new"],
-                    UNITS[row["unit"]], row["build"]
+                    draw.get("tests", {}).get(row["unit"]) or UNITS[row["unit"]],
+                    row["build"]
                 ]
                 out.append("\t".join(fields) + "\n")
     if write:
