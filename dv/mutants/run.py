@@ -33,7 +33,11 @@ EQUIVALENT = {
 }
 
 # Tests written for survivors, run with the row's own tests
-ADDED_TESTS = {"m05": "mutant_seq_final"}
+ADDED_TESTS = {"m05": "mutant_seq_final", "m53": "fhist_release_collide"}
+
+# Survivors of their own build that a test kills in another build, run
+# there after their own run survives
+ADDED_RUNS = {"m48": ("rng_lane_ranging", "ch4")}
 
 # What a testbench prints when its checks fail, the cycle watchdog included
 TB_FAIL = re.compile(r"^(ERROR|FATAL|TEST FAILED).*$", re.MULTILINE)
@@ -228,6 +232,12 @@ def run_row(row, timeout, baseline):
     status, detail = verdict(run_make(dest, row["test"], row["build"],
                                       timeout), dest)
     drop_outputs(dest / "build")
+    added = ADDED_RUNS.get(row["id"])
+    if status == "survived" and added and not baseline and "dir" not in row:
+        tests, build = added
+        status, more = verdict(run_make(dest, tests, build, timeout), dest)
+        drop_outputs(dest / "build")
+        detail = f"{detail} in {row['build']}, then {more} in {build}"
     if not baseline and number != int(row["line"]):
         detail += f" (line moved to {number})"
     return row, status, detail, time.time() - start
@@ -255,7 +265,31 @@ def strip_assertions(text):
     return "\n".join(lines)
 
 
-def prove(row, build, strategy, nomatch, timeout):
+def kill_tree(pid):
+    """Kills a process and every process below it. eqy runs its solvers
+    under a make that takes a process group of its own, so killing the
+    group of eqy alone would leave them running."""
+    children = {}
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(stat.parent.name))
+    todo = [pid]
+    found = []
+    while todo:
+        current = todo.pop()
+        found.append(current)
+        todo += children.get(current, [])
+    for current in found:
+        try:
+            os.kill(current, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+
+def prove(row, build, strategy, nomatch, timeout, params="", jobs=1):
     """Equivalence of the unit against its mutant, in one build."""
     work = WORK / "eqy" / f"{row['id']}_{build}"
     if work.exists():
@@ -277,11 +311,12 @@ def prove(row, build, strategy, nomatch, timeout):
         str(ROOT / name) for name in (ROOT / "rtl/clm_rtl.f").read_text().split()
         if name != row["unit"] and not name.startswith("rtl/macros/")
     ]
+    overrides = " ".join(f"-G {p}" for p in params.replace(",", " ").split())
     sections = []
     for side in ("gold", "gate"):
         sections.append(
             f"[{side}]\nread_slang --ignore-assertions --unroll-limit=100000 "
-            f"-D SYNTHESIS {defines} "
+            f"-D SYNTHESIS {defines} {overrides} "
             f"{' '.join(others)} {work / (side + '.sv')} --top {module}\n"
             f"prep -top {module}\nmemory_map\nopt_clean\n")
     if nomatch:
@@ -297,12 +332,16 @@ def prove(row, build, strategy, nomatch, timeout):
     config.write_text("\n".join(sections))
     log = work / "eqy.log"
     with open(log, "w") as out:
+        process = subprocess.Popen(["eqy", "-j", str(jobs), "-f", config.name,
+                                    "-d", "run"],
+                                   cwd=work, stdout=out,
+                                   stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         try:
-            code = subprocess.run(["eqy", "-f", config.name, "-d", "run"],
-                                  cwd=work, stdout=out,
-                                  stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            kill_tree(process.pid)
+            process.wait()
             return "undecided", f"time-out after {timeout} s ({log})"
     text = log.read_text(errors="replace")
     if code == 0 and "Successfully proved designs equivalent" in text and \
@@ -331,6 +370,8 @@ def main():
     parser.add_argument("--strategy", default="sat", choices=["sat", "sby"])
     parser.add_argument("--nomatch", default="",
                         help="signals the proof must not cut at")
+    parser.add_argument("--param", default="",
+                        help="parameters of the proved unit (NCH=8 ...)")
     opts = parser.parse_args()
     if opts.jobs > 4:
         sys.exit("at most 4 mutants at once")
@@ -389,7 +430,8 @@ def main():
         status = 0
         for row in rows:
             result, detail = prove(row, row["build"], opts.strategy,
-                                   opts.nomatch, opts.timeout)
+                                   opts.nomatch, opts.timeout, opts.param,
+                                   opts.jobs)
             print(f"{row['id']:8} {result:11} {row['build']} {detail}")
             status |= result != "proved"
         print(f"run time {time.time() - start:.0f} s")
