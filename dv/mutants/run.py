@@ -15,7 +15,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import Cores  # noqa: E402
+from run_tests import LOG_LIMIT, Cores  # noqa: E402
 
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
@@ -30,7 +30,14 @@ WAIVED = {
 }
 EQUIVALENT = {
     "m31": "both arms give the floor when the boundary sits one step above it",
+    "m61": "the calibration table has no padding with eight channels and "
+           "four rows a lane",
 }
+
+# Equivalent rows whose proof is quick enough to repeat on every run: the
+# strategy and the top it elaborates. Such a row is settled only if the proof
+# passes again on the tree being run.
+REPROVE = {"m61": ("same", "clm_rng")}
 
 # Tests written for survivors, run with the row's own tests
 ADDED_TESTS = {"m05": "mutant_seq_final", "m53": "fhist_release_collide"}
@@ -43,11 +50,11 @@ ADDED_RUNS = {"m48": ("rng_lane_ranging", "ch4")}
 TB_FAIL = re.compile(r"^(ERROR|FATAL|TEST FAILED).*$", re.MULTILINE)
 
 # A testbench that keeps printing after a failed check can fill the disk
-# (7.9 GB once), so a run is stopped as soon as one of its logs passes this
-# size. It counts as killed only if the part of the log written before the
-# stop holds a failed check, and as an error of the runner otherwise. The
-# file size limit is a second guard for growth between two looks.
-FLOOD_BYTES = 16 * 2**20
+# (7.9 GB once), so a run is stopped as soon as one of its logs passes the
+# test runner's own limit. It counts as killed only if the part of the log
+# written before the stop holds a failed check, and as an error of the runner
+# otherwise. The file size limit is a second guard for growth between two
+# looks.
 FILE_LIMIT = 1 << 30
 POLL_S = 0.25
 STOPPED = re.compile(r"^STOPPED \S+ passed \d+ bytes after a failed check: (.*)$",
@@ -115,7 +122,7 @@ def apply(row, dest):
     return number, None
 
 
-def first_fail(path, limit=FLOOD_BYTES):
+def first_fail(path, limit=LOG_LIMIT):
     """First failed check in the first limit bytes of a run log."""
     with open(path, "rb") as log:
         head = log.read(limit)
@@ -126,10 +133,10 @@ def first_fail(path, limit=FLOOD_BYTES):
 
 
 def flooded(dest):
-    """A run log of the copy that has grown past FLOOD_BYTES."""
+    """A run log of the copy that has grown past LOG_LIMIT."""
     for path in (dest / "build").rglob("run.log"):
         try:
-            if path.stat().st_size > FLOOD_BYTES:
+            if path.stat().st_size > LOG_LIMIT:
                 return path
         except FileNotFoundError:
             continue
@@ -167,10 +174,10 @@ def run_make(dest, tests, build, timeout):
             line = first_fail(path)
             where = path.relative_to(dest)
             if line:
-                out.write(f"STOPPED {where} passed {FLOOD_BYTES} bytes after "
+                out.write(f"STOPPED {where} passed {LOG_LIMIT} bytes after "
                           f"a failed check: {line}\n")
             else:
-                out.write(f"STOPPED {where} passed {FLOOD_BYTES} bytes with "
+                out.write(f"STOPPED {where} passed {LOG_LIMIT} bytes with "
                           f"no failed check\n")
     return log.read_text(errors="replace")
 
@@ -213,8 +220,8 @@ def drop_outputs(build):
     for path in sorted(build.rglob("*"), reverse=True):
         if path.is_file() and path.name not in ("run.log", "compile.log"):
             path.unlink(missing_ok=True)
-        elif path.is_file() and path.stat().st_size > FLOOD_BYTES:
-            os.truncate(path, FLOOD_BYTES)
+        elif path.is_file() and path.stat().st_size > LOG_LIMIT:
+            os.truncate(path, LOG_LIMIT)
         elif path.is_dir() and not any(path.iterdir()):
             path.rmdir()
 
@@ -289,8 +296,82 @@ def kill_tree(pid):
             pass
 
 
-def prove(row, build, strategy, nomatch, timeout, params="", jobs=1):
+def build_defines(build):
+    return re.findall(r"\+define\+(\S+)",
+                      (ROOT / f"rtl/build_{build}.f").read_text())
+
+
+def prove_same(row, build, top, timeout):
+    """Whether the design below top elaborates to the same netlist with the
+    mutant as without it, in one build. Identical netlists are equivalent,
+    and any difference fails the check, even one that a proof would find
+    harmless."""
+    work = WORK / "same" / f"{row['id']}_{build}"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    make_copy(work / "tree")
+    _, error = apply(row, work / "tree")
+    if error:
+        return "not applied", error
+
+    # Each side reads its unit by the same relative name, because names of
+    # the netlist can carry the file name
+    unit = Path(row["unit"]).name
+    files = [
+        unit if name == row["unit"] else str(ROOT / name)
+        for name in (ROOT / "rtl/clm_rtl.f").read_text().split()
+    ]
+    defines = " ".join("-D " + d for d in build_defines(build))
+    script = (
+        f"read_slang --ignore-assertions --unroll-limit=100000 -D SYNTHESIS "
+        f"{defines} {' '.join(files)} --top {top}\n"
+        f"hierarchy -top {top}\n"
+        f"select -assert-min 1 a:src={unit}:*\n"
+        "proc\nopt_clean\nattrmap -remove src\nwrite_rtlil netlist.il\n")
+    (work / "elaborate.ys").write_text(script)
+
+    netlists = []
+    deadline = time.time() + timeout
+    for side, src in (("gold", ROOT / row["unit"]),
+                      ("gate", work / "tree" / row["unit"])):
+        folder = work / side
+        folder.mkdir()
+        shutil.copy2(src, folder / unit)
+        log = folder / "yosys.log"
+        with open(folder / "console.log", "w") as out:
+            process = subprocess.Popen(
+                ["yosys", "-q", "-l", log.name, "../elaborate.ys"],
+                cwd=folder, stdout=out, stderr=subprocess.STDOUT,
+                stdin=subprocess.DEVNULL, start_new_session=True)
+            try:
+                code = process.wait(timeout=max(1, deadline - time.time()))
+            except subprocess.TimeoutExpired:
+                kill_tree(process.pid)
+                process.wait()
+                return "undecided", f"time-out after {timeout} s ({log})"
+        netlist = folder / "netlist.il"
+        if code != 0 or not netlist.exists():
+            return "not proved", f"{side} did not elaborate, exit {code} ({log})"
+        text = netlist.read_text()
+        if not re.search(rf"^module \\{top}$", text, re.MULTILINE):
+            return "not proved", f"no module {top} in {netlist}"
+        netlists.append(text.split("\n"))
+
+    gold, gate = netlists
+    for number, (left, right) in enumerate(zip(gold, gate), 1):
+        if left != right:
+            return "not proved", f"netlists differ at line {number} ({work})"
+    if len(gold) != len(gate):
+        return "not proved", f"netlists differ in length ({work})"
+    return "proved", f"same netlist of {top}, {len(gold)} lines ({work})"
+
+
+def prove(row, build, strategy, nomatch, timeout, params="", jobs=1,
+          top="clm_top"):
     """Equivalence of the unit against its mutant, in one build."""
+    if strategy == "same":
+        return prove_same(row, build, top, timeout)
     work = WORK / "eqy" / f"{row['id']}_{build}"
     if work.exists():
         shutil.rmtree(work)
@@ -300,9 +381,7 @@ def prove(row, build, strategy, nomatch, timeout, params="", jobs=1):
     if error:
         return "not applied", error
     module = Path(row["unit"]).stem
-    defines = " ".join(
-        "-D " + d for d in re.findall(r"\+define\+(\S+)",
-                                     (ROOT / f"rtl/build_{build}.f").read_text()))
+    defines = " ".join("-D " + d for d in build_defines(build))
     for side, src in (("gold", ROOT / row["unit"]),
                       ("gate", work / "tree" / row["unit"])):
         (work / f"{side}.sv").write_text(strip_assertions(src.read_text()))
@@ -350,6 +429,18 @@ def prove(row, build, strategy, nomatch, timeout, params="", jobs=1):
     return "not proved", f"exit {code} ({log})"
 
 
+def settlement(name, status):
+    """killed, equivalent, waived or open."""
+    if status in ("killed", "equivalent"):
+        return status
+    if status == "survived" and name in WAIVED:
+        return "waived"
+    # A row that is proved again on each run is settled by that proof alone
+    if status == "survived" and name in EQUIVALENT and name not in REPROVE:
+        return "equivalent"
+    return "open"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*", help="mutant ids, all by default")
@@ -367,7 +458,11 @@ def main():
                         help="prove each mutant equivalent to the unit")
     parser.add_argument("--check", action="store_true",
                         help="only report whether each row finds its text")
-    parser.add_argument("--strategy", default="sat", choices=["sat", "sby"])
+    parser.add_argument("--strategy", default="sat",
+                        choices=["sat", "sby", "same"],
+                        help="eqy with SAT or sby, or the same netlist")
+    parser.add_argument("--top", default="clm_top",
+                        help="top that --strategy same elaborates")
     parser.add_argument("--nomatch", default="",
                         help="signals the proof must not cut at")
     parser.add_argument("--param", default="",
@@ -431,7 +526,7 @@ def main():
         for row in rows:
             result, detail = prove(row, row["build"], opts.strategy,
                                    opts.nomatch, opts.timeout, opts.param,
-                                   opts.jobs)
+                                   opts.jobs, opts.top)
             print(f"{row['id']:8} {result:11} {row['build']} {detail}")
             status |= result != "proved"
         print(f"run time {time.time() - start:.0f} s")
@@ -461,6 +556,27 @@ def main():
                   f"{row['build']} {seconds:.0f} s ({detail})", flush=True)
 
     results.sort(key=lambda r: r[0]["id"])
+
+    # Repeat the quick proofs of equivalent survivors on this tree
+    if not opts.baseline and not probe:
+        for index, (row, status, detail, seconds) in enumerate(results):
+            if status != "survived" or row["id"] not in REPROVE:
+                continue
+            strategy, top = REPROVE[row["id"]]
+            begin = time.time()
+            result, more = prove(row, row["build"], strategy, "",
+                                 opts.timeout, top=top)
+            if result == "proved":
+                status = "equivalent"
+            else:
+                status = "unproved"
+            detail = f"{detail}, then proof {result}: {more}"
+            seconds += time.time() - begin
+            results[index] = (row, status, detail, seconds)
+            print(f"{row['id']:8} {status:11} {row['unit']}:{row['line']} "
+                  f"{row['build']} {time.time() - begin:.0f} s ({detail})",
+                  flush=True)
+
     name = "baseline" if opts.baseline else "probe" if probe else "results"
     with open(WORK / f"{name}.tsv", "w") as out:
         for row, status, detail, seconds in results:
@@ -474,11 +590,14 @@ def main():
 
     if opts.baseline:
         return 0 if counts.get("passed", 0) == len(results) else 1
-    open_rows = [
-        row["id"] for row, status, _, _ in results
-        if status != "killed" and not (status == "survived" and (
-            row["id"] in WAIVED or row["id"] in EQUIVALENT))
-    ]
+    kinds = {"killed": 0, "equivalent": 0, "waived": 0, "open": 0}
+    open_rows = []
+    for row, status, _, _ in results:
+        kind = settlement(row["id"], status)
+        kinds[kind] += 1
+        if kind == "open":
+            open_rows.append(row["id"])
+    print(", ".join(f"{n} {k}" for k, n in kinds.items()))
     if open_rows:
         print(f"not killed and not settled: {' '.join(open_rows)}")
         return 1
