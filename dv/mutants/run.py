@@ -315,8 +315,8 @@ def prove_same(row, build, top, timeout):
     if error:
         return "not applied", error
 
-    # Each side reads its unit by the same relative name, because names of
-    # the netlist can carry the file name
+    # Each side reads its unit by the same relative name, from folders of the
+    # same depth, because the netlist keeps some file names
     unit = Path(row["unit"]).name
     files = [
         unit if name == row["unit"] else str(ROOT / name)
