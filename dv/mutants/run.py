@@ -301,7 +301,22 @@ def build_defines(build):
                       (ROOT / f"rtl/build_{build}.f").read_text())
 
 
-def prove_same(row, build, top, timeout):
+def run_yosys(folder, script, log, deadline):
+    """Exit code of Yosys on a script, or None after the deadline."""
+    with open(folder / "console.log", "a") as out:
+        process = subprocess.Popen(
+            ["yosys", "-q", "-l", str(log), str(script)],
+            cwd=folder, stdout=out, stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            return process.wait(timeout=max(1, deadline - time.time()))
+        except subprocess.TimeoutExpired:
+            kill_tree(process.pid)
+            process.wait()
+            return None
+
+
+def prove_same(row, build, top, timeout, confirm=False):
     """Whether the design below top elaborates to the same netlist with the
     mutant as without it, in one build. Identical netlists are equivalent,
     and any difference fails the check, even one that a proof would find
@@ -339,17 +354,9 @@ def prove_same(row, build, top, timeout):
         folder.mkdir()
         shutil.copy2(src, folder / unit)
         log = folder / "yosys.log"
-        with open(folder / "console.log", "w") as out:
-            process = subprocess.Popen(
-                ["yosys", "-q", "-l", log.name, "../elaborate.ys"],
-                cwd=folder, stdout=out, stderr=subprocess.STDOUT,
-                stdin=subprocess.DEVNULL, start_new_session=True)
-            try:
-                code = process.wait(timeout=max(1, deadline - time.time()))
-            except subprocess.TimeoutExpired:
-                kill_tree(process.pid)
-                process.wait()
-                return "undecided", f"time-out after {timeout} s ({log})"
+        code = run_yosys(folder, "../elaborate.ys", log.name, deadline)
+        if code is None:
+            return "undecided", f"time-out after {timeout} s ({log})"
         netlist = folder / "netlist.il"
         if code != 0 or not netlist.exists():
             return "not proved", f"{side} did not elaborate, exit {code} ({log})"
@@ -364,14 +371,33 @@ def prove_same(row, build, top, timeout):
             return "not proved", f"netlists differ at line {number} ({work})"
     if len(gold) != len(gate):
         return "not proved", f"netlists differ in length ({work})"
-    return "proved", f"same netlist of {top}, {len(gold)} lines ({work})"
+    if not confirm:
+        return "proved", f"same netlist of {top}, {len(gold)} lines ({work})"
+
+    # Yosys's own equivalence passes on the two netlists, as a second check
+    (work / "equiv.ys").write_text(
+        f"read_rtlil gold/netlist.il\nrename {top} gold\n"
+        f"read_rtlil gate/netlist.il\nrename {top} gate\n"
+        "memory_map\nopt_clean\nequiv_make gold gate equiv\n"
+        "hierarchy -top equiv\nequiv_struct\nequiv_simple -seq 2\n"
+        "equiv_status -assert\n")
+    log = work / "equiv.log"
+    code = run_yosys(work, "equiv.ys", log.name, deadline)
+    if code is None:
+        return "undecided", f"same netlist, equivalence passes timed out ({log})"
+    found = re.search(r"Of those cells (\d+) are proven and (\d+) are unproven",
+                      log.read_text(errors="replace"))
+    if code != 0 or not found or found.group(2) != "0":
+        return "not proved", f"same netlist, equivalence passes failed ({log})"
+    return "proved", (f"same netlist of {top}, {len(gold)} lines, and "
+                      f"{found.group(1)} equivalences proved ({work})")
 
 
 def prove(row, build, strategy, nomatch, timeout, params="", jobs=1,
-          top="clm_top"):
+          top="clm_top", confirm=False):
     """Equivalence of the unit against its mutant, in one build."""
     if strategy == "same":
-        return prove_same(row, build, top, timeout)
+        return prove_same(row, build, top, timeout, confirm)
     work = WORK / "eqy" / f"{row['id']}_{build}"
     if work.exists():
         shutil.rmtree(work)
@@ -463,6 +489,9 @@ def main():
                         help="eqy with SAT or sby, or the same netlist")
     parser.add_argument("--top", default="clm_top",
                         help="top that --strategy same elaborates")
+    parser.add_argument("--equiv", action="store_true",
+                        help="also run the equivalence passes after "
+                        "--strategy same")
     parser.add_argument("--nomatch", default="",
                         help="signals the proof must not cut at")
     parser.add_argument("--param", default="",
@@ -526,7 +555,7 @@ def main():
         for row in rows:
             result, detail = prove(row, row["build"], opts.strategy,
                                    opts.nomatch, opts.timeout, opts.param,
-                                   opts.jobs, opts.top)
+                                   opts.jobs, opts.top, opts.equiv)
             print(f"{row['id']:8} {result:11} {row['build']} {detail}")
             status |= result != "proved"
         print(f"run time {time.time() - start:.0f} s")
