@@ -1030,6 +1030,7 @@ Thirty one-line faults, drawn once across the units, are run against their
 own tests by ``make mutants``. A later draw only adds rows, for a unit that
 had none or was built later (``clm_coinc``, ``clm_out``, ``clm_dma`` and
 ``clm_stat``), and a row leaves the table only when it does not build or its
-line is gone. The table and the fate of every survivor are kept with the
+line is gone. The flash-mode draw added 20 rows, ten in control and ten in
+data logic, on the lines that flash mode added or rewrote. The table and the fate of every survivor are kept with the
 mutation scripts.
 

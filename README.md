@@ -15,9 +15,9 @@ written in SystemVerilog for 384 MHz on ASAP7.
 Release 1.0 was the line-mode block, with its layout at four channels
 passing every criterion and proved equal to its RTL. Flash mode has been
 added since and is tested at the top level in every build, but it is not
-released: its proofs of the row storage are in, but the mutant run has no
-planted fault on its lines yet, the default build misses setup after
-synthesis, and its layout did not finish (Known issues). Each figure under Measured results
+released: its proofs of the row storage and its planted faults are in, but
+the default build misses setup after synthesis, and its layout did not
+finish (Known issues). Each figure under Measured results
 names the make target that measured it and says which RTL it was taken on.
 
 ```
@@ -259,7 +259,7 @@ tests that measure them, at one seed per test.
 | Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build of one row, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
 | Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, f21 and f25 (gate one beat short) in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on f21 and f25. Flash-mode design, run in parts: all 8 baselines passed, 21 faults failed with a trace from reset, f06, f26 and f27 escaped as listed, and f16, f21 and f25 were not run (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset | `make formal-faults` |
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
-| Planted faults | 30, at most two waived | 40 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 1 added by hand for a row whose line is gone), 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Planted faults | 30, at most two waived | 60 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 1 added by hand for a row whose line is gone), 56 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.8 % of lines (2441 of 2447), 99.3 % of branches (1273 of 1282), no exclusion | `make ci` (its Verilator runs of the default build) |
 | Cover points of the test plan, top-level tests, default build | every point listed | 97 of 99 bins hit. Missed: a line held for credits in flash mode (`c_credit_hold_flash`) and a slot held for the row select in line mode (`c_settle_hold_line`) | `make ci` (its Verilator runs of the default build) |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | MISSED: 40.6 minutes (2,433 s) on an otherwise idle machine, 297 CPU-minutes, with 865 of 866 test runs passed and every other stage passed. `stat_unit` failed in spads4 in Verilator, and is listed as a known failure since | `.ci/run` (`make -j8 ci`) |
@@ -283,7 +283,7 @@ tests that measure them, at one seed per test.
 
 `make ci` makes 866 test runs (73 tests, all but two in every build, every
 test in both simulators in the default build and in one or both elsewhere),
-the reference models' own checks, sixteen proofs and 40 planted faults. Its
+the reference models' own checks, sixteen proofs and 60 planted faults. Its
 coverage figures come from its Verilator runs of the top-level tests in the
 default build. `make test` and each seed of `make regress` make 1,440 test
 runs. `top_stat_random` once failed in ch1 in the simulator, because no echo
@@ -345,8 +345,8 @@ build's Verilator runs.
   to be moved with it.
 - The proofs cover flash mode only in the accumulator, the fine histogram
   and the zone finder (see the proof items below). The proofs' faults f28 to
-  f33 lie on the row logic of flash mode, but no planted fault of the
-  mutation table does yet. In the coverage runs of CI 97 of the test plan's 99 cover bins were hit. No test holds a flash line for credits, and none holds a slot for the row select in line mode.
+  f33 lie on the row logic of flash mode, and the flash-mode draw of the
+  mutation table put 20 rows on the lines that flash mode added or rewrote. In the coverage runs of CI 97 of the test plan's 99 cover bins were hit. No test holds a flash line for credits, and none holds a slot for the row select in line mode.
 - The flash statistics test runs KC 1 and KF 3 in CI. Its long form at
   KC = KF = 255 with every SPAD firing is listed in `dv/tests_long.txt`
   and runs outside CI with `make test TEST_LIST=dv/tests_long.txt`. It
@@ -533,13 +533,15 @@ build's Verilator runs.
   and m30 of `clm_regs` left the table because the register block was
   extended and their lines are gone, and m13 of `clm_seq` left it because
   flash mode moved the timer's zero test to another line. Row m43 was added
-  by hand in its place, on that line, and was not drawn. Every row was drawn
-  before flash mode, so no row sits on a line that only flash mode uses.
-  The statistics testbench keeps printing after its first failed check, so
-  the mutant runner stops a run whose log passes 16 MB with a failed check
-  in it, and six rows were killed that way. The mutants run with the simulator
-  only, each in its own build, and the readout and statistics rows against
-  their unit tests only.
+  by hand in its place, on that line, and was not drawn. Row m61 (the
+  padding of the calibration table) is proved equivalent because the
+  ranging block elaborates to the same netlist with and without it in every
+  build whose lanes have no padding. In ch1 and rows1 the padded entries are
+  only argued to be unread. Row m48 is killed in ch4 only, and m53 by a test
+  written for it. A mutant run whose log passes 16 MB is stopped, and counts
+  as killed only if a check failed before the stop. The mutants run with the
+  simulator only, each in its own build, and the readout and statistics rows
+  against their unit tests only.
 - The specification first ordered an error response against an overrun by
   the cycle in which the reclaiming gate opens, while the readout sees the
   reclaim 8 cycles later, when the accumulator takes the gate's first beat.
