@@ -13,5 +13,6 @@ prep -flatten -top clm_fe_gate_proof
 [files]
 ../../../rtl/clm_pkg.sv
 ../../../rtl/clm_fe.sv
+../common/clm_check.svh
 ../common/clm_shot_track.sv
 clm_fe_gate_proof.sv

@@ -6,6 +6,9 @@
 // 8F + sub + T0 + 8j to + 7, masked and blanked, with T0 and the mask of the
 // pixel of the shot's row. Hits, settings, shot rows and shot
 // times are free, apart from no shot while beats are still expected.
+
+`include "clm_check.svh"
+
 module clm_fe_gate_proof
   import clm_pkg::*;
 (
@@ -38,8 +41,20 @@ module clm_fe_gate_proof
 
   // Reset in the first step. The hit registers have no reset and hold
   // inputs from the second step on.
+`ifdef STEP_CHECK
+  // A step check starts from any state, as the induction step does
+  logic init_r;
+  logic warm_r;
+  logic step_assumed;
+
+  clm_step_window u_step (
+      .i_clk    (i_clk),
+      .o_assumed(step_assumed)
+  );
+`else
   logic init_r = 1'b1;
   logic warm_r = 1'b0;
+`endif
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
@@ -116,16 +131,16 @@ module clm_fe_gate_proof
   // Checks
   always_comb begin
     if (!init_r && i_rst_n) begin
-      assert (gate.valid == beat_out);
-      assert (idle == !(busy && (count <= wait_cycles + GATE_CYCLES)));
+      `CLM_CHECK(gate.valid == beat_out);
+      `CLM_CHECK(idle == !(busy && (count <= wait_cycles + GATE_CYCLES)));
       if (beat_out) begin
-        assert (gate.coarse == COARSE_W'(beat));
-        assert (gate.first == (beat == '0));
-        assert (gate.last == (beat == COUNT_W'(GATE_CYCLES - 1)));
-        assert (gate.phase == phase);
-        assert (gate.hits == expect_hits);
+        `CLM_CHECK(gate.coarse == COARSE_W'(beat));
+        `CLM_CHECK(gate.first == (beat == '0));
+        `CLM_CHECK(gate.last == (beat == COUNT_W'(GATE_CYCLES - 1)));
+        `CLM_CHECK(gate.phase == phase);
+        `CLM_CHECK(gate.hits == expect_hits);
       end else begin
-        assert (gate == '0);
+        `CLM_CHECK(gate == '0);
       end
     end
   end
@@ -135,26 +150,27 @@ module clm_fe_gate_proof
   // GATE_CYCLES beats, so the gate length holds at any depth of the step.
   always_comb begin
     if (!init_r && i_rst_n) begin
-      assert (u_dut.hit_r == hit_d1_r);
+      `CLM_CHECK(u_dut.hit_r == hit_d1_r);
       if (warm_r) begin
-        assert (u_dut.hit_prev_r == hit_d2_r);
+        `CLM_CHECK(u_dut.hit_prev_r == hit_d2_r);
       end
-      assert (u_dut.pending_r == (busy && (count <= wait_cycles)));
+      `CLM_CHECK(u_dut.pending_r == (busy && (count <= wait_cycles)));
       if (u_dut.pending_r) begin
-        assert (COUNT_W'(u_dut.wait_r) == wait_cycles - count);
+        `CLM_CHECK(COUNT_W'(u_dut.wait_r) == wait_cycles - count);
       end
-      assert (u_dut.active_r == (busy && (count >= wait_cycles + 1)
+      `CLM_CHECK(
+          u_dut.active_r == (busy && (count >= wait_cycles + 1)
                                  && (count <= wait_cycles + GATE_CYCLES)));
       if (u_dut.active_r) begin
-        assert (u_dut.coarse_r == COARSE_W'(count - wait_cycles - 1));
+        `CLM_CHECK(u_dut.coarse_r == COARSE_W'(count - wait_cycles - 1));
       end else begin
-        assert (u_dut.coarse_r == '0);
+        `CLM_CHECK(u_dut.coarse_r == '0);
       end
-      assert (u_dut.stop == (busy && (count == wait_cycles + GATE_CYCLES)));
+      `CLM_CHECK(u_dut.stop == (busy && (count == wait_cycles + GATE_CYCLES)));
       if (busy) begin
-        assert (u_dut.shift_r == shift);
-        assert (u_dut.phase_r == phase);
-        assert (u_dut.mask_r == mask);
+        `CLM_CHECK(u_dut.shift_r == shift);
+        `CLM_CHECK(u_dut.phase_r == phase);
+        `CLM_CHECK(u_dut.mask_r == mask);
       end
     end
   end

@@ -21,6 +21,7 @@ prep -flatten -top clm_tap_timing_proof
 ../../../rtl/clm_coinc.sv
 ../../../rtl/clm_chist.sv
 ../common/clm_ram_1rw_track.sv
+../common/clm_check.svh
 ../common/clm_shot_track.sv
 clm_tap_chain.sv
 clm_tap_timing_proof.sv

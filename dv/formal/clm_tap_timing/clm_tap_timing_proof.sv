@@ -5,6 +5,9 @@
 // F + ((sub + T0) >> 3) + 16 + 8w for w from 0 to 95, and no other tap may
 // come. Any other shot gives no tap. Hits, settings, shot phases and readout
 // requests are free, apart from no shot while taps are still expected.
+
+`include "clm_check.svh"
+
 module clm_tap_timing_proof
   import clm_pkg::*;
 (
@@ -80,7 +83,18 @@ module clm_tap_timing_proof
   );
 
   // Reset in the first step
+`ifdef STEP_CHECK
+  // A step check starts from any state, as the induction step does
+  logic init_r;
+  logic step_assumed;
+
+  clm_step_window u_step (
+      .i_clk    (i_clk),
+      .o_assumed(step_assumed)
+  );
+`else
   logic init_r = 1'b1;
+`endif
 
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
@@ -127,9 +141,9 @@ module clm_tap_timing_proof
   // Checks
   always_comb begin
     if (!init_r && i_rst_n) begin
-      assert (tap_valid == tap_expect);
+      `CLM_CHECK(tap_valid == tap_expect);
       if (tap_valid) begin
-        assert (tap_addr == tap_word);
+        `CLM_CHECK(tap_addr == tap_word);
       end
     end
   end
@@ -161,55 +175,54 @@ module clm_tap_timing_proof
 
   always_comb begin
     if (!init_r && i_rst_n) begin
-      assert (fe_pending == (busy && (count <= wait_cycles)));
+      `CLM_CHECK(fe_pending == (busy && (count <= wait_cycles)));
       if (fe_pending) begin
-        assert (fe_wait == wait_cycles - count);
+        `CLM_CHECK(fe_wait == wait_cycles - count);
       end
-      assert (fe_active == (busy && (count >= wait_cycles + 1)
+      `CLM_CHECK(
+          fe_active == (busy && (count >= wait_cycles + 1)
                             && (count <= wait_cycles + GATE_CYCLES)));
       if (fe_active) begin
-        assert (fe_coarse == COARSE_W'(count - wait_cycles - 1));
+        `CLM_CHECK(fe_coarse == COARSE_W'(count - wait_cycles - 1));
       end else begin
-        assert (fe_coarse == '0);
+        `CLM_CHECK(fe_coarse == '0);
       end
-      assert (fe_stop == (busy && (count == wait_cycles + GATE_CYCLES)));
+      `CLM_CHECK(fe_stop == (busy && (count == wait_cycles + GATE_CYCLES)));
       if (busy) begin
-        assert (fe_phase == phase);
+        `CLM_CHECK(fe_phase == phase);
       end
       for (int k = 0; k < STAGES; k++) begin
         logic [COUNT_W-1:0] beat;
         beat = count - wait_cycles - COUNT_W'(2 + k);
         if (busy && in_gate(count, wait_cycles, k)) begin
-          assert (stage_valid[k]);
-          assert (stage_coarse[k] == COARSE_W'(beat));
-          assert (stage_first[k] == (beat == '0));
-          assert (stage_last[k] == (beat == COUNT_W'(GATE_CYCLES - 1)));
-          assert (stage_phase[k] == phase);
+          `CLM_CHECK(stage_valid[k]);
+          `CLM_CHECK(stage_coarse[k] == COARSE_W'(beat));
+          `CLM_CHECK(stage_first[k] == (beat == '0));
+          `CLM_CHECK(stage_last[k] == (beat == COUNT_W'(GATE_CYCLES - 1)));
+          `CLM_CHECK(stage_phase[k] == phase);
         end else begin
-          assert (!stage_valid[k]);
-          assert (stage_coarse[k] == '0);
-          assert (!stage_first[k]);
-          assert (!stage_last[k]);
-          assert (stage_phase[k] == '0);
+          `CLM_CHECK(!stage_valid[k]);
+          `CLM_CHECK(stage_coarse[k] == '0);
+          `CLM_CHECK(!stage_first[k]);
+          `CLM_CHECK(!stage_last[k]);
+          `CLM_CHECK(stage_phase[k] == '0);
         end
       end
       begin
         logic [COUNT_W-1:0] beat;
         beat = count - wait_cycles - COUNT_W'(2 + STAGES);
-        assert (sum_valid == (busy && in_gate(
-            count, wait_cycles, STAGES
-        ) && phase.coarse && (beat[SUB_W-1:0] == '1)));
+        `CLM_CHECK(sum_valid == (busy && in_gate(count, wait_cycles, STAGES
+                   ) && phase.coarse && (beat[SUB_W-1:0] == '1)));
         if (sum_valid) begin
-          assert (sum_addr == CH_ADDR_W'(beat >> SUB_W));
-          assert (sum_last == phase.last);
+          `CLM_CHECK(sum_addr == CH_ADDR_W'(beat >> SUB_W));
+          `CLM_CHECK(sum_last == phase.last);
         end
         beat = count - wait_cycles - COUNT_W'(3 + STAGES);
-        assert (wr_valid == (busy && in_gate(
-            count, wait_cycles, STAGES + 1
-        ) && phase.coarse && (beat[SUB_W-1:0] == '1)));
+        `CLM_CHECK(wr_valid == (busy && in_gate(count, wait_cycles, STAGES + 1
+                   ) && phase.coarse && (beat[SUB_W-1:0] == '1)));
         if (wr_valid) begin
-          assert (wr_addr == CH_ADDR_W'(beat >> SUB_W));
-          assert (wr_last == phase.last);
+          `CLM_CHECK(wr_addr == CH_ADDR_W'(beat >> SUB_W));
+          `CLM_CHECK(wr_last == phase.last);
         end
       end
     end

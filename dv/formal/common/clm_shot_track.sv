@@ -1,4 +1,7 @@
 // Shot tracker of the front-end and tap-timing proofs, counting from the shot
+
+`include "clm_check.svh"
+
 module clm_shot_track
   import clm_pkg::*;
 #(
@@ -66,10 +69,19 @@ module clm_shot_track
   end
 
   // Range of the count, for the induction
+`ifdef STEP_CHECK
+  logic step_assumed;
+
+  clm_step_window u_step (
+      .i_clk    (i_clk),
+      .o_assumed(step_assumed)
+  );
+`endif
+
   always_comb begin
     if (i_rst_n && busy_r) begin
-      assert (wait_r <= COUNT_W'(WAIT_MAX));
-      assert (count_r <= wait_r + COUNT_W'(LAST));
+      `CLM_CHECK(wait_r <= COUNT_W'(WAIT_MAX));
+      `CLM_CHECK(count_r <= wait_r + COUNT_W'(LAST));
     end
   end
 
