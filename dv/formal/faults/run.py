@@ -17,8 +17,10 @@ FORMAL = ROOT / "dv" / "formal"
 HERE = Path(__file__).resolve().parent
 TABLE = HERE / "faults.tsv"
 ONE_SHOT = HERE / "clm_one_shot.sv"
+STEP_WINDOW = FORMAL / "common" / "clm_step_window.sv"
 FIELDS = ["id", "job", "run", "expect", "file", "old", "new", "fault"]
-RUN_FORM = re.compile(r"prove|(bmc|abc) (\d+)( one-shot)?")
+RUN_FORM = re.compile(r"prove|step (?P<steps>\d+)"
+                      r"|(?P<engine>bmc|abc) (?P<depth>\d+)(?P<one_shot> one-shot)?")
 
 
 def read_table():
@@ -38,22 +40,43 @@ def read_table():
     return rows
 
 
+def step_text(sby, text, steps):
+    """The proof's induction step as a bounded check from any start state."""
+    sources = [sby.parent / line for line in
+               re.search(r"\[files\]\n(.*)", text, flags=re.S).group(1).split()]
+    if not any("STEP_CHECK" in path.read_text() for path in sources):
+        raise ValueError(f"{sby.name} has no step check")
+    text = re.sub(r"\[options\]\n.*?(?=\n\[)",
+                  f"[options]\nmode bmc\ndepth {steps + 1}\n", text,
+                  count=1, flags=re.S)
+    text = re.sub(r"^read_slang ", f"read_slang -D STEP_CHECK={steps} ", text,
+                  flags=re.M)
+    # The window module goes with the harness, which the last read names
+    last = list(re.finditer(r"^read_slang .*? --top", text, flags=re.M))[-1]
+    text = (text[:last.end() - len(" --top")] + f" {STEP_WINDOW.name}"
+            + text[last.end() - len(" --top"):])
+    return text.replace("[files]\n", f"[files]\n../common/{STEP_WINDOW.name}\n")
+
+
 def job_text(sby, run):
-    """The proof job itself, or a bounded check of its own assertions and assumptions."""
+    """The proof job itself, its induction step, or a bounded check of its
+    own assertions and assumptions."""
     text = sby.read_text()
     match = RUN_FORM.fullmatch(run)
     if run == "prove":
         return text
+    if match.group("steps"):
+        return step_text(sby, text, int(match.group("steps")))
     text = re.sub(r"\[options\]\n.*?(?=\n\[)",
-                  f"[options]\nmode bmc\ndepth {match.group(2)}\n", text,
+                  f"[options]\nmode bmc\ndepth {match.group('depth')}\n", text,
                   count=1, flags=re.S)
-    if match.group(1) == "abc":
+    if match.group("engine") == "abc":
         # Yosys's sim writes the trace of a deep failure far sooner than a
         # replay through the SMT solver
         text = re.sub(r"\[engines\]\n.*?(?=\n\[)", "[engines]\nabc bmc3\n",
                       text, count=1, flags=re.S)
         text = text.replace("[options]\n", "[options]\nvcd_sim on\n", 1)
-    if match.group(3):
+    if match.group("one_shot"):
         # The harness is read last, so its read and prep lines name it as top
         top = re.search(r"^prep .*-top (\S+)", text, flags=re.M).group(1)
         text = text.replace(f"--top {top}\n",
@@ -103,7 +126,10 @@ def run_row(row, timeout, work_root):
         return row, "ERROR", error, 0.0
     sby = dest / "dv" / "formal" / row["job"]
     job = sby.with_name(f"{sby.stem}_check.sby")
-    job.write_text(job_text(sby, row["run"]))
+    try:
+        job.write_text(job_text(sby, row["run"]))
+    except ValueError as problem:
+        return row, "ERROR", str(problem), 0.0
     work = dest / "run"
     log = dest / "sby.log"
     start = time.time()
@@ -122,7 +148,9 @@ def run_row(row, timeout, work_root):
     status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
     traces = sorted(work.glob("engine_*/trace*.vcd"))
     base = [t for t in traces if "induct" not in t.name]
-    if base:
+    if base and row["run"].startswith("step"):
+        note = f"step check, {base[0].relative_to(work_root)}"
+    elif base:
         note = str(base[0].relative_to(work_root))
     elif traces:
         note = f"induction step only, {traces[0].relative_to(work_root)}"
@@ -141,15 +169,25 @@ def run_row(row, timeout, work_root):
 
 
 def verdict(row, result, note):
-    """Returns the outcome's name and whether it is the expected one."""
+    """Returns the outcome's name and whether it is the expected one.
+
+    A fault is found only where its check ends in FAIL with a trace. A step
+    check's trace starts from a state that meets the proof's checks, not from
+    reset, so it is counted apart. The proof itself may end UNKNOWN when only
+    its induction step fails, which finds nothing. Any other check is
+    undecided unless it ends in PASS or FAIL.
+    """
     if row["old"] is None:
         return ("baseline passed", True) if result == "PASS" else ("baseline FAILED", False)
-    if result in ("TIMEOUT", "ERROR"):
+    if result in ("TIMEOUT", "ERROR") or (result == "UNKNOWN" and row["run"] != "prove"):
+        return "undecided", False
+    if result not in ("PASS", "FAIL", "UNKNOWN"):
         return "undecided", False
     found = result == "FAIL" and note != "no trace" and "induction step only" not in note
+    kind = "found in the step" if row["run"].startswith("step") else "found from reset"
     if row["expect"] == "found":
-        return ("found", True) if found else ("NOT FOUND", False)
-    return ("FOUND, listed as an escape", False) if found else ("escapes as listed", True)
+        return (kind, True) if found else ("NOT FOUND", False)
+    return (f"{kind.upper()}, listed as an escape", False) if found else ("escapes as listed", True)
 
 
 def main():
