@@ -11,11 +11,11 @@ smtbmc bitwuzla
 # take, so the unit is read without them and the harness on its own.
 # Flash mode, the bins of each row's buffer.
 read_slang --ignore-assertions -D SYNTHESIS clm_pkg.sv clm_fhist.sv clm_fhist_probe.sv --top clm_fhist_probe
-read_slang -D SYNTHESIS -D FORMAL -D CHECK_BINS clm_pkg.sv clm_fhist_flash_proof.sv --top clm_fhist_flash_proof
-prep -flatten -top clm_fhist_flash_proof
+read_slang -D SYNTHESIS -D FORMAL -D FLASH -D CHECK_BINS clm_pkg.sv clm_fhist_proof.sv --top clm_fhist_proof
+prep -flatten -top clm_fhist_proof
 
 [files]
 ../../../rtl/clm_pkg.sv
 ../../../rtl/clm_fhist.sv
 clm_fhist_probe.sv
-clm_fhist_flash_proof.sv
+clm_fhist_proof.sv
