@@ -660,7 +660,8 @@ neither completed nor cleared (``a_ready_released``,
 state that every held buffer is completing, waiting in the queue or
 presented, and that the presented and the queued buffers are those of their
 rows. The hand-over (``clm_fhist_handover``) and the bins
-(``clm_fhist_flash``) are two jobs of one harness. With both sets of
+(``clm_fhist_flash``) are two jobs of the line-mode proof's harness, with
+the flash checks switched on per job. With both sets of
 checks in one job the induction had not finished after 16 minutes on a
 loaded machine, when it was stopped. Alone, the hand-over took 81 s and the
 bins 1,656 s on the same machine. No proof covers a change of mode while
@@ -715,10 +716,14 @@ Each proof gives the tracker the count at which it goes idle. The gate length
 rests on two of the lemmas. While the gate is open, the gate counter equals the
 count less the wait and 1, and the front end raises ``stop`` exactly when the
 count reaches the wait plus 768. So the induction proves the length at depth 4,
-with no trace of 775 cycles. On a gate one beat short its step fails, but its
-base case starts from reset and cannot reach the end of a gate in 4 steps, so
-the proofs themselves end UNKNOWN there (f26 and f27 below). The fault is found
-with a trace from reset by the deep check of the fault runs.
+with no trace of 775 cycles. A gate one beat short cannot fail a 4-step base
+case, so the proofs themselves end UNKNOWN on it (f26 and f27 below). The fault
+runs therefore also check each proof's induction step alone (``step 4``). With
+``STEP_CHECK`` set, the harness starts from any state, assumes its own checks
+and the tracker's for four steps and asserts them in the fifth. This passes on
+the unchanged RTL and fails on the short gate (f21, f25), from a state that
+meets every check but need not be reachable. The one-shot checks (f34, f35)
+show the same fault from reset.
 
 Some of the path from the gate end to the zone load still rests on argument
 rather than proof:
@@ -757,8 +762,10 @@ shared with other jobs.
 Before the faults, the runner makes every kind of check that the table uses
 once on the unchanged RTL, and each of these baseline runs must pass, so the
 failure of a fault run comes from its fault. A fault counts as found only if
-its run ends in FAIL with a trace from reset. A failing induction step alone
-finds nothing, because its first state need not be reachable. Each row says
+its run ends in FAIL with a trace. A trace of a ``step`` run is counted as
+found in the step, apart from one from reset, because its first state need not
+be reachable. UNKNOWN finds nothing, and a bounded run that ends neither PASS
+nor FAIL is undecided. Each row says
 whether its fault is expected to be found or to escape. The target fails if a
 baseline run does not pass, if a run is not decided within its time limit
 (``FAULT_TIMEOUT``), if a fault expected to be found is not, or if a fault
@@ -782,9 +789,9 @@ harness reached step 24 in 41 s and took longer with every step. The
 ``dv/formal/faults/clm_one_shot.sv``, which drives reset in the first step, one
 shot in the second, T0 = 0 and no hits. The check still searches the shot's
 sub-bin and phase and all other settings, and every trace it finds is a trace
-of the harness from reset that meets all of its assumptions. The two faults are
-also run through the proofs themselves (f26, f27), where only the induction
-step fails.
+of the harness from reset that meets all of its assumptions. The same fault is
+run in the induction step alone (f21, f25) and through the proofs themselves
+(f26, f27), where it ends UNKNOWN.
 
 ===== ================ ============================================================ ================== ============================================
 Fault Proof            Planted fault                                                Run                Outcome
@@ -809,13 +816,15 @@ f17   clm_peak_bound   Serialiser restarted by every tap word                   
 f18   clm_fe_gate      Gate starts a cycle early (``clm_fe``)                       bmc, 12            FAIL at step 2, wait counter (lemma)
 f19   clm_fe_gate      Alignment drops the sub-bin part of T0                       bmc, 12            FAIL at step 2, shift (lemma)
 f20   clm_fe_gate      Blanking limit bin itself blanked                            bmc, 12            FAIL at step 4, beat hits
-f21   clm_fe_gate      Gate one beat short                                          bmc3, 800 one-shot FAIL at step 769, gate end (lemma)
+f21   clm_fe_gate      Gate one beat short                                          step, 4            FAIL at step 4 of the step check, gate end
 f22   clm_tap_timing   Gate starts a cycle late (``clm_fe``)                        bmc, 24            FAIL at step 2, wait counter (lemma)
 f23   clm_tap_timing   Event gate cycle taken a stage early (``clm_coinc``)         bmc, 24            FAIL at step 7, event stage (lemma)
 f24   clm_tap_timing   Words tapped in every coarse shot (``clm_chist``)            bmc, 24            FAIL at step 17, tap time
-f25   clm_tap_timing   Gate one beat short (``clm_fe``)                             bmc3, 800 one-shot FAIL at step 769, gate end (lemma)
+f25   clm_tap_timing   Gate one beat short (``clm_fe``)                             step, 4            FAIL at step 4 of the step check, gate end
 f26   clm_fe_gate      Gate one beat short, run through the proof itself            prove, 4           UNKNOWN, base case passed, step failed
 f27   clm_tap_timing   Gate one beat short, run through the proof itself            prove, 4           UNKNOWN, base case passed, step failed
+f34   clm_fe_gate      Gate one beat short, one shot from reset                     bmc3, 800 one-shot FAIL at step 769, gate end (lemma)
+f35   clm_tap_timing   Gate one beat short (``clm_fe``), one shot from reset        bmc3, 800 one-shot FAIL at step 769, gate end (lemma)
 ===== ================ ============================================================ ================== ============================================
 
 Faults f06 and f16 escape every check. No depth would find f06 with this proof.
@@ -825,8 +834,9 @@ checks. The unit's own assertion ``a_dma_free`` checks the grant in simulation
 instead. Fault f16 passed the bounded check to step 960, past a whole pass and
 its decision. With it the zone set still loads once and within the bound, and
 only the data that the decision uses can change, which the zone-bound proof
-does not check. The gate one beat short is found by the one-shot checks (f21,
-f25) and escapes the proofs themselves (f26, f27), which is what a k-induction
+does not check. The gate one beat short is found by the step checks (f21,
+f25) and the one-shot checks (f34, f35) and escapes the proofs themselves (f26,
+f27), which is what a k-induction
 with a 4-step base case gives. All ten baseline runs passed on the unchanged
 RTL.
 
@@ -859,7 +869,10 @@ f18 to f20                     FAIL at steps 2, 2 and 4
 f22 to f24                     FAIL at steps 2, 7 and 17
 f26                            UNKNOWN, base case passed, step failed
 f27                            UNKNOWN, base case passed, step failed
-f16, f21, f25                  not run on the flash-mode design
+f21, f25 (step 4)              FAIL at step 4 of the step check, gate end, in 27 s and
+                               163 s
+f34, f35 (one shot)            FAIL at step 769, in 219 s and 120 s
+f16                            escapes, PASS to step 960 in 1,078 s
 ============================== ======================================================
 
 Every fault that was run ended as before. The fine-histogram baseline took

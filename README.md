@@ -249,15 +249,15 @@ tests that measure them, at one seed per test.
 | Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
 | Stream held stable under backpressure, closed after a port reset (record packer, 2 channels, line mode with room for four rows) | proof | proved (property-directed reachability) | `make formal` |
 | Beat order with row 0, TLAST and payload of the record packer, line mode | proof | bounded check to depth 12 only, about one line | `make formal` |
-| Front-end gate beats in time, in order and with the aligned, masked and blanked hits, after any shot of any row, with T0 and the mask of that row's pixel, the gate closed after its 768th beat, and the idle flag | proof | proved by k-induction, depth 4, with lemmas that tie the gate counter and the gate end to the count from the shot | `make formal` |
-| Tap word w of the last coarse shot in cycle n0 + 16 + 8w and no other tap (front end, detector and accumulator together), shots of any row | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers and the front end's gate end | `make formal` |
+| Front-end gate beats in time, in order and with the aligned, masked and blanked hits, after any shot of any row, with T0 and the mask of that row's pixel, the gate closed after its 768th beat, and the idle flag | proof | proved by k-induction, depth 4, with lemmas that tie the gate counter and the gate end to the count from the shot. Its induction step, run alone as a bounded check (`step 4`), passes, and fails on a gate one beat short (f21) | `make formal`, `make formal-faults` |
+| Tap word w of the last coarse shot in cycle n0 + 16 + 8w and no other tap (front end, detector and accumulator together), shots of any row | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers and the front end's gate end. Its induction step, run alone as a bounded check (`step 4`), passes, and fails on a gate one beat short (f25) | `make formal`, `make formal-faults` |
 | One increment per accept in the coarse accumulator, across bank swaps, line mode with four row regions a bank | proof | proved by k-induction, depth 16, one tracked bin of row 0's region, one-word RAM model | `make formal` |
 | One increment per accept in every fine bin of each zone that holds it, across buffer swaps, line mode with four row buffers | proof | proved by k-induction, depth 3, one tracked bin, with a lemma on the queue of completed buffers | `make formal` |
 | Flash mode: one increment per accept in the row's own region of the coarse bank, none in another row's, across bank swaps, flash and line-mode lines in the sequencer's order | proof | proved by k-induction, depth 16, one tracked bin of any row's region, one-word RAM model | `make formal` (`clm_chist_flash`) |
 | Flash mode: one increment per accept in every fine bin of the row's own buffer, and each buffer handed to the lanes once, after its row's last fine gate | proof | proved by k-induction, depth 3, one tracked bin of any row, in two jobs | `make formal` (`clm_fhist_flash`, `clm_fhist_handover`) |
 | Zone set of each row loaded within 151 cycles of the row's last tap word (160 of the gate end) and before the next row's first tap word, with the row of its own pass, any tap data, passes at least 41 cycles apart | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser. On a machine loaded to about 40 jobs on eight cores ZONES 1 took 261 s, ZONES 2 267 s and ZONES 3 1,846 s (known issues) | `make formal` |
 | Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build of one row, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
-| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, f21 and f25 (gate one beat short) in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on f21 and f25. Flash-mode design, run in parts: all 8 baselines passed, 21 faults failed with a trace from reset, f06, f26 and f27 escaped as listed, and f16, f21 and f25 were not run (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset | `make formal-faults` |
+| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset | `make formal-faults` |
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
 | Planted faults | 30, at most two waived | 60 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 1 added by hand for a row whose line is gone), 56 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.8 % of lines (2441 of 2447), 99.3 % of branches (1273 of 1282), no exclusion | `make ci` (its Verilator runs of the default build) |
@@ -512,17 +512,22 @@ build's Verilator runs.
   ready) had passed the bounded check of the zone-bound proof to step 956 of
   960 when the run's limit of 1,200 s stopped it. It is listed as an escape,
   because the set still loads once and in time, and the proof does not
-  check the data that the decision uses. The limit is now 2,400 s, and the
-  whole target has not been run with it. The two faults that shorten the
-  gate by one beat (f21, f25) are found only by a deep check that drives one
-  shot right after reset, with T0 = 0 and no hits, because their first wrong
-  cycle comes 769 steps after reset. Run through the proofs themselves (f26,
-  f27), they fail only in the induction step and end UNKNOWN, because the
-  base cases are 4 steps deep.
+  check the data that the decision uses. With the limit of 2,400 s, f16
+  passed the bounded check to step 960 in 1,078 s on the flash-mode design.
+  A gate one beat short behaves like the correct one for 767 beats, so no
+  trace from reset shorter than 769 steps shows it. The induction step of
+  the front-end and tap-timing proofs, run as a bounded check that assumes
+  every check for four steps and asserts them in the fifth, fails on it at
+  the fifth step on the gate-end lemma (f21, f25). That is a counterexample
+  to the step, whose first state need not be reachable, and the runner
+  counts it apart from a trace from reset. The one-shot checks (f34, f35)
+  show the fault from reset at step 769. Run through the proofs themselves
+  (f26, f27) the fault still ends UNKNOWN.
 - On the design with flash mode the proofs' faults were run in parts, not
-  by one run of `make formal-faults`, and f16, f21 and f25 were not run
-  there. The one-shot checks of f21 and f25 were therefore not made on the
-  new front end, which latches the mask with the shot. Faults f07, f08,
+  by one run of `make formal-faults`. The accumulator's line-mode and
+  flash-mode proof harnesses stay separate, because the line-mode proof
+  checks the line-end total and readouts without the flash proof's
+  exception, which a shared harness with flash off would drop. Faults f07, f08,
   f10, f11 and f13 are planted on the
   flash-mode lines that took over the logic of their old lines.
 - Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
