@@ -1615,6 +1615,8 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST("top_flash_mid_gate", test_flash_mid_gate)
   `CLM_TB_TEST("top_flash_random", test_flash_random)
   `CLM_TB_TEST("top_flash_run_control", test_flash_run_control)
+  `CLM_TB_TEST("top_flash_credit_hold", test_flash_credit_hold)
+  `CLM_TB_TEST("top_flash_settle_line", test_flash_settle_line)
 
   initial begin
     int seed;

@@ -69,3 +69,209 @@ task automatic test_flash_run_control();
   check_status("after a counted flash run", 0, 0);
   check_counters("after the flash runs");
 endtask
+
+// A held line takes the first slot that comes more than ROOM_DELAY cycles
+// after the beat that returns its room. The specification gives no figure,
+// and the sequencer was seen to start a line at a slot three cycles after
+// that beat and not at one two cycles after it.
+localparam int ROOM_DELAY = 2;
+
+// A stalled sink in flash mode. Two lines start and the third is held
+// before its first shot, also after the sink has taken fewer records than
+// a flash line needs (enough for a line-mode line). Once the sink takes
+// the first line's last record, the held line starts at the next slot.
+task automatic test_flash_credit_hold();
+  int started;
+  int skipped;
+  int fires;
+  int need;
+  int partial;
+  int returned_before;
+  int returned;
+  int lines_before;
+  int lead;
+  longint room;
+  longint target_slot;
+  longint start_slot;
+
+  flash_channels();
+  cfg.kc = 1;
+  cfg.kf = 1;
+  cfg.row_settle = $urandom_range(0, 64);
+  cfg.line_count = 4;
+  cfg.clamp_all();
+  need = cfg.records();
+  partial = ROWS > 1 ? NUM_CH : need / 2;
+  $display("%s mode, %0d records a line, settle %0d", cfg.flash ? "flash" : "line", need,
+           cfg.row_settle);
+  flash_make(cfg, 4, ZONES);
+
+  // Two lines with the sink stalled, then four slots without a shot
+  u_sink.set_stall(1 << 30);
+  started = sb.started;
+  skipped = u_laser.skipped;
+  fires = u_laser.fires;
+  returned_before = sb.returned;
+  configure(cfg);
+  apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
+  wait_fire_total(fires + 2 * cfg.shots());
+  repeat (4 * cfg.period + ROW_SLACK) @(posedge clk);
+  if (sb.started - started != 2)
+    sb.fail($sformatf("%0d lines started with the sink stalled, expected 2", sb.started - started));
+  if (u_laser.skipped - skipped < 3)
+    sb.fail($sformatf("%0d slots passed with the sink stalled", u_laser.skipped - skipped));
+  if (tvalid !== 1'b1) sb.fail("no record offered while the line was held");
+  if (row !== '0) sb.fail($sformatf("o_row %0d while the line was held", row));
+  check_status("held for room", 1, 0);
+
+  // The sink takes some records, fewer than a line needs
+  u_sink.set_always();
+  while (sb.returned - returned_before < partial && cycle < watchdog - 10) @(posedge clk);
+  u_sink.set_stall(1 << 30);
+  repeat (4) @(posedge clk);
+  returned = sb.returned - returned_before;
+  skipped  = u_laser.skipped;
+  repeat (3 * cfg.period) @(posedge clk);
+  $display("room for %0d records returned, %0d needed: %0d slots passed", returned, need,
+           u_laser.skipped - skipped);
+  if (returned >= need || returned < partial)
+    sb.fail($sformatf("testbench: %0d records taken, meant %0d to %0d", returned, partial, need - 1
+            ));
+  if (sb.started - started != 2)
+    sb.fail($sformatf("a line started with room for %0d records of %0d", returned, need));
+  if (u_laser.skipped - skipped < 2)
+    sb.fail($sformatf("%0d slots passed after the partial release", u_laser.skipped - skipped));
+
+  // Released so that the first line's last beat comes up to 24 cycles
+  // before a slot, at one beat a cycle. The held line starts at the first
+  // slot after its room is back.
+  lead = $urandom_range(0, 24);
+  target_slot = u_laser.next_slot;
+  while (target_slot - cycle < cfg.line_beats() - sb.beat_index + lead + 8)
+    target_slot += cfg.period;
+  while (cycle < target_slot - (cfg.line_beats() - sb.beat_index) - lead) @(posedge clk);
+  lines_before = sb.lines_done;
+  u_sink.set_always();
+  while (sb.lines_done == lines_before && cycle < watchdog - 10) @(posedge clk);
+  room = sb.line_end_cycle;
+  while (sb.started - started < 3 && cycle < watchdog - 10) @(posedge clk);
+  start_slot = u_laser.last_slot;
+  $display(
+      "room back in cycle %0d, %0d cycles before the slot aimed at, the held line's slot in cycle %0d",
+      room, target_slot - room, start_slot);
+  if (start_slot <= room || start_slot > room + ROOM_DELAY + cfg.period)
+    sb.fail($sformatf(
+            "held line started in the slot of cycle %0d, room back in cycle %0d", start_slot, room
+            ));
+  wait_idle();
+  flash_wait_row_zero();
+  wait_quiet(3);
+  if (sb.started - started != 4)
+    sb.fail($sformatf("%0d lines ran, expected 4", sb.started - started));
+  check_status("after the run", 0, 0);
+  check_counters("after the held run");
+endtask
+
+// The first slot after the apply comes RECORD_SLACK cycles after the last
+// beat of the line alone. That covers the apply, the two cycles after it in
+// which a slot passes without a shot, and the last beat coming up to about
+// 15 cycles later in another line of the same settings. A last beat less
+// than APPLY_GAP cycles before the slot leaves the premise unmet.
+localparam int RECORD_SLACK = 40;
+localparam int APPLY_GAP = 4;
+
+// The first line-mode shot after a flash line, in a slot that comes before
+// o_row has shown row 0 for ROW_SETTLE (255) cycles. Only the last pixel
+// has T0 1023, so the other pixels of the last row are ranged while its
+// gate is still open and the last beat can follow o_row's return to 0 by
+// less than 255 cycles. A flash line run alone gives that timing, and the
+// switch then runs at a period that puts the first slot after the apply
+// just past the last beat. With one row o_row never changes and no slot
+// may be held.
+task automatic test_flash_settle_line();
+  clm_tb_cfg flash_cfg;
+  clm_tb_cfg line_cfg;
+  longint slot;
+  longint row_zero;
+  longint record_end;
+  longint expected;
+  int holds;
+  int changes;
+  bit hold_due;
+
+  flash_channels();
+  cfg.kc = 1;
+  cfg.kf = 1;
+  cfg.dither_en = 0;
+  cfg.row_settle = 0;
+  cfg.period = PERIOD_MIN;
+  foreach (cfg.t0[p]) cfg.t0[p] = 0;
+  cfg.t0[PIXELS-1] = 1023;
+
+  // Timing of the flash line alone
+  scene_flash(2, 10.0, 2.5);
+  run_lines(1, 0);
+  wait_fires(cfg.shots());
+  slot = u_laser.last_slot;
+  while (row !== '0 && cycle < watchdog - 10) @(posedge clk);
+  repeat (2) @(posedge clk);
+  row_zero = u_laser.row_since;
+  wait_idle();
+  record_end = sb.line_end_cycle - slot;
+  if (ROWS > 1) $display("flash line alone: o_row 0 from slot + %0d", row_zero - slot);
+  $display("last beat of the line alone at slot + %0d", record_end);
+
+  // The same line, then a line-mode line at ROW_SETTLE 255 with T0 0
+  flash_cfg = cfg.copy();
+  flash_cfg.period = record_end + RECORD_SLACK > PERIOD_MIN ? record_end + RECORD_SLACK : PERIOD_MIN;
+  line_cfg = flash_line_mode(flash_cfg);
+  line_cfg.dither_en = 0;
+  line_cfg.row_settle = 255;
+  for (int c = 0; c < NUM_CH; c++) line_cfg.t0[c] = 0;
+  flash_make(flash_cfg, 1, 2);
+  flash_make(line_cfg, 1, 2);
+  holds = u_laser.holds;
+  changes = row_changes;
+  u_laser.first_fire_after = -1;
+  switch_start(flash_cfg, 1, line_cfg, 1);
+  switch_update(flash_cfg, line_cfg);
+  wait_fire_total(switch_update_fire - 1 + flash_cfg.shots());
+  slot = u_laser.last_slot;
+  while (row !== '0 && cycle < watchdog - 10) @(posedge clk);
+  repeat (2) @(posedge clk);
+  row_zero = u_laser.row_since;
+  while (u_laser.first_fire_after < 0 && cycle < watchdog - 10) @(posedge clk);
+  if (sb.line_end_cycle + APPLY_GAP > slot + flash_cfg.period)
+    sb.fail($sformatf(
+            "testbench: the flash line's last beat came at slot + %0d, %0d in the line alone",
+            sb.line_end_cycle - slot,
+            record_end
+            ));
+
+  // Held until o_row has shown row 0 for 255 cycles, or fired in the slot
+  hold_due = slot + flash_cfg.period < row_zero + line_cfg.row_settle;
+  expected = hold_due ? row_zero + line_cfg.row_settle : slot + flash_cfg.period;
+  $display("period %0d: last flash slot %0d, o_row 0 from %0d, last beat %0d, line-mode shot %0d",
+           flash_cfg.period, slot, row_zero, sb.line_end_cycle, u_laser.first_fire_after);
+  if (u_laser.first_fire_after != expected)
+    sb.fail($sformatf(
+            "first line-mode shot in cycle %0d, expected %0d (%s)",
+            u_laser.first_fire_after,
+            expected,
+            hold_due ? "held for row 0" : "no hold"
+            ));
+  if (u_laser.holds - holds != int'(hold_due))
+    sb.fail($sformatf(
+            "%0d slots held for the row select, expected %0d", u_laser.holds - holds, hold_due));
+  if (ROWS == 1 && row_changes != changes) sb.fail("o_row changed with one row");
+  if (ROWS > 1 && !hold_due)
+    $display(
+        "row 0 had settled %0d cycles before the first slot after the apply, no hold",
+        slot + flash_cfg.period - row_zero - line_cfg.row_settle
+    );
+  wait_idle();
+  flash_wait_row_zero();
+  wait_quiet(3);
+  check_status("after the switch", 0, 0);
+  check_counters("after the switch");
+endtask
