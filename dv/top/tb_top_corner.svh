@@ -172,12 +172,15 @@ task automatic test_flash_credit_hold();
   check_counters("after the held run");
 endtask
 
-// The first slot after the apply comes RECORD_SLACK cycles after the last
-// beat of the line alone. That covers the apply, the two cycles after it in
-// which a slot passes without a shot, and the last beat coming up to about
-// 15 cycles later in another line of the same settings. A last beat less
-// than APPLY_GAP cycles before the slot leaves the premise unmet.
+// The first slot after the apply is aimed RECORD_SLACK cycles after the
+// last beat of the line alone, or SETTLE_MARGIN cycles before row 0 has
+// settled if that comes first. The slack covers the apply, the two cycles
+// after it in which a slot passes without a shot, and the last beat moving
+// by up to about 20 cycles between lines of the same settings. A last beat
+// less than APPLY_GAP cycles before the slot leaves the premise unmet.
 localparam int RECORD_SLACK = 40;
+localparam int RECORD_SLACK_MIN = 12;
+localparam int SETTLE_MARGIN = 8;
 localparam int APPLY_GAP = 4;
 
 // The first line-mode shot after a flash line, in a slot that comes before
@@ -194,6 +197,7 @@ task automatic test_flash_settle_line();
   longint slot;
   longint row_zero;
   longint record_end;
+  longint settle_end;
   longint expected;
   int holds;
   int changes;
@@ -223,7 +227,12 @@ task automatic test_flash_settle_line();
 
   // The same line, then a line-mode line at ROW_SETTLE 255 with T0 0
   flash_cfg = cfg.copy();
-  flash_cfg.period = record_end + RECORD_SLACK > PERIOD_MIN ? record_end + RECORD_SLACK : PERIOD_MIN;
+  settle_end = row_zero - slot + 255 - SETTLE_MARGIN;
+  flash_cfg.period = record_end + RECORD_SLACK;
+  if (ROWS > 1 && settle_end < flash_cfg.period)
+    flash_cfg.period = settle_end > record_end + RECORD_SLACK_MIN ? settle_end :
+        record_end + RECORD_SLACK_MIN;
+  if (flash_cfg.period < PERIOD_MIN) flash_cfg.period = PERIOD_MIN;
   line_cfg = flash_line_mode(flash_cfg);
   line_cfg.dither_en = 0;
   line_cfg.row_settle = 255;
