@@ -172,36 +172,41 @@ task automatic test_flash_credit_hold();
   check_counters("after the held run");
 endtask
 
-// The first slot after the apply is aimed RECORD_SLACK cycles after the
-// last beat of the line alone, or SETTLE_MARGIN cycles before row 0 has
-// settled if that comes first. The slack covers the apply, the two cycles
-// after it in which a slot passes without a shot, and the last beat moving
-// by up to about 20 cycles between lines of the same settings. A last beat
-// less than APPLY_GAP cycles before the slot leaves the premise unmet.
-localparam int RECORD_SLACK = 40;
-localparam int RECORD_SLACK_MIN = 12;
+// A lit flash line's last beat can come up to about 70 cycles later than
+// in the line alone that timed it, so its switch aims the first slot after
+// the apply SETTLE_MARGIN cycles before row 0 has settled. Where the last
+// beat leaves no room for that, the slot is aimed RECORD_SLACK cycles past
+// it. A slot less than APPLY_GAP cycles after the last beat may fall in
+// the apply's two cycles, so either it or the next one may serve.
 localparam int SETTLE_MARGIN = 8;
+localparam int RECORD_SLACK = 40;
 localparam int APPLY_GAP = 4;
 
-// The first line-mode shot after a flash line, in a slot that comes before
-// o_row has shown row 0 for ROW_SETTLE (255) cycles. Only the last pixel
-// has T0 1023, so the other pixels of the last row are ranged while its
-// gate is still open and the last beat can follow o_row's return to 0 by
-// less than 255 cycles. A flash line run alone gives that timing, and the
-// switch then runs at a period that puts the first slot after the apply
-// just past the last beat. With one row o_row never changes and no slot
-// may be held.
-task automatic test_flash_settle_line();
+// Cycle of a line-mode shot whose slot comes at cycle slot_cycle, with row
+// 0 shown from cycle row_zero
+function automatic longint settle_fire(longint slot_cycle, longint row_zero, int settle);
+  return slot_cycle < row_zero + settle ? row_zero + settle : slot_cycle;
+endfunction
+
+// A flash line at ROW_SETTLE 0 without dither, then a line-mode line at
+// ROW_SETTLE 255 with T0 0, whose first shot is checked against o_row. A
+// dark flash line runs at P = 960, and its last beat follows o_row's return
+// to 0 by a few cycles. A lit one has T0 1023 on the last pixel only, so
+// the other pixels of the last row are ranged while its gate is still
+// open, and its period comes from a run of the same line alone. Returns
+// whether the line-mode slot was held.
+task automatic settle_switch(input bit lit, output bit held);
   clm_tb_cfg flash_cfg;
   clm_tb_cfg line_cfg;
   longint slot;
   longint row_zero;
   longint record_end;
   longint settle_end;
+  longint first_slot;
   longint expected;
+  longint fire;
   int holds;
   int changes;
-  bit hold_due;
 
   flash_channels();
   cfg.kc = 1;
@@ -210,34 +215,38 @@ task automatic test_flash_settle_line();
   cfg.row_settle = 0;
   cfg.period = PERIOD_MIN;
   foreach (cfg.t0[p]) cfg.t0[p] = 0;
-  cfg.t0[PIXELS-1] = 1023;
-
-  // Timing of the flash line alone
-  scene_flash(2, 10.0, 2.5);
-  run_lines(1, 0);
-  wait_fires(cfg.shots());
-  slot = u_laser.last_slot;
-  while (row !== '0 && cycle < watchdog - 10) @(posedge clk);
-  repeat (2) @(posedge clk);
-  row_zero = u_laser.row_since;
-  wait_idle();
-  record_end = sb.line_end_cycle - slot;
-  if (ROWS > 1) $display("flash line alone: o_row 0 from slot + %0d", row_zero - slot);
-  $display("last beat of the line alone at slot + %0d", record_end);
-
-  // The same line, then a line-mode line at ROW_SETTLE 255 with T0 0
+  if (lit) cfg.t0[PIXELS-1] = 1023;
   flash_cfg = cfg.copy();
-  settle_end = row_zero - slot + 255 - SETTLE_MARGIN;
-  flash_cfg.period = record_end + RECORD_SLACK;
-  if (ROWS > 1 && settle_end < flash_cfg.period)
-    flash_cfg.period = settle_end > record_end + RECORD_SLACK_MIN ? settle_end :
-        record_end + RECORD_SLACK_MIN;
-  if (flash_cfg.period < PERIOD_MIN) flash_cfg.period = PERIOD_MIN;
+
+  // Timing of the lit line alone
+  if (lit) begin
+    scene_flash(2, 10.0, 2.5);
+    run_lines(1, 0);
+    wait_fires(cfg.shots());
+    slot = u_laser.last_slot;
+    while (row !== '0 && cycle < watchdog - 10) @(posedge clk);
+    repeat (2) @(posedge clk);
+    row_zero = u_laser.row_since;
+    wait_idle();
+    record_end = sb.line_end_cycle - slot;
+    settle_end = row_zero - slot + 255 - SETTLE_MARGIN;
+    flash_cfg.period = ROWS > 1 && settle_end >= record_end + APPLY_GAP + SETTLE_MARGIN ?
+        settle_end : record_end + RECORD_SLACK;
+    if (flash_cfg.period < PERIOD_MIN) flash_cfg.period = PERIOD_MIN;
+    $display("lit flash line alone: last beat at slot + %0d", record_end);
+  end
+
+  // The flash line, then the line-mode line
   line_cfg = flash_line_mode(flash_cfg);
   line_cfg.dither_en = 0;
   line_cfg.row_settle = 255;
   for (int c = 0; c < NUM_CH; c++) line_cfg.t0[c] = 0;
-  flash_make(flash_cfg, 1, 2);
+  if (lit) begin
+    flash_make(flash_cfg, 1, 2);
+  end else begin
+    scene_clear();
+    sb.make_line(flash_cfg, spad);
+  end
   flash_make(line_cfg, 1, 2);
   holds = u_laser.holds;
   changes = row_changes;
@@ -250,37 +259,42 @@ task automatic test_flash_settle_line();
   repeat (2) @(posedge clk);
   row_zero = u_laser.row_since;
   while (u_laser.first_fire_after < 0 && cycle < watchdog - 10) @(posedge clk);
-  if (sb.line_end_cycle + APPLY_GAP > slot + flash_cfg.period)
-    sb.fail($sformatf(
-            "testbench: the flash line's last beat came at slot + %0d, %0d in the line alone",
-            sb.line_end_cycle - slot,
-            record_end
-            ));
+  fire = u_laser.first_fire_after;
 
-  // Held until o_row has shown row 0 for 255 cycles, or fired in the slot
-  hold_due = slot + flash_cfg.period < row_zero + line_cfg.row_settle;
-  expected = hold_due ? row_zero + line_cfg.row_settle : slot + flash_cfg.period;
-  $display("period %0d: last flash slot %0d, o_row 0 from %0d, last beat %0d, line-mode shot %0d",
-           flash_cfg.period, slot, row_zero, sb.line_end_cycle, u_laser.first_fire_after);
-  if (u_laser.first_fire_after != expected)
-    sb.fail($sformatf(
-            "first line-mode shot in cycle %0d, expected %0d (%s)",
-            u_laser.first_fire_after,
-            expected,
-            hold_due ? "held for row 0" : "no hold"
+  // The first slot after the last beat, held until o_row has shown row 0
+  // for 255 cycles
+  first_slot = slot + flash_cfg.period;
+  while (first_slot <= sb.line_end_cycle) first_slot += flash_cfg.period;
+  expected = settle_fire(first_slot, row_zero, line_cfg.row_settle);
+  if (first_slot < sb.line_end_cycle + APPLY_GAP && fire == settle_fire(
+          first_slot + flash_cfg.period, row_zero, line_cfg.row_settle
+      )) begin
+    first_slot += flash_cfg.period;
+    expected = fire;
+  end
+  held = first_slot < row_zero + line_cfg.row_settle;
+  $display("%s, P %0d: last flash slot %0d, o_row 0 from %0d, last beat %0d, line-mode shot %0d%s",
+           lit ? "lit" : "dark", flash_cfg.period, slot, row_zero, sb.line_end_cycle, fire,
+           held ? $sformatf(", slot of %0d held", first_slot) : ", no hold");
+  if (fire != expected)
+    sb.fail($sformatf("first line-mode shot in cycle %0d, expected %0d", fire, expected));
+  if (u_laser.holds - holds != int'(held))
+    sb.fail($sformatf("%0d slots held for the row select, expected %0d", u_laser.holds - holds, held
             ));
-  if (u_laser.holds - holds != int'(hold_due))
-    sb.fail($sformatf(
-            "%0d slots held for the row select, expected %0d", u_laser.holds - holds, hold_due));
   if (ROWS == 1 && row_changes != changes) sb.fail("o_row changed with one row");
-  if (ROWS > 1 && !hold_due)
-    $display(
-        "row 0 had settled %0d cycles before the first slot after the apply, no hold",
-        slot + flash_cfg.period - row_zero - line_cfg.row_settle
-    );
   wait_idle();
   flash_wait_row_zero();
   wait_quiet(3);
   check_status("after the switch", 0, 0);
-  check_counters("after the switch");
+endtask
+
+// A line-mode slot held for the row select after a flash line, with a dark
+// and then a lit flash line. The dark one must hold the slot in every build
+// with rows. With one row o_row never changes and no slot may be held.
+task automatic test_flash_settle_line();
+  bit held;
+  settle_switch(0, held);
+  if (ROWS > 1 && !held) sb.fail("the dark flash line's switch held no line-mode slot");
+  settle_switch(1, held);
+  check_counters("after the switches");
 endtask
