@@ -12,6 +12,8 @@ module tb_clm_stat;
   localparam int MAX_SINGLES = SPADS * SUB;
   // Beats of a line of 510 shots
   localparam int WORST_BEATS = 510 * GATE_CYCLES;
+  localparam longint LINE_SINGLES_LOW = longint'(1) << 26;
+  localparam longint LINE_ACCEPTS_LOW = longint'(1) << 19;
   localparam int NONE = -1000;
   localparam int RANDOM_LINES = 160;
 
@@ -90,17 +92,17 @@ module tb_clm_stat;
   endtask
 
   // Model of the statistics rules
-  longint                                   m_line_singles        [NUM_CH] [2];
-  longint                                   m_line_accepts        [NUM_CH] [2];
-  bit                                       m_line_seen           [NUM_CH] [2] [ROWS];
-  bit                                       m_line_echo           [NUM_CH] [2] [ROWS];
-  int                                       m_line_sat            [NUM_CH] [2];
+  longint                                   m_line_singles          [NUM_CH] [2];
+  longint                                   m_line_accepts          [NUM_CH] [2];
+  bit                                       m_line_seen             [NUM_CH] [2] [ROWS];
+  bit                                       m_line_echo             [NUM_CH] [2] [ROWS];
+  int                                       m_line_sat              [NUM_CH] [2];
   bit                                       m_parity;
   int                                       m_lines;
-  longint                                   m_singles             [NUM_CH];
-  longint                                   m_accepts             [NUM_CH];
-  longint                                   m_noret               [NUM_CH];
-  longint                                   m_sat                 [NUM_CH];
+  longint                                   m_singles               [NUM_CH];
+  longint                                   m_accepts               [NUM_CH];
+  longint                                   m_noret                 [NUM_CH];
+  longint                                   m_sat                   [NUM_CH];
   bit                                       model_on = 1'b0;
 
   // Expected outputs of the current cycle, and changes due in later cycles
@@ -110,10 +112,10 @@ module tb_clm_stat;
   logic       [      NUM_CH-1:0]            exp_alarm_sat;
   logic       [STAT_COUNT_W-1:0]            exp_periods;
   logic                                     exp_irq;
-  bit                                       due_snap              [  RING];
-  stat_snap_t [      NUM_CH-1:0]            due_data              [  RING];
-  logic       [      NUM_CH-1:0]            due_noret             [  RING];
-  logic       [      NUM_CH-1:0]            due_sat               [  RING];
+  bit                                       due_snap                [  RING];
+  stat_snap_t [      NUM_CH-1:0]            due_data                [  RING];
+  logic       [      NUM_CH-1:0]            due_noret               [  RING];
+  logic       [      NUM_CH-1:0]            due_sat                 [  RING];
 
   // Scenario tallies, so that no check passes for want of its case
   int                                       n_lines = 0;
@@ -130,6 +132,7 @@ module tb_clm_stat;
   int                                       n_resets = 0;
   int                                       n_flash_lines = 0;
   int                                       n_wide_lines = 0;
+  int                                       n_wide_accept_lines = 0;
   int                                       n_noret_rows = 0;
   int                                       n_periods_wrapped = 0;
 
@@ -197,7 +200,8 @@ module tb_clm_stat;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         longint old_noret = m_noret[ch];
         longint old_sat = m_sat[ch];
-        if (m_line_singles[ch][p] >= (longint'(1) << 26)) n_wide_lines++;
+        if (m_line_singles[ch][p] >= LINE_SINGLES_LOW) n_wide_lines++;
+        if (m_line_accepts[ch][p] >= LINE_ACCEPTS_LOW) n_wide_accept_lines++;
         m_singles[ch] += m_line_singles[ch][p];
         m_accepts[ch] += m_line_accepts[ch][p];
         begin
@@ -327,11 +331,13 @@ module tb_clm_stat;
 
   // Stimulus. Each tick drives the inputs of one cycle and returns the
   // outputs seen in that cycle.
-  int                                        ev_pct             [    2];
+  int                                        ev_pct              [    2];
   bit                                        worst_rate = 1'b0;
   bit                                        worst_line = 1'b0;
+  bit                                        worst_accept = 1'b1;
+  int                                        worst_extra = 0;
   bit                                        worst_parity;
-  lane_res_t                                 res_queue          [LANES] [$];
+  lane_res_t                                 res_queue           [LANES] [$];
   int                                        res_pct = 70;
   bit                                        rst_now = 1'b0;
   bit                                        lw_now = 1'b0;
@@ -365,7 +371,7 @@ module tb_clm_stat;
         beat[ch].valid   = 1'b1;
         beat[ch].parity  = worst_parity;
         beat[ch].singles = SINGLES_W'(MAX_SINGLES);
-        beat[ch].accept  = 1'b1;
+        beat[ch].accept  = worst_accept;
       end else begin
         int pick = $urandom_range(0, 1);
         if (ev_pct[pick] == 0) pick = 1 - pick;
@@ -467,9 +473,12 @@ module tb_clm_stat;
     worst_parity = p;
     worst_rate   = worst_line;
     repeat (beats) tick();
+    worst_accept = 1'b0;
+    repeat (worst_line ? worst_extra : 0) tick();
+    worst_accept = 1'b1;
     worst_rate = 1'b0;
 
-    ev_pct[p]  = 0;
+    ev_pct[p] = 0;
     ev_pct[!p] = next_pct;
     if (tb_rows > 1) n_flash_lines++;
     for (int row = 0; row < tb_rows; row++) begin
@@ -648,15 +657,28 @@ module tb_clm_stat;
     worst_line = 1'b0;
   endtask
 
-  // A flash line at the worst rate, whose singles pass the 26 bits of a
-  // line-mode line count, then flash lines with every pixel dark, which
-  // count ROWS pixels with no return each
+  // A flash line at the worst rate, whose singles and accepts pass the 26
+  // and 19 bits of a line-mode line count, then flash lines with every pixel
+  // dark, which count ROWS pixels with no return each
   task automatic case_worst_flash();
+    longint legal = longint'(WORST_BEATS) * ROWS * MAX_SINGLES;
+
+    // Where even the longest legal flash line stays below 2^26 singles, as
+    // with four SPADs, we add beats with singles and no accept until the
+    // line passes it. The unit has no bound on the beats of a line, and its
+    // line counts are 26 + ROW_BITS bits wide whatever SPADS is.
+    worst_extra = 0;
+    if (legal < LINE_SINGLES_LOW)
+      worst_extra = int'((LINE_SINGLES_LOW - legal) / MAX_SINGLES) + $urandom_range(1, 1000);
+    $display("worst flash line: %0d beats, %0d more without accepts, %0d singles a channel",
+             WORST_BEATS * ROWS, worst_extra, legal + longint'(worst_extra) * MAX_SINGLES);
+
     tb_rows = ROWS;
     write_period_now(1);
     worst_line = 1'b1;
     run_line(WORST_BEATS * ROWS, 0);
     worst_line = 1'b0;
+    worst_extra = 0;
     thr = '0;
     thr[0].noret = STAT_THR_W'(2 * ROWS);
     write_period_now(3);
@@ -771,12 +793,16 @@ module tb_clm_stat;
     if (n_singles_carry < 1 || n_accepts_carry < 1)
       fail("period counts never passed their low part");
     if (n_resets < 2) fail("too few resets");
-    $display(
-        "flash lines %0d, lines with more than one dark pixel %0d, line singles past 26 bits %0d",
-        n_flash_lines, n_noret_rows, n_wide_lines);
+    $display("flash lines %0d, lines with more than one dark pixel %0d", n_flash_lines,
+             n_noret_rows);
+    $display("channel lines past 26 bits of singles %0d, past 19 bits of accepts %0d",
+             n_wide_lines, n_wide_accept_lines);
     if (ROWS > 1 && (n_flash_lines < 20 || n_noret_rows < 5))
       fail("too few flash lines or lines with several dark pixels");
-    if (ROWS > 2 && n_wide_lines < 1) fail("line singles never passed 26 bits");
+    if (ROWS > 1 && n_wide_lines < NUM_CH)
+      fail("line singles did not pass 26 bits in every channel");
+    if (ROWS > 1 && n_wide_accept_lines < NUM_CH)
+      fail("line accepts did not pass 19 bits in every channel");
   endtask
 
   // A line with one lane result and little else, three cycles long
