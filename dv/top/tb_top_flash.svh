@@ -646,8 +646,10 @@ function automatic real flash_line_hits(clm_tb_cfg c);
 endfunction
 
 // Only the first line of a run may cut the shot counts, because the lines
-// modelled before share the run's settings
-function automatic void flash_random_scene(clm_tb_cfg c, bit first_line);
+// modelled before share the run's settings. A run that keeps its counts
+// dims its scenes instead, so that flash lines with KC and KF above 1 fit
+// the budget too.
+function automatic void flash_random_scene(clm_tb_cfg c, bit first_line, bit keep_counts);
   real hits;
   scene_clear();
   for (int p = 0; p < PIXELS; p++) begin
@@ -658,7 +660,7 @@ function automatic void flash_random_scene(clm_tb_cfg c, bit first_line);
     end
   end
   hits = flash_line_hits(c);
-  while (first_line && hits > FLASH_LINE_HITS && c.kc + c.kf > 2) begin
+  while (first_line && !keep_counts && hits > FLASH_LINE_HITS && c.kc + c.kf > 2) begin
     if (c.kc > c.kf) c.kc--;
     else c.kf--;
     hits = flash_line_hits(c);
@@ -687,16 +689,40 @@ function automatic void flash_draw(clm_tb_cfg c, int period);
   endcase
 endfunction
 
+// Lines of one setting, each with a scene of its own
+task automatic flash_random_make(clm_tb_cfg c, int count, bit keep_counts, ref clm_tb_line made[$]);
+  for (int i = 0; i < count; i++) begin
+    flash_random_scene(c, i == 0, keep_counts);
+    sb.make_line(c, spad);
+    made.push_back(sb.drive_q[$]);
+  end
+endtask
+
+// Flash lines of the test by their shot counts after thinning
+int flash_k_lines[string];
+
+function automatic void flash_k_count(clm_tb_cfg c, int lines);
+  string key;
+  if (!c.flash || lines == 0) return;
+  key = $sformatf("KC %0d KF %0d", c.kc, c.kf);
+  if (!flash_k_lines.exists(key)) flash_k_lines[key] = 0;
+  flash_k_lines[key] += lines;
+endfunction
+
 // Runs that mix modes, settings and sink timing, some with a mode change
 // in mid-run. With one row every run is in line mode, and each switch
 // writes MODE 1, which must read 0 and change nothing. The last run
 // starts in flash mode if no earlier one did, and switches if no earlier
-// one did.
+// one did. Two flash settings in three keep their shot counts, and the
+// last run keeps KC and KF of 2 or more if no earlier flash line had both.
 task automatic test_flash_random();
   int runs;
   int period;
   int modes[2];
   int switches;
+  int wide_k;
+  clm_tb_line made[$];
+  wide_k = 0;
   runs = $urandom_range(3, 4);
   period = $urandom_range(PERIOD_MIN, 1100);
   modes = '{0, 0};
@@ -708,45 +734,75 @@ task automatic test_flash_random();
     clm_tb_cfg second;
     int first_lines;
     int second_lines;
+    bit first_keep;
+    bit second_keep;
     first = new();
     flash_draw(first, period);
+    first_keep = $urandom_range(0, 2) != 0;
     if (run == runs - 1 && modes[1] == 0 && !first.flash) begin
       first.flash = 1;
       first.kc = $urandom_range(1, 2);
       first.kf = $urandom_range(1, 3);
+    end
+    if (ROWS > 1 && run == runs - 1 && wide_k == 0) begin
+      first.flash = 1;
+      first.kc = 2;
+      first.kf = $urandom_range(2, 3);
+      first_keep = 1;
     end
     first.clamp_all();
     first_lines  = $urandom_range(1, 2);
     second_lines = $urandom_range(0, 1);
     if (run == runs - 1 && switches == 0) second_lines = 1;
     second = first;
+    second_keep = first_keep;
     if (second_lines > 0) begin
       second = new();
       flash_draw(second, period);
       if ($urandom_range(0, 2) != 0) second.flash = !first.flash;
+      second_keep = $urandom_range(0, 2) != 0;
       second.clamp_all();
       switches++;
     end
 
+    // Line mode cuts its counts as before
+    first_keep  = first_keep && first.flash;
+    second_keep = second_keep && second.flash;
+    made.delete();
     cfg = first;
-    for (int i = 0; i < first_lines; i++) begin
-      flash_random_scene(first, i == 0);
-      sb.make_line(first, spad);
-    end
+    flash_random_make(first, first_lines, first_keep, made);
     if (second_lines > 0) begin
       cfg = second;
-      for (int i = 0; i < second_lines; i++) begin
-        flash_random_scene(second, i == 0);
-        sb.make_line(second, spad);
-      end
+      flash_random_make(second, second_lines, second_keep, made);
     end
     cfg = first;
+
+    // Every line's model against the settings that will be written
+    foreach (made[i]) begin
+      clm_tb_cfg written;
+      written = i < first_lines ? first : second;
+      if (made[i].cfg.kc != written.kc || made[i].cfg.kf != written.kf)
+        sb.fail($sformatf(
+                "run %0d line %0d: modelled with KC %0d KF %0d, written KC %0d KF %0d",
+                run,
+                made[i].index,
+                made[i].cfg.kc,
+                made[i].cfg.kf,
+                written.kc,
+                written.kf
+                ));
+    end
     $display(
-        "run %0d: %0d lines in %s mode (KC %0d KF %0d settle %0d), then %0d in %s mode (KC %0d KF %0d settle %0d)",
+        "run %0d: %0d lines in %s mode (KC %0d KF %0d settle %0d%s), then %0d in %s mode (KC %0d KF %0d settle %0d%s)",
         run, first_lines, first.flash ? "flash" : "line", first.kc, first.kf, first.row_settle,
-        second_lines, second.flash ? "flash" : "line", second.kc, second.kf, second.row_settle);
+        first_keep ? ", counts kept" : "", second_lines, second.flash ? "flash" : "line",
+        second.kc, second.kf, second.row_settle, second_keep ? ", counts kept" : "");
     modes[first.flash]++;
     if (second_lines > 0) modes[second.flash]++;
+    flash_k_count(first, first_lines);
+    flash_k_count(second, second_lines);
+    if (first.flash && first.kc > 1 && first.kf > 1) wide_k += first_lines;
+    if (second.flash && second.kc > 1 && second.kf > 1) wide_k += second_lines;
 
     case ($urandom_range(
         0, 5
@@ -783,7 +839,10 @@ task automatic test_flash_random();
   check_staged(cfg);
   $display("runs in line mode %0d, in flash mode %0d, MODE writes ignored %0d", modes[0], modes[1],
            mode_writes_ignored);
+  foreach (flash_k_lines[key]) $display("flash lines with %s: %0d", key, flash_k_lines[key]);
+  $display("flash lines with KC and KF above 1: %0d", wide_k);
   if (ROWS > 1 && modes[1] == 0) sb.fail("no run in flash mode");
+  if (ROWS > 1 && wide_k == 0) sb.fail("no flash line with KC and KF above 1");
   if (ROWS == 1 && (modes[1] != 0 || mode_writes_ignored != switches))
     sb.fail($sformatf("%0d MODE writes checked in %0d switches", mode_writes_ignored, switches));
 endtask
