@@ -116,9 +116,16 @@ seq_schedule              clm_seq              Slot timing after reset, dither s
 out_stream                clm_out              Lane results in scrambled order, beat order, TLAST, stability, credits
 regs_apb                  clm_regs             Every register, reset values, strobes, clamping at apply, PSLVERR, W1C, first access after reset
 mutant_seq_final          clm_seq              End of a counted run, added for a surviving mutant
-stat_unit                 clm_stat             Periods, snapshots, alarms and their clear against the statistics model
+stat_unit                 clm_stat             Periods, snapshots, alarms and their clear against the statistics model, and a flash line at the worst rate whose singles and accepts pass the 26 and 19 bits of a line-mode line count in every channel
 stat_limits               clm_stat             A period of 65535 lines with every pixel dark and every echo saturated, alarm thresholds up to 65535, PERIODS through its wrap
 ========================= ==================== =====================================================
+
+With four SPADs a flash line of 510 shots a pixel with every SPAD firing
+holds 50,135,040 singles a channel, below 2^26. There ``stat_unit`` follows
+the line's legal beats with about 531,000 beats of full singles and no
+accept, so that the line passes 2^26 while its accepts stay those of a legal
+line. The unit has no bound on a line's beats, and its line counts are
+``26 + ROW_BITS`` bits wide in every build.
 
 Top-level tests
 ---------------
@@ -426,11 +433,28 @@ top_flash_mid_gate      Staged writes of COINC, FLASH and a pixel of another row
                         flash registers at their reset values
 top_flash_random        Three or four runs, each in one mode or switching mode in mid-run, with
                         random settings, ``ROW_SETTLE`` (0, 1 to 40 or 255), scenes with hot
-                        SPADs, and sink timing, every draw printed
+                        SPADs, and sink timing, every draw printed. Two flash settings in three
+                        keep their KC and KF and dim their scenes to the hit budget, the others
+                        cut KC and KF first, and the last run keeps KC 2 and KF 2 or 3 if no
+                        earlier flash line had both above 1. Every line's modelled KC and KF
+                        are checked against the settings written
 top_flash_run_control   An endless flash run stopped by clearing ``EN`` in its second line, ``EN``
                         cleared and set again inside a flash line, an apply of new flash settings
                         between two flash lines, and a counted flash run that clears ``EN``
                         itself, every record against the model
+top_flash_credit_hold   A sink stalled in flash mode until the third line is held before its
+                        first shot, with BUSY set and no update pending, then room returned for
+                        NUM_CH records (half a line with one row), which must leave the line
+                        held. Released up to 24 cycles before a slot, the held line must take
+                        the first slot more than two cycles after the first line's last beat.
+                        Every record against the model, once and in order
+top_flash_settle_line   A flash line at ROW_SETTLE 0 without dither, then a switch to line mode
+                        at ROW_SETTLE 255 and T0 0. A dark flash line at P = 960 must hold the
+                        first line-mode slot until ``o_row`` has shown row 0 for 255 cycles. A
+                        lit one, with T0 1023 on the last pixel only, runs alone first to time
+                        its last beat, and the switch aims the slot 8 cycles before row 0
+                        settles. The shot's cycle and the held slots are checked against
+                        ``o_row``. With one row no slot may be held
 ======================= =========================================================================
 
 A line count of the old width wraps once a channel sees 683 shots with

@@ -175,8 +175,7 @@ A test passes only if the simulator exits with 0 and its log holds
 per test, build and simulator, and closes with the line `N passed, N failed`.
 Known failures are listed in `dv/known_failures.txt`. They still run and are
 reported as XFAIL, and a listed test that passes fails the run, so the list
-stays current. It holds one run today, `stat_unit` in spads4 in Verilator
-(Known issues).
+stays current. It holds no run today.
 
 ## Layout
 
@@ -262,7 +261,7 @@ tests that measure them, at one seed per test.
 | Planted faults | 30, at most two waived | 60 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 1 added by hand for a row whose line is gone), 56 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.8 % of lines (2441 of 2447), 99.3 % of branches (1273 of 1282), no exclusion | `make ci` (its Verilator runs of the default build) |
 | Cover points of the test plan, top-level tests, default build | every point listed | 97 of 99 bins hit. Missed: a line held for credits in flash mode (`c_credit_hold_flash`) and a slot held for the row select in line mode (`c_settle_hold_line`) | `make ci` (its Verilator runs of the default build) |
-| CI on eight cores, clean clone, empty HOME | about 30 minutes | MISSED: 40.6 minutes (2,433 s) on an otherwise idle machine, 297 CPU-minutes, with 865 of 866 test runs passed and every other stage passed. `stat_unit` failed in spads4 in Verilator, and is listed as a known failure since | `.ci/run` (`make -j8 ci`) |
+| CI on eight cores, clean clone, empty HOME | about 30 minutes | MISSED: 40.6 minutes (2,433 s) on an otherwise idle machine, 297 CPU-minutes, with 865 of 866 test runs passed and every other stage passed. `stat_unit` failed in spads4 in Verilator on its own check that a flash line's singles pass 26 bits, which no legal line reaches with four SPADs. Its worst flash line now runs past the legal length there (test plan, Unit tests) | `.ci/run` (`make -j8 ci`) |
 | CI on two cores (`taskset -c 0,1`, `nproc` 2), clean clone, empty HOME | under 90 minutes | MISSED: not finished after 54 minutes, with the planted faults, 2 of 13 proofs and 6 of about 130 testbench builds done and no test run yet, when it was stopped. It ran on an earlier commit of this tree, before the statistics testbench went back to `-O0`, while other jobs loaded the other six cores | `.ci/run` (`make -j2 ci`) |
 | Setup at the slow corner, 384 MHz, default build, flash-mode RTL | no negative slack | MISSED: +8 ps estimated with wires, -99.1 ps ideal clock (TNS -71,316 ps), 1,045k cells, 190k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros | `make synth-full` |
 | Hold at the fast corner after synthesis, default build, flash-mode RTL | reported | -15.7 ps, TNS -2,271 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
@@ -368,11 +367,6 @@ build's Verilator runs.
 - The laser monitor cannot tell at a line start whether a slot held for the
   row select will fire. If no shot comes, it counts the slot as passed with
   the timer running on from its original cycle.
-- `stat_unit` fails in spads4 in Verilator at CI's seed on its own check
-  that a line's singles pass 26 bits: with four SPADs the scene drawn at that
-  seed stays below. Every other run of it in that CI passed. It
-  is listed in `dv/known_failures.txt`, and the scene should be drawn so
-  that four SPADs reach the count.
 - The testbench reads the new registers through the package's offsets, so
   the C header's new offsets are not checked by a test.
 - The served reference model once read an event file that was not complete,
@@ -385,10 +379,23 @@ build's Verilator runs.
   `run_lines`, the statistics and readout checks) are not re-entrant. No
   test calls one of them from two processes at once, and nothing guards
   against it.
-- In `top_flash_random` the hit budget of a line shortens most flash
-  settings to KC 1 and KF 1, so that test seldom runs a flash line with KF
-  above 1. `top_flash_line` and `top_flash_latency` draw KC 1 to 2 and KF 1
-  to 3.
+- `top_flash_random` keeps its drawn KC and KF in two flash settings of
+  three and dims their scenes to the hit budget instead. Its last run keeps
+  KC and KF above 1 if no earlier flash line had both. In 15 runs (default
+  at SEED 0 to 5 in Verilator and 0 to 2 in the simulator, ch1, ch32 and
+  rows1 at SEED 0 in both) 23 of 48 flash lines had KC and KF above 1, 14
+  of them in that last run, against none of 20 before. A flash line with
+  large KC and KF never has a bright scene, because the budget dims it.
+  `top_flash_line` and `top_flash_latency` draw KC 1 to 2 and KF 1 to 3.
+- With four SPADs no legal flash line passes 2^26 singles, so `stat_unit`
+  drives a line longer than any legal one in spads4 to show that the line
+  count holds bit 26.
+- The specification gives no latency from a record's last beat to the start
+  of a held line. `top_flash_credit_hold` allows any slot more than two
+  cycles after the beat, as measured. `top_flash_settle_line` reaches the
+  line-mode settle hold only after a switch from flash mode, with a large
+  ROW_SETTLE and a last row that ranges fast, and in ch32 only its dark pass
+  holds a slot.
 - `stat_limits` runs a statistics period of 65535 lines, so NORET, SAT, the
   line counts and PERIODS reach their limits, but SINGLES and ACCEPTS do not
   reach their widths, which would take about 10^11 gate cycles. Only one
