@@ -1,12 +1,13 @@
 // Fine histogram of one channel, one buffer per row or line parity
 //
 // Accepts of the fine gates are counted into the 96 bins of every valid zone
-// that contains them, over two stages: the zone offset and range check, then
-// the bin decode and increment. In line mode buffers 0 and 1 take the lines
-// by parity, and in flash mode buffer r takes row r with row r's zone set. A
-// completed buffer is handed to a ranging lane with its zone set and guard
-// sums and stays readable until the lane releases it. Completed buffers wait
-// in order, so the oldest is always presented first.
+// that contains them, over two stages: the zone offset, range check and
+// one-hot bin decode, then the increment, with one adder per buffer and zone.
+// In line mode buffers 0 and 1 take the lines by parity, and in flash mode
+// buffer r takes row r with row r's zone set. A completed buffer is handed to
+// a ranging lane with its zone set and guard sums and stays readable until
+// the lane releases it. Completed buffers wait in order, so the oldest is
+// always presented first.
 module clm_fhist
   import clm_pkg::*;
 (
@@ -79,25 +80,28 @@ module clm_fhist
   end
 
   // Stage 1: zone offsets and range checks
-  logic                                   unused_ok;
-  logic                                   accept;
-  logic      [GBIN_W-1:0]                 gate_bin;
-  logic      [   H_W-1:0]                 dead;
-  logic      [ ZONES-1:0]                 in_zone;
-  logic      [ ZONES-1:0]                 in_guard;
-  logic      [ ZONES-1:0][     OFF_W-1:0] offset;
+  logic                                  unused_ok;
+  logic                                  accept;
+  logic      [GBIN_W-1:0]                gate_bin;
+  logic      [   H_W-1:0]                dead;
+  logic      [ ZONES-1:0]                in_zone;
+  logic      [ ZONES-1:0]                in_guard;
+  logic      [ ZONES-1:0][    OFF_W-1:0] offset;
 
-  logic                                   s1_valid_r;
-  logic                                   s1_clear_r;
-  logic                                   s1_last_r;
-  logic                                   s1_parity_r;
-  logic                                   s1_flash_r;
-  logic      [ ROW_W-1:0]                 s1_row_r;
-  logic      [ BUF_W-1:0]                 s1_buf_r;
-  zone_set_t                              s1_zones_r;
-  logic      [ ZONES-1:0]                 s1_in_r;
-  logic      [ ZONES-1:0]                 s1_guard_r;
-  logic      [ ZONES-1:0][ZONE_IDX_W-1:0] s1_off_r;
+  logic                                  s1_valid_r;
+  logic                                  s1_clear_r;
+  logic                                  s1_last_r;
+  logic                                  s1_parity_r;
+  logic                                  s1_flash_r;
+  logic      [ ROW_W-1:0]                s1_row_r;
+  logic      [ BUF_W-1:0]                s1_buf_r;
+  zone_set_t                             s1_zones_r;
+  logic      [ ZONES-1:0]                s1_in_r;
+  logic      [ ZONES-1:0]                s1_guard_r;
+  logic      [  BUFS-1:0]                s1_buf_hit_r;
+  logic      [ ZONES-1:0][ZONE_BINS-1:0] s1_bin_r;
+  logic      [  BUFS-1:0]                buf_hit;
+  logic      [ ZONES-1:0][ZONE_BINS-1:0] bin_hit;
 
   assign accept = fine_beat && i_event.hit;
   assign gate_bin = {i_event.coarse, i_event.sub};
@@ -113,6 +117,18 @@ module clm_fhist
           (offset[z] < OFF_W'(ZONE_BINS));
       in_guard[z] = in_zone[z] && (offset[z] < OFF_W'(GUARD_BINS)) &&
           (offset[z] >= OFF_W'(GUARD_BINS) - OFF_W'(dead));
+    end
+  end
+
+  // One-hot buffer and bin selects
+  always_comb begin
+    for (int p = 0; p < BUFS; p++) begin
+      buf_hit[p] = (buf_sel == BUF_W'(p));
+    end
+    for (int z = 0; z < ZONES; z++) begin
+      for (int b = 0; b < ZONE_BINS; b++) begin
+        bin_hit[z][b] = (offset[z][ZONE_IDX_W-1:0] == ZONE_IDX_W'(b));
+      end
     end
   end
 
@@ -138,26 +154,28 @@ module clm_fhist
     s1_row_r    <= flash ? i_event.phase.row : '0;
     s1_buf_r    <= buf_sel;
     s1_zones_r  <= zones;
-    for (int z = 0; z < ZONES; z++) begin
-      s1_off_r[z] <= offset[z][ZONE_IDX_W-1:0];
-    end
+    s1_buf_hit_r <= buf_hit;
+    s1_bin_r <= bin_hit;
   end
 
-  // Stage 2: bin decode and increment, one adder per zone for every buffer
-  logic [ZONES-1:0][BIN_W-1:0] bin_old;
-  logic [ZONES-1:0][BIN_W-1:0] bin_new;
+  // Stage 2: increment
+  // Each buffer reads its bin and adds on its own, and only the write picks
+  // the buffer. One adder per zone behind a select over all buffers missed
+  // the clock in the default build.
+  logic [BUFS-1:0][ZONES-1:0][BIN_W-1:0] bin_old;
+  logic [BUFS-1:0][ZONES-1:0][BIN_W-1:0] bin_new;
+  logic [BUFS-1:0][ZONES-1:0]            bin_write;
 
   always_comb begin
-    for (int z = 0; z < ZONES; z++) begin
-      bin_old[z] = '0;
-      for (int p = 0; p < BUFS; p++) begin
+    for (int p = 0; p < BUFS; p++) begin
+      for (int z = 0; z < ZONES; z++) begin
+        bin_old[p][z] = '0;
         for (int b = 0; b < ZONE_BINS; b++) begin
-          if ((s1_buf_r == BUF_W'(p)) && (s1_off_r[z] == ZONE_IDX_W'(b))) begin
-            bin_old[z] = bins_r[p][z][b];
-          end
+          bin_old[p][z] |= bins_r[p][z][b] & {BIN_W{s1_bin_r[z][b]}};
         end
+        bin_new[p][z]   = (s1_clear_r ? '0 : bin_old[p][z]) + BIN_W'(1);
+        bin_write[p][z] = s1_buf_hit_r[p] && s1_in_r[z];
       end
-      bin_new[z] = (s1_clear_r ? '0 : bin_old[z]) + BIN_W'(1);
     end
   end
 
@@ -165,12 +183,10 @@ module clm_fhist
     for (int p = 0; p < BUFS; p++) begin
       for (int z = 0; z < ZONES; z++) begin
         for (int b = 0; b < ZONE_BINS; b++) begin
-          if (s1_valid_r && (s1_buf_r == BUF_W'(p))) begin
-            if (s1_in_r[z] && (s1_off_r[z] == ZONE_IDX_W'(b))) begin
-              bins_r[p][z][b] <= bin_new[z];
-            end else if (s1_clear_r) begin
-              bins_r[p][z][b] <= '0;
-            end
+          if (bin_write[p][z] && s1_bin_r[z][b]) begin
+            bins_r[p][z][b] <= bin_new[p][z];
+          end else if (s1_clear_r && s1_buf_hit_r[p]) begin
+            bins_r[p][z][b] <= '0;
           end
         end
       end
