@@ -445,11 +445,18 @@ so the zone sets are kept per row as they arrive from clm_peak, and line
 mode uses row 0's.
 
 Counting takes two stages. The first computes each zone's offset from the
-accept's gate bin and checks the zone and guard ranges. The second decodes
-the bin and increments it. All buffers share this one path, with one adder
-per zone, because only one shot counts at a time. The first beat of a fine
-shot with ``first`` set writes its own increments instead of adding them,
-which clears its buffer in one cycle. Each zone of each buffer also keeps a
+accept's gate bin, checks the zone and guard ranges, and registers the bin
+and the buffer as one-hot selects (96 bits per zone and one bit per
+buffer). The second reads the selected bin of every buffer, adds one with
+an adder per buffer and zone, and writes the sum only into the beat's own
+buffer. Only one shot counts at a time, so a single adder per zone behind a
+select over all buffers would do, but that path missed the clock in the
+default build of four rows. With the selects decoded a cycle early the
+second stage starts from flops, and each sum drives the 96 bins of one
+buffer instead of all of them. A bin holds its new count two cycles after
+the beat. The first beat of a fine shot with
+``first`` set writes its own increments instead of adding them, which
+clears its buffer in one cycle. Each zone of each buffer also keeps a
 running sum of its guard bins ``32 - H`` to 31.
 
 At the last beat of a fine shot with ``last`` set the buffer is complete.
