@@ -16,8 +16,7 @@ Release 1.0 was the line-mode block, with its layout at four channels
 passing every criterion and proved equal to its RTL. Flash mode has been
 added since and is tested at the top level in every build, but it is not
 released: its proofs of the row storage and its planted faults are in, but
-the default build misses setup after synthesis, and its layout did not
-finish (Known issues). Each figure under Measured results
+a full regression has not been run (Known issues). Each figure under Measured results
 names the make target that measured it and says which RTL it was taken on.
 
 ```
@@ -185,10 +184,10 @@ the stock OpenROAD flow on ASAP7, run by the router, with the settings of
 histogram banks are `fakeram7_128x64` macros, one per row region, and the
 burst buffer of the readout, the one FIFO over 4,096 bits at four channels,
 is two `fakeregfile_128x64` macros side by side. Setup and hold are timed
-at the slow (WC) and the fast (BC) corner. The layout figures below are
-those of release 1.0, whose banks had one region each (8 RAM macros at
-four channels against 32 now), and the flash-mode RTL has not been laid
-out.
+at the slow (WC) and the fast (BC) corner. The figures below are those
+of the flash-mode RTL, whose banks have one region per row (32 RAM macros at
+four channels). Its layout took 15 minutes on two cores after 2 minutes of
+synthesis, on an otherwise quiet machine.
 
 The script `syn/check_layout.py` then reads the flow's reports and passes
 the layout only if every net is routed, the router reports no DRC
@@ -211,7 +210,7 @@ abstract, outside the make targets, and the router's check found no
 violation there either.
 
 We lay out the block whole at four channels, the size the requirements ask
-for. At 247k cells it is far past the 40,000 at which a block may be taken
+for. At 302k cells it is far past the 40,000 at which a block may be taken
 unit by unit or at a reduced size, but `make pnr` takes it whole in 5 to 25
 minutes on three cores, depending on the machine's other load, so there was
 no need to split it. The 16-channel default build is synthesized and timed
@@ -224,8 +223,8 @@ SDC are our assumption of the integration, and the file gives the reasons.
 Every figure was printed by a test or a tool run. The test and proof
 figures were taken on the current RTL, flash mode included, unless the row
 says otherwise. The rows of synthesis, layout, equivalence and the netlist
-tests were taken on the release 1.0 RTL, before flash mode, unless the row
-names the flash-mode RTL, and have not been run since (Known issues). The latency figures are the largest over the
+tests were taken on the current RTL, with the fine histogram's one-hot bin
+select, unless the row says otherwise. The latency figures are the largest over the
 tests that measure them, at one seed per test.
 
 | Figure | Target | Measured | Make target |
@@ -263,22 +262,18 @@ tests that measure them, at one seed per test.
 | Cover points of the test plan, top-level tests, default build | every point listed | 97 of 99 bins hit. Missed: a line held for credits in flash mode (`c_credit_hold_flash`) and a slot held for the row select in line mode (`c_settle_hold_line`) | `make ci` (its Verilator runs of the default build) |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | MISSED: 40.6 minutes (2,433 s) on an otherwise idle machine, 297 CPU-minutes, with 865 of 866 test runs passed and every other stage passed. `stat_unit` failed in spads4 in Verilator on its own check that a flash line's singles pass 26 bits, which no legal line reaches with four SPADs. Its worst flash line now runs past the legal length there (test plan, Unit tests) | `.ci/run` (`make -j8 ci`) |
 | CI on two cores (`taskset -c 0,1`, `nproc` 2), clean clone, empty HOME | under 90 minutes | MISSED: not finished after 54 minutes, with the planted faults, 2 of 13 proofs and 6 of about 130 testbench builds done and no test run yet, when it was stopped. It ran on an earlier commit of this tree, before the statistics testbench went back to `-O0`, while other jobs loaded the other six cores | `.ci/run` (`make -j2 ci`) |
-| Setup at the slow corner, 384 MHz, default build, flash-mode RTL | no negative slack | MISSED: +8 ps estimated with wires, -99.1 ps ideal clock (TNS -71,316 ps), 1,045k cells, 190k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros | `make synth-full` |
-| Hold at the fast corner after synthesis, default build, flash-mode RTL | reported | -15.7 ps, TNS -2,271 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
-| Setup at the slow corner, 384 MHz, rows1, flash-mode RTL | no negative slack | met, +14 ps estimated, +45.6 ps ideal clock, 765k cells, 135k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros | `make synth-run-clm_top-rows1` (the same run as `make synth-full SYNTH_FULL_BUILD=rows1`) |
-| Hold at the fast corner after synthesis, rows1, flash-mode RTL | reported | -14.0 ps, TNS -1,485 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-run-clm_top-rows1` (the same run as `make synth-full SYNTH_FULL_BUILD=rows1`) |
-| Setup at the slow corner, 384 MHz, ch4, flash-mode RTL | no negative slack | met, +16 ps estimated, +101.2 ps ideal clock, 310k cells, 60k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros | `make pnr` (its synthesis step) |
-| Hold at the fast corner after synthesis, ch4, flash-mode RTL | reported | -5.5 ps, TNS -458 ps (ideal clock, no wires, before the layout's hold repair) | `make pnr` (its synthesis step) |
-| Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels, flash-mode RTL | no negative slack | met, +59 ps estimated, +261.7 ps ideal clock, 57.7k cells | `make synth-run-clm_stat-ch32` |
-| Hold at the fast corner after synthesis, statistics unit alone, 32 channels, flash-mode RTL | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
-| Layout of `clm_top` at ch4, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 275,649 nets routed, no router DRC violation, setup +556.2 ps (WC) and +1,050.5 ps (BC), hold +40.5 ps (WC) and +7.5 ps (BC), each of the 878 ports with a minimum and a maximum delay | `make pnr` |
-| Layout of `clm_top` at ch4, whole, 384 MHz, flash-mode RTL | every net routed, no DRC violation, no negative slack at either corner | FAILED: the flow ran out of its 5,400 s limit in detailed placement (exit 124 after 5,531 s), so nothing was routed. After global placement and repair it had 336,523 instances at 41 % utilization on a 374.6 um square die, and +463.9 ps of setup slack at WC with placement parasitics, before the clock tree | `make pnr` |
-| Routed netlist against the RTL, ch4, flash-mode RTL | proof | not run, because the layout gave no routed netlist | `make equiv` |
-| Routed netlist against the RTL, ch4 | proof | proved equivalent, with the 10 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
-| Synthesized netlist, ch4, flash-mode RTL | `top_line` passes | passed `top_line` (16 record beats of two lines) and `top_flash_line` (64 record beats of two four-row flash lines), checked at the ports against the model from an unknown state | `make netlist-test` |
-| Synthesized netlist from an unknown state, ch4, flash-mode RTL | every control output known after reset | passed: known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3 | `make netlist-reset` |
-| Synthesized netlist, ch4 | `top_line` passes | passed, 16 record beats of two lines checked against the model, from an unknown state | `make netlist-test` |
-| Synthesized netlist from an unknown state, ch4 | every control output known after reset | known from the first reset edge on, ports closed until cycle R+2 and `o_pready` high in R+3 | `make netlist-reset` |
+| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +25 ps estimated with wires, +28.6 ps ideal clock (TNS 0), 976k cells, 193k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros | `make synth-full` |
+| Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,969 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
+| Setup at the slow corner, 384 MHz, rows1 | no negative slack | met, +17 ps estimated, +43.7 ps ideal clock, 752k cells, 138k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros | `make synth-full SYNTH_FULL_BUILD=rows1` |
+| Hold at the fast corner after synthesis, rows1 | reported | -14.0 ps, TNS -1,117 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full SYNTH_FULL_BUILD=rows1` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +8 ps estimated, +101.2 ps ideal clock, 302k cells, 61k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros | `make pnr` (its synthesis step, also `make synth`) |
+| Hold at the fast corner after synthesis, ch4 | reported | -14.0 ps, TNS -468 ps (ideal clock, no wires, before the layout's hold repair) | `make pnr` (its synthesis step, also `make synth`) |
+| Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +59 ps estimated, +261.7 ps ideal clock, 57.7k cells | `make synth-run-clm_stat-ch32` |
+| Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
+| Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 341,176 nets routed, no router DRC violation, setup +415.3 ps (WC) and +984.5 ps (BC), hold +40.5 ps (WC) and +3.7 ps (BC), each of the 880 ports with a minimum and a maximum delay, 34 macros at 42 % utilization on a 374.6 um square die | `make pnr` |
+| Routed netlist against the RTL, ch4 | proof | proved equivalent in 364 s, with the 34 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
+| Synthesized netlist, ch4 | `top_line` passes | passed `top_line` (16 record beats of two lines) and `top_flash_line` (64 record beats of two four-row flash lines), checked at the ports against the model from an unknown state | `make netlist-test` |
+| Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3 | `make netlist-reset` |
 
 `make ci` makes 866 test runs (73 tests, all but two in every build, every
 test in both simulators in the default build and in one or both elsewhere),
@@ -319,29 +314,16 @@ build's Verilator runs.
 - `make regress` (every test in every build and both simulators at three
   seeds, 4,320 runs) has not been run. From the CPU time of CI it needs
   several hours of eight cores.
-- Flash mode is not released. Its synthesis was run at the default, rows1
-  and ch4 builds (Measured results), but its layout at ch4 did not finish
-  (it ran out of its time limit in detailed placement). Its steps got
-  about a tenth of a core each on a machine loaded far past its cores, so
-  the run says little about the time the layout needs, and it should be
-  repeated on a quieter machine. The rows of the layout, the equivalence
-  check and the netlist tests that do not name the flash-mode RTL are
-  those of release 1.0. With flash mode ch4 has 32 `fakeram7_128x64`
-  macros against 8 before, and 310k cells after synthesis against 247k.
-- Setup after synthesis is missed in the default build of the flash-mode
-  RTL. The estimate with wires, clock tree and port buffers meets the clock
-  by 8 ps, but the ideal-clock timing misses it by 99.1 ps (TNS -71,316 ps).
-  The 200 worst endpoints of the report all lie in the fine histogram of
-  channel 13. Their paths run from the stage-1 bin offset (`s1_off_r`)
-  through the bin select over all four buffers, the increment and the
-  write decode into `bins_r`, 34 cells deep with two unbuffered nets of 96
-  and 98 loads. In the ch4 build the worst path is of the same kind (from
-  `s1_row_r`) and meets the clock with 101 ps to spare. How synthesis
-  builds the larger netlist differently was not looked into.
-  The RTL was not changed. A fix would register the decoded bin select in
-  stage 1 (one bit per zone and bin) so that stage 2 starts from a one-hot
-  select, and its planted-fault and mutant rows on `clm_fhist.sv` would have
-  to be moved with it.
+- Setup after synthesis is met in every synthesized build, but by small
+  margins in the default build (+28.6 ps ideal clock, +25 ps estimated).
+  The fine histogram decodes its bin and buffer selects in stage 1 and has
+  one adder per buffer and zone, because its single adder behind a select
+  over all four buffers missed the clock by 99.1 ps in the default build.
+  Its paths are no longer among the 200 worst. The worst ideal-clock path of
+  the default build and of rows1 is the ambient divider of the peak finder
+  (39 and 40 cells). The estimate's worst path in the default build is the
+  fine histogram's read port from a configuration register (+25 ps), and in
+  ch4 and rows1 the APB read.
 - The proofs cover flash mode only in the accumulator, the fine histogram
   and the zone finder (see the proof items below). The proofs' faults f28 to
   f33 lie on the row logic of flash mode, and the flash-mode draw of the
@@ -420,11 +402,14 @@ build's Verilator runs.
   elsewhere and routes with no violation with either abstract. A real
   register file that replaces the fake one must be checked for the same pin
   access.
-- Hold at the fast corner is met by 7.5 ps only, so a change of the clock
-  tree or of the extraction can turn it negative.
+- Hold at the fast corner after the ch4 layout is met by 3.7 ps only, into
+  a data pin of a coarse-bank RAM, and the hold repair keeps no margin, so a
+  change of the clock tree or of the extraction can turn it negative. A
+  layout of the RTL before the one-hot bin select also passed, with +5.2 ps
+  there.
 - The layout is made at four channels only. The 16-channel default build
   is synthesized and timed but not laid out, and its hold after synthesis
-  is short by 15.7 ps (TNS -2,271 ps) with ideal clocks, which the
+  is short by 15.7 ps (TNS -2,969 ps) with ideal clocks, which the
   layout's hold repair would have to pad.
 - The estimated setup margins after synthesis are small in part because
   synthesis spends spare time on area, and they move between runs of nearly
