@@ -870,8 +870,9 @@ fine-histogram and zone-bound rows, with its function for one row, because
 the whole target takes about an hour. Five faults sit on lines that flash
 mode rewrote, so each is now planted on the line that holds the same logic.
 f07 changes the readable flag's set condition, which now also needs the last
-row's word. f08 changes the one adder of the bins. f10 changes the buffers'
-write enable, so that accepts go to every buffer but the beat's own. f11
+row's word. f08 changes the bins' adders, one per buffer and zone. f10 changes the
+one-hot buffer select of stage 1, so that accepts and clears go to every
+buffer but the beat's own. f11
 changes the select of the presented buffer, so that port reads come from the
 buffer of the other parity, and f13 changes the offset against the beat's own
 zone set. Every other row plants its old text wherever it now sits.

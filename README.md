@@ -521,7 +521,10 @@ build's Verilator runs.
   checks the line-end total and readouts without the flash proof's
   exception, which a shared harness with flash off would drop. Faults f07, f08,
   f10, f11 and f13 are planted on the
-  flash-mode lines that took over the logic of their old lines.
+  flash-mode lines that took over the logic of their old lines, and f08 and
+  f10 were moved again when the fine histogram's selects were registered,
+  f08 onto the per-buffer adders and f10 onto the one-hot buffer select of
+  stage 1.
 - Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
   have two rows each from a later draw. Row m11 is waived on an argument
   about the tap protocol that the equivalence checker could not prove, and
