@@ -258,9 +258,9 @@ tests that measure them, at one seed per test.
 | Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset | `make formal-faults` |
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
 | Planted faults | 30, at most two waived | 60 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 1 added by hand for a row whose line is gone), 56 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.8 % of lines (2441 of 2447), 99.3 % of branches (1273 of 1282), no exclusion | `make ci` (its Verilator runs of the default build) |
-| Cover points of the test plan, top-level tests, default build | every point listed | 97 of 99 bins hit. Missed: a line held for credits in flash mode (`c_credit_hold_flash`) and a slot held for the row select in line mode (`c_settle_hold_line`) | `make ci` (its Verilator runs of the default build) |
-| CI on eight cores, clean clone, empty HOME | about 30 minutes | MISSED: 40.6 minutes (2,433 s) on an otherwise idle machine, 297 CPU-minutes, with 865 of 866 test runs passed and every other stage passed. `stat_unit` failed in spads4 in Verilator on its own check that a flash line's singles pass 26 bits, which no legal line reaches with four SPADs. Its worst flash line now runs past the legal length there (test plan, Unit tests) | `.ci/run` (`make -j8 ci`) |
+| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.8 % of lines (2446 of 2452), 99.3 % of branches (1273 of 1282), no exclusion | `make ci` (its Verilator runs of the default build) |
+| Cover points of the test plan, top-level tests, default build | every point listed | 99 of 99 bins hit | `make ci` (its Verilator runs of the default build) |
+| CI on eight cores, clean clone, empty HOME | about 30 minutes | MISSED: 45.8 minutes (2,749 s) on an otherwise idle machine, with all 888 test runs and every other stage passed (16 proofs, 56 planted faults killed, 2 proved equivalent and 2 waived, 57 model checks). The CPU time of this run was not measured. The run before it, with 866 test runs, took 40.6 minutes and 297 CPU-minutes | `.ci/run` (`make -j8 ci`) |
 | CI on two cores (`taskset -c 0,1`, `nproc` 2), clean clone, empty HOME | under 90 minutes | MISSED: not finished after 54 minutes, with the planted faults, 2 of 13 proofs and 6 of about 130 testbench builds done and no test run yet, when it was stopped. It ran on an earlier commit of this tree, before the statistics testbench went back to `-O0`, while other jobs loaded the other six cores | `.ci/run` (`make -j2 ci`) |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +25 ps estimated with wires, +28.6 ps ideal clock (TNS 0), 976k cells, 193k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros | `make synth-full` |
 | Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,969 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
@@ -275,11 +275,11 @@ tests that measure them, at one seed per test.
 | Synthesized netlist, ch4 | `top_line` passes | passed `top_line` (16 record beats of two lines) and `top_flash_line` (64 record beats of two four-row flash lines), checked at the ports against the model from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3 | `make netlist-reset` |
 
-`make ci` makes 866 test runs (73 tests, all but two in every build, every
+`make ci` makes 888 test runs (75 tests, all but two in every build, every
 test in both simulators in the default build and in one or both elsewhere),
 the reference models' own checks, sixteen proofs and 60 planted faults. Its
 coverage figures come from its Verilator runs of the top-level tests in the
-default build. `make test` and each seed of `make regress` make 1,440 test
+default build. `make test` and each seed of `make regress` make 1,480 test
 runs. `top_stat_random` once failed in ch1 in the simulator, because no echo
 of its scenes was valid and unsaturated. Its scenes now place such an echo
 on purpose (test plan, Statistics).
@@ -305,7 +305,9 @@ build's Verilator runs.
 
 - CI time misses its targets after three passes at it. The requirements
   aim CI at half an hour, and it must finish on two cores within the
-  120-minute cut-off. On eight idle cores `.ci/run` took 40.6 minutes and 297 CPU-minutes, so two cores need at least about two and a half hours. On two cores it had not finished after 54
+  120-minute cut-off. On eight idle cores `.ci/run` took 45.8 minutes with
+  888 test runs, and 40.6 minutes and 297 CPU-minutes with 866 the run
+  before, so two cores need at least about two and a half hours. On two cores it had not finished after 54
   minutes (Measured results). What remains is mostly the simulated cycles of
   the top-level tests, about 520 Verilator runs of 5 s to 90 s of CPU, and
   the ten Verilator builds of the top-level testbench, each several minutes
@@ -327,7 +329,7 @@ build's Verilator runs.
 - The proofs cover flash mode only in the accumulator, the fine histogram
   and the zone finder (see the proof items below). The proofs' faults f28 to
   f33 lie on the row logic of flash mode, and the flash-mode draw of the
-  mutation table put 20 rows on the lines that flash mode added or rewrote. In the coverage runs of CI 97 of the test plan's 99 cover bins were hit. No test holds a flash line for credits, and none holds a slot for the row select in line mode.
+  mutation table put 20 rows on the lines that flash mode added or rewrote.
 - The flash statistics test runs KC 1 and KF 3 in CI. Its long form at
   KC = KF = 255 with every SPAD firing is listed in `dv/tests_long.txt`
   and runs outside CI with `make test TEST_LIST=dv/tests_long.txt`. It
