@@ -316,17 +316,23 @@ def run_yosys(folder, script, log, deadline):
             return None
 
 
-def prove_same(row, build, top, timeout, confirm=False):
-    """Whether the design below top elaborates to the same netlist with the
-    mutant as without it, in one build. Identical netlists are equivalent,
-    and any difference fails the check, even one that a proof would find
-    harmless."""
-    work = WORK / "same" / f"{row['id']}_{build}"
+def fresh_copy(row, work):
+    """An empty work folder holding a copy of the tree with the row's fault
+    applied under tree/, and the error if the fault could not be applied."""
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
     make_copy(work / "tree")
     _, error = apply(row, work / "tree")
+    return work, error
+
+
+def prove_same(row, build, top, timeout, confirm=False):
+    """Whether the design below top elaborates to the same netlist with the
+    mutant as without it, in one build. Identical netlists are equivalent,
+    and any difference fails the check, even one that a proof would find
+    harmless."""
+    work, error = fresh_copy(row, WORK / "same" / f"{row['id']}_{build}")
     if error:
         return "not applied", error
 
@@ -398,12 +404,7 @@ def prove(row, build, strategy, nomatch, timeout, params="", jobs=1,
     """Equivalence of the unit against its mutant, in one build."""
     if strategy == "same":
         return prove_same(row, build, top, timeout, confirm)
-    work = WORK / "eqy" / f"{row['id']}_{build}"
-    if work.exists():
-        shutil.rmtree(work)
-    work.mkdir(parents=True)
-    make_copy(work / "tree")
-    _, error = apply(row, work / "tree")
+    work, error = fresh_copy(row, WORK / "eqy" / f"{row['id']}_{build}")
     if error:
         return "not applied", error
     module = Path(row["unit"]).stem
