@@ -260,6 +260,7 @@ tests that measure them, at one seed per test.
 | Planted faults | 30, at most two waived | 60 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 1 added by hand for a row whose line is gone), 56 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.8 % of lines (2446 of 2452), 99.3 % of branches (1273 of 1282), no exclusion | `make ci` (its Verilator runs of the default build) |
 | Cover points of the test plan, top-level tests, default build | every point listed | 99 of 99 bins hit | `make ci` (its Verilator runs of the default build) |
+| Full regression, every test in both simulators at SEED 0, 1 and 2 | every run passes, known failures listed | not run whole. Default build: 450 of 450 passed in 22.7 minutes (1,362 s) on eight idle cores. ch1, ch4 and rows1 together: 1,326 of 1,326 passed in 29.9 minutes (1,796 s). ch32, spads4, spads12, win8, zones1 and zones3 not run | `make regress BUILDS=default`, `make regress BUILDS='ch1 ch4 rows1'` |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | MISSED: 45.8 minutes (2,749 s) on an otherwise idle machine, with all 888 test runs and every other stage passed (16 proofs, 56 planted faults killed, 2 proved equivalent and 2 waived, 57 model checks). The CPU time of this run was not measured. The run before it, with 866 test runs, took 40.6 minutes and 297 CPU-minutes | `.ci/run` (`make -j8 ci`) |
 | CI on two cores (`taskset -c 0,1`, `nproc` 2), clean clone, empty HOME | under 90 minutes | MISSED: not finished after 54 minutes, with the planted faults, 2 of 13 proofs and 6 of about 130 testbench builds done and no test run yet, when it was stopped. It ran on an earlier commit of this tree, before the statistics testbench went back to `-O0`, while other jobs loaded the other six cores | `.ci/run` (`make -j2 ci`) |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +25 ps estimated with wires, +28.6 ps ideal clock (TNS 0), 976k cells, 193k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros | `make synth-full` |
@@ -314,8 +315,14 @@ build's Verilator runs.
   of CPU. Cutting further needs shorter top-level tests or cheaper Verilator
   builds of the top-level testbench.
 - `make regress` (every test in every build and both simulators at three
-  seeds, 4,320 runs) has not been run. From the CPU time of CI it needs
-  several hours of eight cores.
+  seeds, 4,440 runs) has not been run whole, so flash mode is not released.
+  It was run build by build on the current RTL in four of the ten builds
+  (Measured results), which took 22.7 minutes of eight idle cores for the
+  default build alone. The six other builds (ch32, spads4, spads12, win8,
+  zones1 and zones3) were not run, and need about two and a half hours of
+  eight cores by that figure. A first whole run at the start of the same
+  work was stopped after 40 minutes with 3 runs done, because it ran at
+  the lowest priority beside other builds and memory ran out.
 - Setup after synthesis is met in every synthesized build, but by small
   margins in the default build (+28.6 ps ideal clock, +25 ps estimated).
   The fine histogram decodes its bin and buffer selects in stage 1 and has
