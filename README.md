@@ -15,8 +15,10 @@ written in SystemVerilog for 384 MHz on ASAP7.
 Release 1.0 was the line-mode block, with its layout at four channels
 passing every criterion and proved equal to its RTL. Flash mode has been
 added since and is tested at the top level in every build, but it is not
-released: its proofs of the row storage and its planted faults are in, but
-a full regression has not been run (Known issues). Each figure under Measured results
+released. Its proofs, planted faults and cover points are in, the default
+build meets the clock after synthesis, and its layout at four channels
+passes and is proved equal to its RTL, but the full regression has been
+run in only four of the ten builds (Known issues). Each figure under Measured results
 names the make target that measured it and says which RTL it was taken on.
 
 ```
