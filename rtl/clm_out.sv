@@ -245,16 +245,16 @@ module clm_out
   end
 
   // Output queue, its head drives the stream
-  logic [QUEUE_DEPTH-1:0][BEAT_W-1:0] queue_data_r;
-  logic [QUEUE_DEPTH-1:0]             queue_last_r;
-  logic [QUEUE_SLOTS-1:0][BEAT_W-1:0] queue_data_all;
-  logic [QUEUE_SLOTS-1:0]             queue_last_all;
-  logic [QUEUE_PTR_W-1:0]             queue_head_r;
-  logic [QUEUE_PTR_W-1:0]             queue_tail_r;
-  logic [QUEUE_PTR_W-1:0]             queue_cnt_nxt;
-  logic                               tvalid_r;
-  logic                               pop;
-  logic [            1:0]             head_echo;
+  logic  [QUEUE_DEPTH-1:0][BEAT_W-1:0] queue_data_r;
+  logic  [QUEUE_DEPTH-1:0]             queue_last_r;
+  beat_t [QUEUE_SLOTS-1:0]             queue_data_all;
+  logic  [QUEUE_SLOTS-1:0]             queue_last_all;
+  logic  [QUEUE_PTR_W-1:0]             queue_head_r;
+  logic  [QUEUE_PTR_W-1:0]             queue_tail_r;
+  logic  [QUEUE_PTR_W-1:0]             queue_cnt_nxt;
+  logic                                tvalid_r;
+  logic                                pop;
+  logic  [            1:0]             head_echo;
 
   assign pop = tvalid_r & i_tready;
   assign queue_cnt_nxt = queue_cnt_r + QUEUE_PTR_W'(inflight_r) - QUEUE_PTR_W'(pop);
@@ -292,7 +292,7 @@ module clm_out
   assign o_tvalid = tvalid_r;
   assign o_tdata = queue_data_all[queue_head_r];
   assign o_tlast = queue_last_all[queue_head_r];
-  assign head_echo = o_tdata[BEAT_W-ROW_W-6-:2];
+  assign head_echo = queue_data_all[queue_head_r].echo;
 
   // Record and line returns
   logic credit_r;

@@ -351,6 +351,7 @@ module clm_peak
 
   // Checks
   logic [7:0] budget_r;
+  logic       budget_run_r;
   logic       decision_open_r;
 
   always_ff @(posedge i_clk) begin
@@ -362,7 +363,6 @@ module clm_peak
       decision_open_r <= 1'b0;
     end
   end
-  logic budget_run_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
