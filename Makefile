@@ -7,17 +7,19 @@ include tools/tools.mk
 BUILDS_ALL := default ch1 ch4 ch32 spads4 spads12 win8 zones1 zones3 rows1
 BUILDS ?= $(BUILDS_ALL)
 SIMS ?= sim verilator
+CI_OTHER_SIMS ?= sim
 TESTS ?=
 TEST_LIST ?= dv/tests.txt
 KNOWN_LIST ?= dv/known_failures.txt
 COVER_DIRS ?= dv/top
 SEED ?= 0
 TIMEOUT ?= 3600
+TIME_CMD ?= /usr/bin/time
 FORMAL_TIMEOUT ?= 3600
+TIME_CMD ?= /usr/bin/time
 JOBS ?= $(shell nproc)
 BUILD_CORES ?= 4
 COVER_MIN ?= 90
-REGRESS_SEEDS ?= 0 1 2
 OUT := build
 
 # Synthesis targets
@@ -90,14 +92,23 @@ all: lint elab
 # Stages of CI, run side by side. The test runner and the planted-fault
 # runner take tokens of make's job server for their parallel jobs, so the
 # stages share the cores that make -j gives, and the long builds and runs
-# start first.
+# start first. Each stage is timed, and its wall and CPU seconds are printed
+# at the end.
 CI_STAGES := ci-test mutants formal lint elab model-test
 
 # The test summary is printed last, because CI reads its closing line
 ci:
-	@rm -f $(OUT)/ci/test.log
+	@rm -rf $(OUT)/ci
+	@mkdir -p $(OUT)/ci
 	@status=0; \
-	$(MAKE) -k --output-sync=target ci-stages || status=1; \
+	$(TIME_CMD) -f '%e %U %S' -o $(OUT)/ci/all.time \
+	  $(MAKE) -k --output-sync=target ci-stages || status=1; \
+	printf '%-12s %9s %9s\n' stage 'wall s' 'CPU s'; \
+	for stage in $(CI_STAGES) all; do \
+	  tail -1 $(OUT)/ci/$$stage.time 2>/dev/null \
+	    | awk -v stage=$$stage 'NF == 3 { printf "%-12s %9.0f %9.0f\n", stage, $$1, $$2 + $$3; found = 1 } \
+	        END { if (!found) { printf "%-12s no time recorded\n", stage; exit 1 } }' || status=1; \
+	done; \
 	if [ -f $(OUT)/ci/test.log ]; then \
 	  cat $(OUT)/ci/test.log; \
 	else \
@@ -105,16 +116,19 @@ ci:
 	fi; \
 	exit $$status
 
-ci-stages: $(CI_STAGES)
+ci-stages: $(addprefix ci-timed-,$(CI_STAGES))
 
-# Outside the default build, one test of each testbench runs in one
-# simulator and the rest in the other (see dv/run_tests.py, --split). The
-# Verilator runs of the top-level tests in the default build are those of
-# the coverage build, and the coverage figures are taken from them.
+ci-timed-%:
+	@$(TIME_CMD) -f '%e %U %S' -o $(OUT)/ci/$*.time $(MAKE) --no-print-directory $*
+
+# Every test of the default build runs in both simulators, and their
+# Verilator runs of the top-level tests are those of the coverage build, from
+# which the coverage figures are taken. Every other build runs the tests of
+# its CI column in the simulator alone.
 ci-test:
 	@mkdir -p $(OUT)/ci
 	@status=0; \
-	$(RUN_TESTS) --sims '$(SIMS)' $(if $(filter 2,$(words $(SIMS))),--split) \
+	$(RUN_TESTS) --sims '$(SIMS)' --ci --ci-sims '$(CI_OTHER_SIMS)' \
 	  $(if $(filter verilator,$(SIMS)),--cover 'default:$(COVER_DIRS)') \
 	  --out $(OUT)/test > $(OUT)/ci/test.log 2>&1 \
 	  && echo "ci-test: $$(tail -1 $(OUT)/ci/test.log)" \
@@ -193,10 +207,10 @@ elab-%: rtl/build_%.f
 test:
 	@$(RUN_TESTS) --sims '$(SIMS)' --out $(OUT)/test
 
-# Every test in every build and simulator at each seed of REGRESS_SEEDS,
-# outside CI. The testbench builds are shared by the seeds.
+# Every test in every build and simulator at the seeds of its regression
+# column, outside CI. The testbench builds are shared by the seeds.
 regress:
-	@$(RUN_TESTS) --sims '$(SIMS)' --seeds '$(REGRESS_SEEDS)' --out $(OUT)/regress
+	@$(RUN_TESTS) --sims '$(SIMS)' --regress --out $(OUT)/regress
 
 # Self-checks of the reference models against cases worked out by hand
 model-test:

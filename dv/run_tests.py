@@ -39,17 +39,34 @@ def parse_list(path):
     return entries
 
 
+def build_list(path, number, text):
+    if text == "-":
+        return []
+    chosen = BUILDS if text == "all" else text.split(",")
+    unknown = [b for b in chosen if b not in BUILDS]
+    if unknown:
+        sys.exit(f"{path}:{number}: unknown build {','.join(unknown)}")
+    return chosen
+
+
 def read_tests(path):
+    """Tests as (name, folder, builds, CI builds, regression seeds, plusargs)."""
     tests = []
     for number, words in parse_list(path):
-        if len(words) < 3:
-            sys.exit(f"{path}:{number}: expected <test> <dir> <builds>")
-        name, tb_dir, builds = words[:3]
-        chosen = BUILDS if builds == "all" else builds.split(",")
-        unknown = [b for b in chosen if b not in BUILDS]
-        if unknown:
-            sys.exit(f"{path}:{number}: unknown build {','.join(unknown)}")
-        tests.append((name, tb_dir.rstrip("/"), chosen, words[3:]))
+        if len(words) < 5:
+            sys.exit(f"{path}:{number}: expected <test> <dir> <builds> "
+                     "<ci-builds> <regress-seeds>")
+        name, tb_dir, builds, ci_builds, seeds = words[:5]
+        builds = build_list(path, number, builds)
+        ci_builds = build_list(path, number, ci_builds)
+        if any(b not in builds for b in ci_builds):
+            sys.exit(f"{path}:{number}: a CI build outside the test's builds")
+        try:
+            seeds = [int(s) for s in seeds.split(",")]
+        except ValueError:
+            sys.exit(f"{path}:{number}: seeds are numbers split by commas")
+        tests.append((name, tb_dir.rstrip("/"), builds, ci_builds, seeds,
+                      words[5:]))
     return tests
 
 
@@ -68,45 +85,6 @@ def is_known(known, test, build, sim):
     return any(
         t == test and b in ("all", build) and s in ("all", sim)
         for t, b, s in known)
-
-
-# Simulator that runs most tests of a testbench outside the default build.
-# A Verilator build of the top-level testbench serves tens of runs, each
-# shorter than in the other simulator, while a unit testbench's build would
-# take longer than its runs.
-BULK_SIM = {"dv/top": "verilator", "": "sim"}
-
-
-def split_sims(tests, sims):
-    """Simulators of each test and build when the builds share the work.
-
-    The default build runs every test in every simulator. In another build
-    one test of each testbench runs in the simulator that is not the
-    testbench's bulk simulator, a different test in each build, and the rest
-    run in the bulk simulator. So both simulators run tests of every
-    testbench in every build. A testbench with one test in a build runs it in
-    both.
-    """
-    chosen = {}
-    for index, build in enumerate(BUILDS):
-        by_dir = {}
-        for name, tb_dir, builds, _ in tests:
-            if build in builds:
-                by_dir.setdefault(tb_dir, []).append(name)
-        for tb_dir, names in by_dir.items():
-            bulk = BULK_SIM.get(tb_dir, BULK_SIM[""])
-            if bulk not in sims:
-                bulk = sims[0]
-            other = [s for s in sims if s != bulk][0]
-            single = names[index % len(names)]
-            for name in names:
-                if build == "default" or len(names) == 1:
-                    chosen[(name, build)] = list(sims)
-                elif name == single:
-                    chosen[(name, build)] = [other]
-                else:
-                    chosen[(name, build)] = [bulk]
-    return chosen
 
 
 def expand(template, **fields):
@@ -539,10 +517,16 @@ def main():
     parser.add_argument("--seeds",
                         default="",
                         help="several values of --seed in one call")
-    parser.add_argument("--split",
+    parser.add_argument("--ci",
                         action="store_true",
-                        help="share the tests of each build other than "
-                        "default between two simulators")
+                        help="only the builds of each test's CI column")
+    parser.add_argument("--ci-sims",
+                        default="",
+                        help="with --ci, the simulators of every build but "
+                        "the default one")
+    parser.add_argument("--regress",
+                        action="store_true",
+                        help="each test at the seeds of its regression column")
     parser.add_argument("--cover",
                         default="",
                         help="build:folder pairs whose Verilator runs use "
@@ -576,10 +560,11 @@ def main():
         if not compile_cmd or not run_cmd:
             sys.exit("no commands for the coverage build (run through make)")
         templates["coverage"] = (compile_cmd, run_cmd)
-    if opts.split and len(sims) != 2:
-        sys.exit("--split needs exactly two simulators")
-    seeds = [int(s) for s in opts.seeds.replace(",", " ").split()]
-    seeds = seeds or [opts.seed]
+    ci_sims = opts.ci_sims.split() or sims
+    if any(s not in sims for s in ci_sims):
+        sys.exit("--ci-sims names a simulator outside --sims")
+    given_seeds = [int(s) for s in opts.seeds.replace(",", " ").split()]
+    given_seeds = given_seeds or [opts.seed]
 
     # One core a run, so the reference model's numeric library must not
     # start a thread for every core of the machine
@@ -587,23 +572,25 @@ def main():
         CHILD_ENV[name] = "1"
 
     tests = read_tests(opts.list)
-    chosen = split_sims(tests, sims) if opts.split else {}
     want_tests = set(opts.tests.replace(",", " ").split())
     want_builds = set(opts.builds.replace(",", " ").split())
     want_dirs = {d.rstrip("/") for d in opts.dirs.replace(",", " ").split()}
+    several = opts.regress or len(given_seeds) > 1
     items = []
-    for name, tb_dir, builds, plusargs in tests:
+    for name, tb_dir, builds, ci_builds, test_seeds, plusargs in tests:
         if want_tests and name not in want_tests:
             continue
         if want_dirs and tb_dir not in want_dirs:
             continue
-        for build in builds:
+        seeds = test_seeds if opts.regress else given_seeds
+        for build in ci_builds if opts.ci else builds:
             if want_builds and build not in want_builds:
                 continue
-            for sim in chosen.get((name, build), sims):
+            run_sims = ci_sims if opts.ci and build != "default" else sims
+            for sim in run_sims:
                 for seed in seeds:
                     items.append((name, tb_dir, build, sim, tuple(plusargs),
-                                  seed, len(seeds) > 1))
+                                  seed, several))
     if not items:
         print("no test selected")
         print("0 passed, 0 failed")
