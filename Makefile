@@ -16,7 +16,6 @@ SEED ?= 0
 TIMEOUT ?= 3600
 TIME_CMD ?= /usr/bin/time
 FORMAL_TIMEOUT ?= 3600
-TIME_CMD ?= /usr/bin/time
 JOBS ?= $(shell nproc)
 BUILD_CORES ?= 4
 COVER_MIN ?= 90
