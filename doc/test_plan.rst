@@ -25,14 +25,16 @@ their own against the same model. The coincidence detector is also proved
 against a one-position-per-step model by k-induction.
 
 Every test runs from a random initial state with assertions on, in the
-simulator and in Verilator, and stops on a cycle watchdog. ``make test`` runs
-the list in ``dv/tests.txt`` in every build and both simulators, and each
-figure below is printed by the test as a ``MEASURE`` line. ``make ci`` runs
-every test of the list in every build too, but outside the default build the
-tests of each testbench alternate between the two simulators, so each
-simulator still runs some tests of every testbench in every build. A
-testbench with a single test runs it in both. ``make regress`` runs the whole
-list in every build and both simulators at three seeds.
+simulator and in Verilator, and stops on a cycle watchdog. Each figure below
+is printed by the test as a ``MEASURE`` line. A line of ``dv/tests.txt``
+names a test and its testbench, the builds in which ``make test`` and
+``make regress`` run it, the builds in which ``make ci`` runs it, and its
+seeds in ``make regress``. ``make test`` runs every test in each of its
+builds in both simulators. ``make ci`` runs every test in the default build
+in both simulators, and a smaller set in each other build in the simulator
+alone (see Run time). ``make regress`` runs what ``make test`` runs at
+seed 0, and the random tests (top-level and unit, those named ``*_random``)
+also at seeds 1 and 2.
 
 Run time
 --------
@@ -83,14 +85,47 @@ than what they check needs (``top_backpressure``, ``top_line_count``,
 ``top_flash_mid_gate`` and the four readout overrun and 4 KB tests). Each
 still reaches what its row below says.
 
-In CI the top-level tests of each build other than the default one run in
-Verilator, whose one build of the testbench serves about sixty runs, and
-one of them in the simulator. The unit tests run the other way round,
-because a unit testbench's Verilator build takes longer than its runs. The
-default build runs every test in both simulators, and its Verilator runs of
-the top-level tests are the coverage runs. The simulator runs one thread a
+CI measures every target in every build, and runs each unit testbench in
+the builds whose parameters change its unit. The default build runs every
+test in both simulators, and its Verilator runs of the top-level tests are
+the coverage runs. Each other build runs these tests in the simulator alone:
+
+* the tests that measure the targets in line and flash mode (``top_line``,
+  ``top_zone_latency``, ``top_record_latency``, ``top_dense``,
+  ``top_backpressure``, ``top_random``, ``top_flash_line``,
+  ``top_flash_latency``, ``top_flash_dense``, ``top_flash_backpressure`` and
+  ``top_flash_random``), and ``top_dma_bandwidth`` in ``ch32``
+* ``rng_lane_ranging`` and ``regs_apb``
+* the tests of each unit testbench whose unit changes with the build's
+  parameters, as in the next table
+
+========== ========================== ============================================================
+Unit       Parameters that change it  Note
+========== ========================== ============================================================
+clm_chist  ROWS                       ``clm_chist_full`` runs in the default build only
+clm_peak   ZONES, ROWS
+clm_fhist  ZONES, ROWS                ``fhist_release_collide`` has no rows1 build
+clm_fe     SPADS, ROWS
+clm_coinc  SPADS, WIN_MAX
+clm_out    NUM_CH, ZONES, ROWS
+clm_dma    NUM_CH, ROWS
+clm_seq    NUM_CH, ROWS               also ``mutant_seq_final``, in its own testbench
+clm_stat   NUM_CH, SPADS, ZONES, ROWS
+========== ========================== ============================================================
+
+The ``ci-builds`` column of ``dv/tests.txt`` gives the builds that follow
+from this. The other top-level tests run outside the default build only in
+``make test`` and ``make regress``. The earlier selection ran every test in
+every build, the top-level tests of the other builds mostly in Verilator, and
+needed a Verilator build of the top-level testbench in each of the ten
+builds. Now only the default build has one. The simulator runs one thread a
 run, the top-level and statistics testbenches are compiled at ``-O1`` and
 the other unit testbenches at ``-O0``.
+
+``make ci`` times each of its stages with GNU ``time`` and prints the
+wall and CPU seconds of each stage and of the whole run before the test
+summary, and ``.ci/run`` prints the CPU time of its install steps. CI's time
+with this selection has not been measured.
 
 Unit tests
 ----------

@@ -94,11 +94,11 @@ does not name.
 
 ## Building and testing
 
-The flow needs GNU Make, Python 3 with NumPy and SciPy, Verilator, slang,
-Verible, SymbiYosys and the team's simulator and synthesis tools. The
+The flow needs GNU Make and time, Python 3 with NumPy and SciPy, Verilator,
+slang, Verible, SymbiYosys and the team's simulator and synthesis tools. The
 commands of the team's tools are kept in `tools/`, whose README gives their
 versions and which tool runs each step. `.ci/run` installs the packages it
-needs and runs the test command:
+needs, prints the CPU time of those install steps and runs the test command:
 
 ```
 make -j$(nproc) ci
@@ -108,13 +108,13 @@ make -j$(nproc) ci
 |--------------------|---------------------------------------------------------------------------------------|
 | `make lint`        | file list check, Verible format check, refusal of an unsupported build, Verilator `-Wall` and slang on every build |
 | `make elab`        | synthesis lint of every build, refusing latches, loops and undriven or multiply driven nets |
-| `make test`        | every test of `dv/tests.txt` in every build, in the simulator and in Verilator        |
-| `make regress`     | `make test` at the three seeds of `REGRESS_SEEDS` (0, 1 and 2), outside CI            |
+| `make test`        | every test of `dv/tests.txt` in every build of its builds column, in the simulator and in Verilator |
+| `make regress`     | `make test` at the seeds of each test's `regress-seeds` column (0, and also 1 and 2 for the random tests), outside CI |
 | `make model-test`  | the reference models' self-checks against cases worked out by hand (`dv/model/test_model.py`) |
 | `make formal`      | every proof `dv/formal/*/*.sby`                                                       |
 | `make formal-faults` | the proofs' planted faults of `dv/formal/faults/faults.tsv`, each in a copy of the RTL, after every check on the unchanged RTL (not part of `make ci`) |
 | `make mutants`     | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the tree           |
-| `make ci`          | lint, elab, formal, mutants, coverage, model-test and the tests, side by side         |
+| `make ci`          | lint, elab, formal, mutants, coverage, model-test and the tests, each in the builds of its `ci-builds` column, side by side, each stage timed |
 | `make coverage`    | line and branch coverage of the top-level tests in the default build, at least 90 %, and the test plan's cover points, hit and missed |
 | `make synth`       | synthesis and timing of `clm_top` at `SYNTH_BUILD` (default `ch4`)                    |
 | `make synth-full`  | synthesis and timing of `clm_top` in the default build                                |
@@ -142,24 +142,33 @@ the runs of a testbench start as soon as its build is done. Under `make -j`
 the runner, and the runner of the planted faults, take a token of make's job
 server for each core past their first, so that parallel targets never use
 more cores than make was given. `make regress` builds each testbench once
-for its three seeds and keeps the logs of each seed apart
-(`build/regress/.../top_line.seed1/`).
+for all of its seeds and keeps the logs of each seed apart
+(`build/regress/.../top_random.seed1/`).
 
-`make ci` runs all of its stages side by side under `make -j$(nproc)`, and
-prints the test results last, so its closing line is the test summary. Any
-stage that fails fails `make ci`. In CI the default build runs every test in
-both simulators, and its Verilator runs of the top-level tests are those of
-the coverage build, so that the coverage figures come from the same runs.
-In each other build one test of each testbench runs in one simulator and the
-rest in the other: the top-level tests run in Verilator, whose one build of
-the testbench serves about sixty runs that are each shorter than in the
-team's simulator, and the unit tests in the team's simulator, where a unit
-testbench needs no C++ build. The test that runs alone moves on by one from
-build to build. So each simulator runs tests of every testbench in every
-build. A testbench with one test in a build runs it in both simulators.
-`make test` and `make regress` run every test in both simulators in every
-build. A run whose log grows past 16 MB is stopped and fails, because a
-testbench that reports an error on every cycle can fill the disk.
+`make ci` runs all of its stages side by side under `make -j$(nproc)`. Each
+stage is timed with GNU `time`, and when all are done a table gives the
+wall and CPU seconds of each stage and of the whole run. The test results
+are printed after the table, so the closing line is the test summary. Any
+stage that fails fails `make ci`, and so does a stage whose time was not
+recorded.
+
+CI measures every target in every build, and runs each unit testbench in
+the builds whose parameters change its unit. The default build runs every
+test in both simulators, and its Verilator runs of the top-level tests are
+those of the coverage build, so that the coverage figures come from the same
+runs. Each other build runs in the simulator alone the tests that measure
+the targets in line and flash mode (`top_line`, `top_zone_latency`,
+`top_record_latency`, `top_dense`, `top_backpressure`, `top_random`,
+`top_flash_line`, `top_flash_latency`, `top_flash_dense`,
+`top_flash_backpressure` and `top_flash_random`, and `top_dma_bandwidth` in
+ch32), `rng_lane_ranging` and `regs_apb`, and the unit tests whose unit
+changes with the build. The `ci-builds` column of `dv/tests.txt` names the
+builds of each test, and the test plan (Run time) gives the reasons. The
+other top-level tests run outside the default build only in `make test` and
+`make regress`, which run every test in every build of its `builds` column
+and in both simulators. A run whose log grows past 16 MB is stopped and
+fails, because a testbench that reports an error on every cycle can fill
+the disk.
 
 Each test runs with one seed per build, which the runner derives from the
 test name and the build and prints on the test's result line (`seed=...`).
@@ -169,6 +178,14 @@ the same selection with other values, for example
 replayed with the same test, build, simulator and `SEED`. The random tests
 print their draws in their log. Each run replaces the logs of the one before
 unless `OUT` names another folder (`OUT=build/seed7`).
+
+`make regress` runs each test at the seeds of its `regress-seeds` column,
+which are values of `SEED`. Every test runs at seed 0, and the random tests
+(those named `*_random`, top-level and unit) also at seeds 1 and 2. A
+regression failure at seed 2 is replayed by `make test` with the same test,
+build and simulator and `SEED=2`. The regression can be run in parts with
+`BUILDS`, for example `make regress BUILDS='ch1 ch4 rows1'`, but each part
+must run on one RTL commit.
 
 Every test starts from a random initial state and runs with assertions on.
 A test passes only if the simulator exits with 0 and its log holds
@@ -278,53 +295,54 @@ tests that measure them, at one seed per test.
 | Synthesized netlist, ch4 | `top_line` passes | passed `top_line` (16 record beats of two lines) and `top_flash_line` (64 record beats of two four-row flash lines), checked at the ports against the model from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3 | `make netlist-reset` |
 
-`make ci` makes 888 test runs (75 tests, all but two in every build, every
-test in both simulators in the default build and in one or both elsewhere),
-the reference models' own checks, sixteen proofs and 60 planted faults. Its
-coverage figures come from its Verilator runs of the top-level tests in the
-default build. `make test` and each seed of `make regress` make 1,480 test
-runs. `top_stat_random` once failed in ch1 in the simulator, because no echo
+`make ci` makes 335 test runs, every one of the 75 tests in both simulators
+in the default build (150 runs) and 185 runs of the other nine builds in the
+simulator. It also runs the reference models' own checks, sixteen proofs and
+60 planted faults. Its coverage figures come from its Verilator runs of the
+top-level tests in the default build. `make test` makes 1,480 test runs (75
+tests, all but two in every build, in both simulators), and `make regress`
+makes 1,720, because the six random tests also run at seeds 1 and 2.
+`top_stat_random` once failed in ch1 in the simulator, because no echo
 of its scenes was valid and unsaturated. Its scenes now place such an echo
 on purpose (test plan, Statistics).
 
 The flash-mode latency rows above come from runs of the flash tests in the
 simulator in the builds they name. Every other flash-mode row, and every
-test, also passed in the CI run of the eight-core row, which runs the
-top-level tests in Verilator in every build and in both simulators in the
-default build.
+test, also passed in the CI run of the eight-core row. That run was made
+with the earlier selection of CI, which ran every test in every build, in
+both simulators in the default build and mostly in Verilator for the
+top-level tests of the other builds.
 
-CI's time was measured before it was cut (test plan, Run time). Most of
-Verilator's run time went into one assertion, whose 151-cycle sequence
+The CI rows above were measured with the earlier selection, in which every
+build ran every test (888 test runs), and not with the present one. Most of
+Verilator's run time then went into one assertion, whose 151-cycle sequence
 Verilator unrolled in every channel, and most of its build time into the
 testbench's tasks and loops, which it copied into every call site. The
 bound is now counted, the testbench builds at a third less code, the
 reference model serves a whole test from one process, and thirteen tests
-that ran more lines than they check were shortened. Outside the default
-build the top-level tests run in Verilator, whose one build of the
-testbench serves about sixty runs, and the coverage runs are the default
-build's Verilator runs.
+that ran more lines than they check were shortened. The present selection
+also drops the Verilator runs outside the default build, and with them nine
+of the ten Verilator builds of the top-level testbench (test plan, Run
+time).
 
 ## Known issues
 
-- CI time misses its targets after three passes at it. The requirements
-  aim CI at half an hour, and it must finish on two cores within the
-  120-minute cut-off. On eight idle cores `.ci/run` took 45.8 minutes with
-  888 test runs, and 40.6 minutes and 297 CPU-minutes with 866 the run
-  before, so two cores need at least about two and a half hours. On two cores it had not finished after 54
-  minutes (Measured results). What remains is mostly the simulated cycles of
-  the top-level tests, about 520 Verilator runs of 5 s to 90 s of CPU, and
-  the ten Verilator builds of the top-level testbench, each several minutes
-  of CPU. Cutting further needs shorter top-level tests or cheaper Verilator
-  builds of the top-level testbench.
-- `make regress` (every test in every build and both simulators at three
-  seeds, 4,440 runs) has not been run whole, so flash mode is not released.
-  It was run build by build on the current RTL in four of the ten builds
-  (Measured results), which took 22.7 minutes of eight idle cores for the
-  default build alone. The six other builds (ch32, spads4, spads12, win8,
-  zones1 and zones3) were not run, and need about two and a half hours of
-  eight cores by that figure. A first whole run at the start of the same
-  work was stopped after 40 minutes with 3 runs done, because it ran at
-  the lowest priority beside other builds and memory ran out.
+- CI's time has not been measured with the present selection of tests.
+  With the earlier selection of 888 test runs it missed its targets on
+  eight and on two cores (Measured results). Most of that time was the
+  simulated cycles of the top-level tests, about 520 Verilator runs of 5 s
+  to 90 s of CPU, and the ten Verilator builds of the top-level testbench,
+  each several minutes of CPU. The present selection keeps Verilator to the
+  default build and makes 335 test runs.
+- `make regress` (every test at seed 0 and the random tests also at seeds 1
+  and 2, in every build of the test and both simulators, 1,720 runs) has not
+  been run whole, so flash mode is not released. Before the present seeds,
+  when every test ran at seeds 0, 1 and 2, it was run in four of the ten
+  builds, the default build in one part and ch1, ch4 and rows1 in another
+  (Measured results). The six other builds (ch32, spads4, spads12, win8,
+  zones1 and zones3) were not run. A first whole run at the start of the
+  same work was stopped after 40 minutes with 3 runs done, because it ran
+  at the lowest priority beside other builds and memory ran out.
 - Setup after synthesis is met in every synthesized build, but by small
   margins in the default build (+28.6 ps ideal clock, +25 ps estimated).
   The fine histogram decodes its bin and buffer selects in stage 1 and has
@@ -587,9 +605,13 @@ build's Verilator runs.
 - While a channel waits for its lane, its fine-histogram read port shows the
   reads of the channel being ranged. The reads are harmless, but they let a
   read-coverage check pass on reads meant for another channel.
-- Every test runs at one seed per build and simulator in `make test`, and
-  outside the default build `make ci` runs many tests in one simulator
-  only. `make regress` runs every test in every build and both simulators
-  at seeds 0, 1 and 2, outside CI, with the same list of known failures.
-  That list names runs at seed 0, so a listed run that passes at another
-  seed is reported as XPASS and fails `make regress`.
+- Every test runs at one seed per build and simulator in `make test`.
+  Outside the default build `make ci` runs only the tests whose `ci-builds`
+  column names the build, in the simulator alone, so Verilator runs no test
+  of those builds in CI, and the other top-level tests (readout, statistics,
+  register collisions, resets and the other directed cases) run there only
+  in `make test` and `make regress`. `make regress` runs every test in every
+  build and both simulators at seed 0, and the random tests also at seeds 1
+  and 2, outside CI, with the same list of known failures. That list names
+  runs at seed 0, so a listed random test that passes at another seed is
+  reported as XPASS and fails `make regress`.
