@@ -526,7 +526,8 @@ def main():
                         "the default one")
     parser.add_argument("--regress",
                         action="store_true",
-                        help="each test at the seeds of its regression column")
+                        help="each test at the seeds of its regression "
+                        "column, counted from --seed")
     parser.add_argument("--cover",
                         default="",
                         help="build:folder pairs whose Verilator runs use "
@@ -582,7 +583,11 @@ def main():
             continue
         if want_dirs and tb_dir not in want_dirs:
             continue
-        seeds = test_seeds if opts.regress else given_seeds
+        if opts.ci and "default" in builds and "default" not in ci_builds:
+            sys.exit(f"{name}: every test of the default build runs in CI")
+        # The regression's seeds count from --seed, which is 0 unless given
+        seeds = ([s + opts.seed for s in test_seeds]
+                 if opts.regress else given_seeds)
         for build in ci_builds if opts.ci else builds:
             if want_builds and build not in want_builds:
                 continue

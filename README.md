@@ -183,7 +183,9 @@ unless `OUT` names another folder (`OUT=build/seed7`).
 which are values of `SEED`. Every test runs at seed 0, and the random tests
 (those named `*_random`, top-level and unit) also at seeds 1 and 2. A
 regression failure at seed 2 is replayed by `make test` with the same test,
-build and simulator and `SEED=2`. The regression can be run in parts with
+build and simulator and `SEED=2`. `make regress SEED=10` counts the
+column's seeds from 10, so it runs seed 10, and 11 and 12 for the random
+tests. The regression can be run in parts with
 `BUILDS`, for example `make regress BUILDS='ch1 ch4 rows1'`, but each part
 must run on one RTL commit.
 
