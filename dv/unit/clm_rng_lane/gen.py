@@ -21,6 +21,7 @@ DATA_BINS = 64
 LEAD = 32
 PIXELS = 2000
 MIN_SIGNAL = 50
+FLASH_LINES = 4
 
 # Special pixel kinds, passed to the testbench as a tag
 TAG_RANDOM = 0
@@ -29,14 +30,14 @@ TAG_DIRECTED = 2
 
 
 def build_params(build):
-    values = {"CLM_NUM_CH": 16, "CLM_ZONES": 2}
+    values = {"CLM_NUM_CH": 16, "CLM_ZONES": 2, "CLM_ROWS": 4}
     with open(os.path.join(ROOT, "rtl", f"build_{build}.f")) as f:
         for line in f:
             for key in values:
                 m = re.search(key + r"=(\d+)", line)
                 if m:
                     values[key] = int(m.group(1))
-    return values["CLM_NUM_CH"], values["CLM_ZONES"]
+    return values["CLM_NUM_CH"], values["CLM_ZONES"], values["CLM_ROWS"]
 
 
 def simulate(rng, kf, holdoff, base, blank, amb_rate, sig_rate, center, sigma):
@@ -104,6 +105,23 @@ def guard_sum(h, holdoff):
     return int(h[GUARD_BINS - dead:GUARD_BINS].sum())
 
 
+def flash_cal(line_cal, line, row):
+    return line_cal + row * (37 * (line + 1) - 90)
+
+
+def expected(line, zn, cal):
+    """Expected fields of one zone, fixed-point and double precision, with its calibration."""
+    h = zn["h"]
+    args_model = (h, line["kf"], line["holdoff"], zn["base"], line["blank"], zn["valid"],
+                  line["walk"], cal)
+    echo = clm_model.range_zone(*args_model)
+    flt = clm_model.range_zone_float(*args_model)
+    counted = zn["tag"] == TAG_RANDOM
+    flt_fixed = 0 if math.isnan(flt) else int(round(flt * 4096))
+    return (f"{int(echo.valid)} {int(echo.sat)} {echo.range} {echo.intensity} {echo.width} "
+            f"{echo.conf} {int(counted)} {int(not math.isnan(flt))} {flt_fixed} {zn['tag']}"), echo
+
+
 def walk_table(rng):
     amp = int(rng.integers(-400, 400))
     return [int(round(amp * math.exp(-i / 6.0))) + int(rng.integers(-8, 8)) for i in range(32)]
@@ -117,7 +135,7 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
-    num_ch, zones = build_params(args.build)
+    num_ch, zones, rows = build_params(args.build)
     rng = np.random.default_rng(args.seed)
     per_line = num_ch * zones
     lines = []
@@ -184,18 +202,22 @@ def main():
                 valid_bits = sum(1 << z for z, zn in enumerate(ch["zones"]) if zn["valid"])
                 f.write(f"{ch['cal']} {valid_bits}\n")
                 for z, zn in enumerate(ch["zones"]):
-                    h = zn["h"]
-                    args_model = (h, line["kf"], line["holdoff"], zn["base"], line["blank"],
-                                  zn["valid"], line["walk"], ch["cal"])
-                    echo = clm_model.range_zone(*args_model)
-                    flt = clm_model.range_zone_float(*args_model)
-                    counted = zn["tag"] == TAG_RANDOM
-                    flt_fixed = 0 if math.isnan(flt) else int(round(flt * 4096))
-                    f.write(f"{zn['base']} {guard_sum(h, line['holdoff'])} "
-                            f"{int(echo.valid)} {int(echo.sat)} {echo.range} {echo.intensity} "
-                            f"{echo.width} {echo.conf} {int(counted)} {int(not math.isnan(flt))} "
-                            f"{flt_fixed} {zn['tag']} {echo.peak}\n")
-                    f.write(" ".join(str(int(v)) for v in h) + "\n")
+                    fields, echo = expected(line, zn, ch["cal"])
+                    f.write(f"{zn['base']} {guard_sum(zn['h'], line['holdoff'])} {fields} "
+                            f"{echo.peak}\n")
+                    f.write(" ".join(str(int(v)) for v in zn["h"]) + "\n")
+
+        # Flash lines keep the last line's histograms, with a calibration per pixel
+        flash_lines = FLASH_LINES if rows > 1 else 0
+        last = lines[-1]
+        f.write(f"{flash_lines} {rows}\n")
+        for fl in range(flash_lines):
+            for r in range(rows):
+                for ch in last["chans"]:
+                    cal = flash_cal(ch["cal"], fl, r)
+                    f.write(f"{cal}\n")
+                    for zn in ch["zones"]:
+                        f.write(expected(last, zn, cal)[0] + "\n")
 
 
 if __name__ == "__main__":

@@ -8,6 +8,8 @@ module tb_clm_rng_lane;
   // Flash lines after the vector lines, with the last vector line's
   // histograms in every row and a calibration of its own for each pixel
   localparam int unsigned FLASH_LINES = (ROWS > 1) ? 4 : 0;
+  // Below this many counted flash pixels the flash figure is only printed
+  localparam int FLASH_MIN = 200;
 
   logic                                               clk;
   logic                                               rst_n;
@@ -131,24 +133,23 @@ module tb_clm_rng_lane;
     end
   end
 
-  // Expected echoes of the current line
-  int exp_valid[NUM_CH][ZONES];
-  int exp_sat[NUM_CH][ZONES];
-  int exp_range[NUM_CH][ZONES];
-  int exp_inten[NUM_CH][ZONES];
-  int exp_width[NUM_CH][ZONES];
-  int exp_conf[NUM_CH][ZONES];
-  int exp_counted[NUM_CH][ZONES];
-  int exp_fvalid[NUM_CH][ZONES];
-  int exp_float[NUM_CH][ZONES];
-  int exp_tag[NUM_CH][ZONES];
+  // Expected echoes of the current line, by row (row 0 in line mode)
+  int exp_valid[ROWS][NUM_CH][ZONES];
+  int exp_sat[ROWS][NUM_CH][ZONES];
+  int exp_range[ROWS][NUM_CH][ZONES];
+  int exp_inten[ROWS][NUM_CH][ZONES];
+  int exp_width[ROWS][NUM_CH][ZONES];
+  int exp_conf[ROWS][NUM_CH][ZONES];
+  int exp_counted[ROWS][NUM_CH][ZONES];
+  int exp_fvalid[ROWS][NUM_CH][ZONES];
+  int exp_float[ROWS][NUM_CH][ZONES];
+  int exp_tag[ROWS][NUM_CH][ZONES];
   int zone_base[NUM_CH][ZONES];
   bit zone_valid[NUM_CH][ZONES];
   bit line_parity;
   bit line_stagger;
   int line_rows;
   int line_cal[NUM_CH];
-  int row_cal_step;
   int line_start;
   int line_last_res;
 
@@ -172,6 +173,8 @@ module tb_clm_rng_lane;
 
   int counted;
   int hits;
+  int flash_counted;
+  int flash_hits;
   int review_seen;
   int spacing_min;
   int spacing_max;
@@ -180,11 +183,6 @@ module tb_clm_rng_lane;
 
   function automatic int sext(logic [RANGE_W-1:0] value);
     return int'(signed'({{(32 - RANGE_W) {value[RANGE_W-1]}}, value}));
-  endfunction
-
-  // Calibration of a pixel, the line's value moved by a step per row
-  function automatic int pixel_cal(int ch, int row);
-    return line_cal[ch] + row * row_cal_step;
   endfunction
 
   task automatic check_result(int lane, lane_res_t r);
@@ -210,32 +208,36 @@ module tb_clm_rng_lane;
       errors++;
     end
     range_value = sext(r.range);
-    range_expected = exp_range[ch][z];
-    if (exp_valid[ch][z] != 0) range_expected += pixel_cal(ch, row) - line_cal[ch];
-    if (int'(r.valid) != exp_valid[ch][z] || int'(r.saturated) != exp_sat[ch][z] ||
-        range_value != range_expected || int'(r.intensity) != exp_inten[ch][z] ||
-        int'(r.width) != exp_width[ch][z] || int'(r.conf) != exp_conf[ch][z]) begin
+    range_expected = exp_range[row][ch][z];
+    if (int'(r.valid) != exp_valid[row][ch][z] || int'(r.saturated) != exp_sat[row][ch][z] ||
+        range_value != range_expected || int'(r.intensity) != exp_inten[row][ch][z] ||
+        int'(r.width) != exp_width[row][ch][z] || int'(r.conf) != exp_conf[row][ch][z]) begin
       $error(
-          "ch %0d zone %0d: got valid %0d sat %0d range %0d inten %0d width %0d conf %0d, model %0d %0d %0d %0d %0d %0d",
-          ch, z, r.valid, r.saturated, range_value, r.intensity, r.width, r.conf, exp_valid[ch][z],
-          exp_sat[ch][z], range_expected, exp_inten[ch][z], exp_width[ch][z], exp_conf[ch][z]);
+          "row %0d ch %0d zone %0d: got valid %0d sat %0d range %0d inten %0d width %0d conf %0d, model %0d %0d %0d %0d %0d %0d",
+          row, ch, z, r.valid, r.saturated, range_value, r.intensity, r.width, r.conf,
+          exp_valid[row][ch][z], exp_sat[row][ch][z], range_expected, exp_inten[row][ch][z],
+          exp_width[row][ch][z], exp_conf[row][ch][z]);
       errors++;
     end
 
     // Accuracy against the double-precision model
-    if (exp_counted[ch][z] != 0 && !flash_line) begin
+    if (exp_counted[row][ch][z] != 0) begin
       counted++;
-      diff = range_value * 16 - exp_float[ch][z];
-      if (r.valid && exp_fvalid[ch][z] != 0 && diff <= 256 && diff >= -256) begin
+      if (flash_line) flash_counted++;
+      diff = range_value * 16 - exp_float[row][ch][z];
+      if (r.valid && exp_fvalid[row][ch][z] != 0 && diff <= 256 && diff >= -256) begin
         hits++;
+        if (flash_line) flash_hits++;
       end else begin
-        $display("MISS ch %0d zone %0d base %0d: range %0d/256, double model %0d/4096 (valid %0d)",
-                 ch, z, zone_base[ch][z], range_value, exp_float[ch][z], exp_fvalid[ch][z]);
+        $display(
+            "MISS flash %0d row %0d ch %0d zone %0d base %0d: range %0d/256, double model %0d/4096 (valid %0d)",
+            flash_line, row, ch, z, zone_base[ch][z], range_value, exp_float[row][ch][z],
+            exp_fvalid[row][ch][z]);
       end
     end
 
     // Review case: the range stays within two bins of data bin 32
-    if (exp_tag[ch][z] == 1 && !flash_line) begin
+    if (exp_tag[row][ch][z] == 1) begin
       review_seen++;
       diff = range_value - ((zone_base[ch][z] + GUARD_BINS + 32) <<< RANGE_FRAC);
       if (!r.valid || diff > 512 || diff < -512) begin
@@ -302,10 +304,25 @@ module tb_clm_rng_lane;
     return value;
   endfunction
 
+  task automatic read_expected(int row, int c, int z);
+    exp_valid[row][c][z]   = read_int();
+    exp_sat[row][c][z]     = read_int();
+    exp_range[row][c][z]   = read_int();
+    exp_inten[row][c][z]   = read_int();
+    exp_width[row][c][z]   = read_int();
+    exp_conf[row][c][z]    = read_int();
+    exp_counted[row][c][z] = read_int();
+    exp_fvalid[row][c][z]  = read_int();
+    exp_float[row][c][z]   = read_int();
+    exp_tag[row][c][z]     = read_int();
+  endtask
+
   initial begin
     errors = 0;
     counted = 0;
     hits = 0;
+    flash_counted = 0;
+    flash_hits = 0;
     review_seen = 0;
     spacing_min = 1 << 30;
     spacing_max = 0;
@@ -314,7 +331,6 @@ module tb_clm_rng_lane;
     line_parity = 1'b0;
     line_rows = 1;
     flash_line = 1'b0;
-    row_cal_step = 0;
     cycle = 0;
     rst_n = 1'b0;
     ready_set = '0;
@@ -360,16 +376,7 @@ module tb_clm_rng_lane;
           zone_base[c][z] = read_int();
           line_info[c].zones.base[z] = BASE_W'(zone_base[c][z]);
           line_info[c].guard_sum[z] = BIN_W'(read_int());
-          exp_valid[c][z] = read_int();
-          exp_sat[c][z] = read_int();
-          exp_range[c][z] = read_int();
-          exp_inten[c][z] = read_int();
-          exp_width[c][z] = read_int();
-          exp_conf[c][z] = read_int();
-          exp_counted[c][z] = read_int();
-          exp_fvalid[c][z] = read_int();
-          exp_float[c][z] = read_int();
-          exp_tag[c][z] = read_int();
+          read_expected(0, c, z);
           n = read_int();
           for (int i = 0; i < ZONE_BINS; i++) begin
             hist[c][z][i] = BIN_W'(read_int());
@@ -434,19 +441,22 @@ module tb_clm_rng_lane;
     // Flash lines. Rows 0 and 1 of every channel are ready at once, so two
     // rows wait together, and the later rows follow one by one at random
     // times, some while the lanes still serve the earlier rows.
+    if (read_int() != FLASH_LINES || read_int() != ROWS) begin
+      $fatal(1, "TEST FAILED: vectors for another number of flash lines or rows");
+    end
     for (int line = 0; line < FLASH_LINES; line++) begin
       int released;
       flash_line   = 1'b1;
       line_rows    = ROWS;
       line_stagger = 1'b1;
-      row_cal_step = 37 * (line + 1) - 90;
-      for (int c = 0; c < NUM_CH; c++) begin
-        line_info[c].parity = line_parity;
-        for (int r = 0; r < ROWS; r++) begin
-          pix_cfg[r][c].cal = CAL_W'(pixel_cal(c, r));
+      for (int r = 0; r < ROWS; r++) begin
+        for (int c = 0; c < NUM_CH; c++) begin
+          pix_cfg[r][c].cal = CAL_W'(read_int());
           row_done_count[c][r] = 0;
+          for (int z = 0; z < ZONES; z++) read_expected(r, c, z);
         end
       end
+      for (int c = 0; c < NUM_CH; c++) line_info[c].parity = line_parity;
       for (int l = 0; l < LANES; l++) begin
         lane_ch[l] = l;
         lane_row[l] = 0;
@@ -489,16 +499,26 @@ module tb_clm_rng_lane;
 
     $display("accuracy: %0d of %0d ranges within 1/16 fine bin of the double-precision model",
              hits, counted);
+    $display(
+        "flash accuracy: %0d of %0d flash-mode ranges within 1/16 fine bin, line mode %0d of %0d",
+        flash_hits, flash_counted, hits - flash_hits, counted - flash_counted);
     $display("zone spacing in a channel: %0d to %0d cycles, across channels at most %0d",
              spacing_min, spacing_max, switch_max);
     $display("latency from ready to the last result: at most %0d cycles", latency_max);
     $display("flash lines: %0d of %0d pixels each", FLASH_LINES, PIXELS);
-    if (counted < 2000) begin
-      $error("only %0d synthetic pixels", counted);
+    if (counted - flash_counted < 2000) begin
+      $error("only %0d synthetic pixels in line mode", counted - flash_counted);
       errors++;
     end
     if (hits * 100 < counted * 99) begin
       $error("accuracy below 99 percent");
+      errors++;
+    end
+    if (flash_counted < FLASH_MIN) begin
+      $display("flash accuracy not tested: %0d flash-mode pixels, fewer than %0d", flash_counted,
+               FLASH_MIN);
+    end else if (flash_hits * 100 < flash_counted * 99) begin
+      $error("flash-mode accuracy below 99 percent");
       errors++;
     end
     if (review_seen != 1) begin
