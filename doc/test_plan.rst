@@ -146,7 +146,7 @@ clm_peak_directed         clm_peak             Both greedy-selection review case
 clm_peak_random           clm_peak             Random histograms against the model in one to three zones, decision time
 fhist_counting            clm_fhist            Overlapping and clipped zones, guard sums, clear, read and release
 fhist_release_collide     clm_fhist            A buffer released in the cycle in which the next flash row completes, which must then take the queue head
-rng_lane_ranging          clm_rng              2,000 synthetic line-mode pixels and four flash lines on the last line's histograms with a calibration per pixel, whose accuracy is printed apart and held to 99 % once 200 flash pixels count, saturation, clipped zones, empty and invalid zones, zone rate
+rng_lane_ranging          clm_rng              2,000 synthetic line-mode pixels and four flash lines of new pixels with a calibration each, whose accuracy is printed apart and held to 99 % once 200 flash pixels count, saturation, clipped zones, empty and invalid zones, zone rate
 seq_schedule              clm_seq              Slot timing after reset, dither sequence, line count, credit hold, apply timing
 out_stream                clm_out              Lane results in scrambled order, beat order, TLAST, stability, credits
 regs_apb                  clm_regs             Every register, reset values, strobes, clamping at apply, PSLVERR, W1C, first access after reset

@@ -82,6 +82,14 @@ def random_pixel(rng, kf, holdoff, blank):
             return base, h
 
 
+def random_zone(rng, kf, holdoff, blank):
+    if rng.random() < 0.05:
+        return dict(base=int(rng.integers(0, 6000)), valid=False, h=rng.integers(0, 3, ZONE_BINS),
+                    tag=TAG_DIRECTED)
+    base, h = random_pixel(rng, kf, holdoff, blank)
+    return dict(base=base, h=h, valid=True, tag=TAG_RANDOM)
+
+
 def review_pixel():
     """Kf 100, holdoff 32, no ambient, 93 shots taken before data bin 32."""
     h = np.zeros(ZONE_BINS, dtype=np.int64)
@@ -120,6 +128,15 @@ def expected(line, zn, cal):
     flt_fixed = 0 if math.isnan(flt) else int(round(flt * 4096))
     return (f"{int(echo.valid)} {int(echo.sat)} {echo.range} {echo.intensity} {echo.width} "
             f"{echo.conf} {int(counted)} {int(not math.isnan(flt))} {flt_fixed} {zn['tag']}"), echo
+
+
+def write_channel(f, line, ch):
+    valid_bits = sum(1 << z for z, zn in enumerate(ch["zones"]) if zn["valid"])
+    f.write(f"{ch['cal']} {valid_bits}\n")
+    for zn in ch["zones"]:
+        fields, echo = expected(line, zn, ch["cal"])
+        f.write(f"{zn['base']} {guard_sum(zn['h'], line['holdoff'])} {fields} {echo.peak}\n")
+        f.write(" ".join(str(int(v)) for v in zn["h"]) + "\n")
 
 
 def walk_table(rng):
@@ -183,41 +200,32 @@ def main():
                 if first is not None and c == 0 and z == 0:
                     zs.append(first)
                     continue
-                if rng.random() < 0.05:
-                    zs.append(dict(base=int(rng.integers(0, 6000)), valid=False,
-                                   h=rng.integers(0, 3, ZONE_BINS), tag=TAG_DIRECTED))
-                    continue
-                base, h = random_pixel(rng, kf, holdoff, blank)
-                zs.append(dict(base=base, h=h, valid=True, tag=TAG_RANDOM))
-                pixels += 1
+                zs.append(random_zone(rng, kf, holdoff, blank))
+                pixels += zs[-1]["valid"]
             line["chans"].append(dict(cal=cal, zones=zs))
         lines.append(line)
+
+    # Flash lines take the last line's settings, with new pixels in every row
+    flash = []
+    last = lines[-1]
+    for fl in range(FLASH_LINES if rows > 1 else 0):
+        flash.append([[dict(cal=flash_cal(ch["cal"], fl, r),
+                            zones=[random_zone(rng, last["kf"], last["holdoff"], last["blank"])
+                                   for _ in range(zones)])
+                       for ch in last["chans"]] for r in range(rows)])
 
     with open(os.path.join(args.out, "vectors.txt"), "w") as f:
         f.write(f"{num_ch} {zones} {len(lines)}\n")
         for line in lines:
             f.write(f"{line['kf']} {line['holdoff']} {line['blank']} {line['stagger']}\n")
             f.write(" ".join(str(w) for w in line["walk"]) + "\n")
-            for c, ch in enumerate(line["chans"]):
-                valid_bits = sum(1 << z for z, zn in enumerate(ch["zones"]) if zn["valid"])
-                f.write(f"{ch['cal']} {valid_bits}\n")
-                for z, zn in enumerate(ch["zones"]):
-                    fields, echo = expected(line, zn, ch["cal"])
-                    f.write(f"{zn['base']} {guard_sum(zn['h'], line['holdoff'])} {fields} "
-                            f"{echo.peak}\n")
-                    f.write(" ".join(str(int(v)) for v in zn["h"]) + "\n")
-
-        # Flash lines keep the last line's histograms, with a calibration per pixel
-        flash_lines = FLASH_LINES if rows > 1 else 0
-        last = lines[-1]
-        f.write(f"{flash_lines} {rows}\n")
-        for fl in range(flash_lines):
-            for r in range(rows):
-                for ch in last["chans"]:
-                    cal = flash_cal(ch["cal"], fl, r)
-                    f.write(f"{cal}\n")
-                    for zn in ch["zones"]:
-                        f.write(expected(last, zn, cal)[0] + "\n")
+            for ch in line["chans"]:
+                write_channel(f, line, ch)
+        f.write(f"{len(flash)} {rows}\n")
+        for flash_line in flash:
+            for row in flash_line:
+                for ch in row:
+                    write_channel(f, last, ch)
 
 
 if __name__ == "__main__":

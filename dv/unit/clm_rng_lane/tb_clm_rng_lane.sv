@@ -5,8 +5,8 @@ module tb_clm_rng_lane;
   localparam int unsigned WATCHDOG = 4_000_000;
   localparam int unsigned STAGGER_MAX = 300;
   localparam int unsigned LINE_TIMEOUT = 20_000;
-  // Flash lines after the vector lines, with the last vector line's
-  // histograms in every row and a calibration of its own for each pixel
+  // Flash lines after the vector lines, with the last vector line's settings
+  // and a histogram and calibration of its own for each pixel
   localparam int unsigned FLASH_LINES = (ROWS > 1) ? 4 : 0;
   // Below this many counted flash pixels the flash figure is only printed
   localparam int FLASH_MIN = 200;
@@ -75,26 +75,29 @@ module tb_clm_rng_lane;
   // Behavioural fine histograms: registered reads, release on done. In a
   // flash line each channel holds one buffer per row and presents the
   // oldest ready one, and the next one shows in the cycle after a release.
-  logic       [BIN_W-1:0] hist          [NUM_CH] [ZONES] [ZONE_BINS];
-  bit                     seen          [NUM_CH] [ZONES] [ZONE_BINS];
+  logic       [BIN_W-1:0] hist          [  ROWS] [NUM_CH] [    ZONES] [ZONE_BINS];
+  bit                     seen          [NUM_CH] [ ZONES] [ZONE_BINS];
   int                     done_count    [NUM_CH];
-  int                     row_done_count[NUM_CH] [ ROWS];
-  fine_info_t             line_info     [NUM_CH];
+  int                     row_done_count[NUM_CH] [  ROWS];
+  fine_info_t             line_info     [  ROWS] [NUM_CH];
   bit                     flash_line;
   logic       [ ROWS-1:0] row_set       [NUM_CH];
   logic       [ ROWS-1:0] row_pend      [NUM_CH];
   int                     row_shown     [NUM_CH];
 
-  function automatic logic [BIN_W-1:0] bin_at(int ch, int zone, int idx);
+  function automatic logic [BIN_W-1:0] bin_at(int row, int ch, int zone, int idx);
     if (zone >= ZONES || idx >= ZONE_BINS) return '0;
-    return hist[ch][zone][idx];
+    return hist[row][ch][zone][idx];
   endfunction
 
   always @(posedge clk) begin
     for (int c = 0; c < NUM_CH; c++) begin
+      int row;
+      // The row shown in the cycle of the read, before any release below
+      row = flash_line ? row_shown[c] : 0;
       for (int j = 0; j < LANE_BINS; j++) begin
-        rd_bins_a[c][j] <= bin_at(c, int'(rd_zone[c]), int'(rd_idx_a[c]) + j);
-        rd_bins_b[c][j] <= bin_at(c, int'(rd_zone[c]), int'(rd_idx_b[c]) + j);
+        rd_bins_a[c][j] <= bin_at(row, c, int'(rd_zone[c]), int'(rd_idx_a[c]) + j);
+        rd_bins_b[c][j] <= bin_at(row, c, int'(rd_zone[c]), int'(rd_idx_b[c]) + j);
         if (ready[c] && rd_zone[c] < ZONES && int'(rd_idx_a[c]) + j < ZONE_BINS) begin
           seen[c][rd_zone[c]][int'(rd_idx_a[c])+j] = 1'b1;
         end
@@ -103,7 +106,7 @@ module tb_clm_rng_lane;
         ready[c] <= 1'b0;
         info[c]  <= '0;
       end else if (!flash_line) begin
-        info[c] <= line_info[c];
+        info[c] <= line_info[0][c];
         if (ready_set[c]) begin
           ready[c] <= 1'b1;
         end else if (done[c]) begin
@@ -122,7 +125,7 @@ module tb_clm_rng_lane;
         for (int r = ROWS - 1; r >= 0; r--) begin
           if (pend[r]) row_shown[c] = r;
         end
-        info[c]       <= line_info[c];
+        info[c]       <= line_info[row_shown[c]][c];
         info[c].flash <= 1'b1;
         info[c].row   <= ROW_W'(row_shown[c]);
       end
@@ -144,12 +147,11 @@ module tb_clm_rng_lane;
   int exp_fvalid[ROWS][NUM_CH][ZONES];
   int exp_float[ROWS][NUM_CH][ZONES];
   int exp_tag[ROWS][NUM_CH][ZONES];
-  int zone_base[NUM_CH][ZONES];
-  bit zone_valid[NUM_CH][ZONES];
+  int zone_base[ROWS][NUM_CH][ZONES];
+  bit zone_valid[ROWS][NUM_CH][ZONES];
   bit line_parity;
   bit line_stagger;
   int line_rows;
-  int line_cal[NUM_CH];
   int line_start;
   int line_last_res;
 
@@ -231,7 +233,7 @@ module tb_clm_rng_lane;
       end else begin
         $display(
             "MISS flash %0d row %0d ch %0d zone %0d base %0d: range %0d/256, double model %0d/4096 (valid %0d)",
-            flash_line, row, ch, z, zone_base[ch][z], range_value, exp_float[row][ch][z],
+            flash_line, row, ch, z, zone_base[row][ch][z], range_value, exp_float[row][ch][z],
             exp_fvalid[row][ch][z]);
       end
     end
@@ -239,16 +241,16 @@ module tb_clm_rng_lane;
     // Review case: the range stays within two bins of data bin 32
     if (exp_tag[row][ch][z] == 1) begin
       review_seen++;
-      diff = range_value - ((zone_base[ch][z] + GUARD_BINS + 32) <<< RANGE_FRAC);
+      diff = range_value - ((zone_base[row][ch][z] + GUARD_BINS + 32) <<< RANGE_FRAC);
       if (!r.valid || diff > 512 || diff < -512) begin
         $error("review case: range %0d/256 not near data bin 32 of base %0d", range_value,
-               zone_base[ch][z]);
+               zone_base[row][ch][z]);
         errors++;
       end
     end
 
     // Zone rate
-    if (zone_valid[ch][z] && lane_last_valid[lane]) begin
+    if (zone_valid[row][ch][z] && lane_last_valid[lane]) begin
       diff = cycle - lane_last_cycle[lane];
       if (lane_last_ch[lane] == ch && lane_last_row[lane] == row) begin
         if (diff < spacing_min) spacing_min = diff;
@@ -257,7 +259,7 @@ module tb_clm_rng_lane;
         switch_max = diff;
       end
     end
-    lane_last_valid[lane] = zone_valid[ch][z];
+    lane_last_valid[lane] = zone_valid[row][ch][z];
     lane_last_cycle[lane] = cycle;
     lane_last_ch[lane]    = ch;
     lane_last_row[lane]   = row;
@@ -287,7 +289,6 @@ module tb_clm_rng_lane;
   // Stimulus
   int fd;
   int num_lines;
-  int v;
   int n;
   int file_ch;
   int file_zones;
@@ -317,6 +318,26 @@ module tb_clm_rng_lane;
     exp_tag[row][c][z]     = read_int();
   endtask
 
+  task automatic read_channel(int row, int c);
+    int valid_bits;
+    pix_cfg[row][c].cal = CAL_W'(read_int());
+    valid_bits = read_int();
+    line_info[row][c].parity = line_parity;
+    line_info[row][c].zones.valid = ZONES'(valid_bits);
+    for (int z = 0; z < ZONES; z++) begin
+      zone_valid[row][c][z] = valid_bits[z];
+      zone_base[row][c][z] = read_int();
+      line_info[row][c].zones.base[z] = BASE_W'(zone_base[row][c][z]);
+      line_info[row][c].guard_sum[z] = BIN_W'(read_int());
+      read_expected(row, c, z);
+      n = read_int();
+      for (int i = 0; i < ZONE_BINS; i++) begin
+        hist[row][c][z][i] = BIN_W'(read_int());
+        seen[c][z][i] = 1'b0;
+      end
+    end
+  endtask
+
   initial begin
     errors = 0;
     counted = 0;
@@ -338,7 +359,7 @@ module tb_clm_rng_lane;
     walk = '0;
     pix_cfg = '0;
     for (int c = 0; c < NUM_CH; c++) begin
-      line_info[c] = '0;
+      for (int r = 0; r < ROWS; r++) line_info[r][c] = '0;
       row_set[c]   = '0;
       row_pend[c]  = '0;
       row_shown[c] = 0;
@@ -365,24 +386,8 @@ module tb_clm_rng_lane;
       line_stagger = read_int() != 0;
       for (int i = 0; i < WALK_ENTRIES; i++) walk[i] = WALK_W'(read_int());
       for (int c = 0; c < NUM_CH; c++) begin
-        line_cal[c] = read_int();
-        pix_cfg[0][c].cal = CAL_W'(line_cal[c]);
+        read_channel(0, c);
         for (int r = 1; r < ROWS; r++) pix_cfg[r][c].cal = CAL_W'($urandom());
-        v = read_int();
-        line_info[c].parity = line_parity;
-        line_info[c].zones.valid = ZONES'(v);
-        for (int z = 0; z < ZONES; z++) begin
-          zone_valid[c][z] = v[z];
-          zone_base[c][z] = read_int();
-          line_info[c].zones.base[z] = BASE_W'(zone_base[c][z]);
-          line_info[c].guard_sum[z] = BIN_W'(read_int());
-          read_expected(0, c, z);
-          n = read_int();
-          for (int i = 0; i < ZONE_BINS; i++) begin
-            hist[c][z][i] = BIN_W'(read_int());
-            seen[c][z][i] = 1'b0;
-          end
-        end
         done_count[c] = 0;
       end
       for (int l = 0; l < LANES; l++) begin
@@ -427,7 +432,7 @@ module tb_clm_rng_lane;
         end
         for (int z = 0; z < ZONES; z++) begin
           for (int i = GUARD_BINS; i < ZONE_BINS; i++) begin
-            if (zone_valid[c][z] && !seen[c][z][i]) begin
+            if (zone_valid[0][c][z] && !seen[c][z][i]) begin
               $error("line %0d channel %0d zone %0d: bin %0d never read on port A", line, c, z, i);
               errors++;
             end
@@ -451,12 +456,10 @@ module tb_clm_rng_lane;
       line_stagger = 1'b1;
       for (int r = 0; r < ROWS; r++) begin
         for (int c = 0; c < NUM_CH; c++) begin
-          pix_cfg[r][c].cal = CAL_W'(read_int());
+          read_channel(r, c);
           row_done_count[c][r] = 0;
-          for (int z = 0; z < ZONES; z++) read_expected(r, c, z);
         end
       end
-      for (int c = 0; c < NUM_CH; c++) line_info[c].parity = line_parity;
       for (int l = 0; l < LANES; l++) begin
         lane_ch[l] = l;
         lane_row[l] = 0;
