@@ -1,7 +1,7 @@
 [options]
 mode cover
-# The capture that the harness drives here ends at step 121. Each step of the
-# search costs about a minute, so it starts one step before the end.
+# The capture that the harness drives here ends at step 121, and the search
+# starts one step before the end
 depth 122
 skip 120
 # The trace is written by simulating the witness, which is much faster than
@@ -9,7 +9,8 @@ skip 120
 vcd_sim on
 
 [engines]
-smtbmc bitwuzla
+# Yices reached the cover over three times faster than bitwuzla
+smtbmc yices
 
 [script]
 # The unit is read without its own properties, which use implications that
