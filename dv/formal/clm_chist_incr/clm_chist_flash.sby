@@ -1,7 +1,7 @@
 [options]
 mode prove
-# Unbounded, by k-induction over 16 steps
-depth 16
+# Unbounded, by k-induction over 12 steps, the least that passes
+depth 12
 
 [engines]
 smtbmc bitwuzla
