@@ -599,11 +599,11 @@ clm_tap_timing   Front end, detector and accumulator of one channel together. Ta
                  word w of a last coarse shot comes in cycle n0 + 16 + 8w, for w
                  from 0 to 95, and no other tap comes, for any hits, settings and
                  shot phases
-clm_chist_incr   Every bank write, tap word and readout of a readable bank carries  k-induction, 16
+clm_chist_incr   Every bank write, tap word and readout of a readable bank carries  k-induction, 12
                  in each bin the accepts since the bank's lazy clear, across bank
                  swaps, and each tap word comes three cycles after the last beat
                  of its word
-clm_chist_flash  As clm_chist_incr for every row region, in flash and line mode:    k-induction, 16
+clm_chist_flash  As clm_chist_incr for every row region, in flash and line mode:    k-induction, 12
                  each bin holds the accepts of its own row since that row's lazy
                  clear, the tracked word is written three cycles after the last
                  beat of that word of its own row and at no other time, and each
