@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Reference model of Clematis-dToF at transaction level."""
 
+import io
 import math
 import os
 import sys
@@ -457,6 +458,84 @@ def clamp_config(cfg):
     return out
 
 
+class _Hits(list):
+    """Hits of one shot read in bulk, which keep their array for
+    shot_table. They are never changed after reading."""
+
+    table = None
+
+
+def _hit_table(text):
+    """Hit lines "hit C S T" as an int array [count, 3], or None unless
+    every line has exactly that form with decimal numbers of at most 18
+    characters."""
+    if not text:
+        return np.zeros((0, 3), dtype=np.int64)
+    if not text.isascii():
+        return None
+    data = np.frombuffer(text.encode("ascii"), dtype=np.uint8)
+    if data[-1] != ord("\n"):
+        return None
+    ends = np.flatnonzero(data == ord("\n"))
+    starts = np.concatenate(([0], ends[:-1] + 1))
+    length = ends - starts
+    if length.min() < 9 or length.max() > 24:
+        return None
+    for i, char in enumerate(b"hit "):
+        if not np.all(data[starts + i] == char):
+            return None
+
+    # Only digits and single spaces after the prefix, a minus sign only
+    # in front of a digit at the start of a number
+    allowed = np.zeros(256, dtype=bool)
+    allowed[list(b"0123456789 -\nhit")] = True
+    if not allowed[data].all():
+        return None
+    letters = np.zeros(256, dtype=bool)
+    letters[list(b"hit")] = True
+    if np.count_nonzero(letters[data]) != 3 * starts.size:
+        return None
+    space = data == ord(" ")
+    spaces = np.flatnonzero(space)
+    if spaces.size != 3 * starts.size or not (np.array_equal(spaces[0::3], starts + 3) and
+                                              np.all(spaces[2::3] < ends)):
+        return None
+    after = data[1:]
+    if np.any(space[:-1] & ((after == ord(" ")) | (after == ord("\n")))):
+        return None
+    minus = np.flatnonzero(data == ord("-"))
+    if minus.size and not (np.all(data[minus - 1] == ord(" ")) and
+                           np.all((data[minus + 1] >= ord("0")) & (data[minus + 1] <= ord("9")))):
+        return None
+
+    values = np.fromstring(text.replace("hit", ""), dtype=np.int64, sep=" ")
+    if values.size != 3 * starts.size:
+        return None
+    return values.reshape(-1, 3)
+
+
+def _shot_blocks(text):
+    """Shots of an event file from its first shot line on, each an int
+    array [count, 3], or None where only the line reader can judge the
+    text."""
+    shots = {}
+    pieces = text.split("shot ")
+    if pieces[0]:
+        return None
+    for piece in pieces[1:]:
+        number, newline, hits = piece.partition("\n")
+        if not newline or not (number.isascii() and number.isdigit()):
+            return None
+        k = int(number)
+        if k in shots:
+            return None
+        table = _hit_table(hits)
+        if table is None:
+            return None
+        shots[k] = table
+    return shots
+
+
 def read_events(path):
     """Read one line's event file.
 
@@ -477,38 +556,50 @@ def read_events(path):
     kc + kf shots (see flash_shot), each hit timed from that shot's pulse,
     so the shot's own dither is already taken out.
     """
+    with open(path) as f:
+        text = f.read()
+
+    # The shots of a file as the testbench writes them are read in bulk,
+    # and anything else line by line
+    head = text
+    fast = None
+    start = text.find("\nshot ")
+    if start >= 0:
+        fast = _shot_blocks(text[start + 1:])
+        if fast is not None:
+            head = text[:start + 1]
+
     cfg = dict(CFG_OPTIONAL)
     channels = {}
     walk = {}
     shots = {}
     current = None
-    with open(path) as f:
-        for number, raw in enumerate(f, 1):
-            line = raw.split("#", 1)[0].split()
-            if not line:
-                continue
-            where = "%s:%d" % (path, number)
-            try:
-                kind = line[0]
-                if kind == "hit" and len(line) == 4:
-                    if current is None:
-                        raise ValueError("hit before the first shot")
-                    shots[current].append((int(line[1]), int(line[2]), int(line[3])))
-                elif kind == "cfg" and len(line) == 3:
-                    if line[1] not in CFG_NAMES and line[1] not in CFG_OPTIONAL:
-                        raise ValueError("unknown setting")
-                    cfg[line[1]] = int(line[2], 10)
-                elif kind == "ch" and len(line) == 5:
-                    channels[int(line[1])] = (int(line[2], 16), int(line[3]), int(line[4]))
-                elif kind == "walk" and len(line) == 3:
-                    walk[int(line[1])] = int(line[2])
-                elif kind == "shot" and len(line) == 2:
-                    current = int(line[1])
-                    shots.setdefault(current, [])
-                else:
-                    raise ValueError("unknown line")
-            except ValueError as exc:
-                raise ValueError("%s: %s: %s" % (where, exc, raw.strip())) from None
+    for number, raw in enumerate(io.StringIO(head), 1):
+        line = raw.split("#", 1)[0].split()
+        if not line:
+            continue
+        where = "%s:%d" % (path, number)
+        try:
+            kind = line[0]
+            if kind == "hit" and len(line) == 4:
+                if current is None:
+                    raise ValueError("hit before the first shot")
+                shots[current].append((int(line[1]), int(line[2]), int(line[3])))
+            elif kind == "cfg" and len(line) == 3:
+                if line[1] not in CFG_NAMES and line[1] not in CFG_OPTIONAL:
+                    raise ValueError("unknown setting")
+                cfg[line[1]] = int(line[2], 10)
+            elif kind == "ch" and len(line) == 5:
+                channels[int(line[1])] = (int(line[2], 16), int(line[3]), int(line[4]))
+            elif kind == "walk" and len(line) == 3:
+                walk[int(line[1])] = int(line[2])
+            elif kind == "shot" and len(line) == 2:
+                current = int(line[1])
+                shots.setdefault(current, [])
+            else:
+                raise ValueError("unknown line")
+        except ValueError as exc:
+            raise ValueError("%s: %s: %s" % (where, exc, raw.strip())) from None
 
     missing = [name for name in CFG_NAMES if name not in cfg]
     if missing:
@@ -524,9 +615,18 @@ def read_events(path):
     if sorted(walk) != list(range(WALK_ENTRIES)):
         raise ValueError("%s: walk needs entries 0 to 31" % path)
     total = cfg["kc"] + cfg["kf"]
-    for k, hits in shots.items():
+    for k, hits in (fast or shots).items():
         if not 0 <= k < total:
             raise ValueError("%s: shot %d outside 0 to %d" % (path, k, total - 1))
+        if fast is not None:
+            bad = np.flatnonzero((hits[:, 0] < 0) | (hits[:, 0] >= cfg["num_ch"]) |
+                                 (hits[:, 1] < 0) | (hits[:, 1] >= cfg["spads"]))
+            if bad.size:
+                c, s = (int(v) for v in hits[bad[0], :2])
+                raise ValueError("%s: hit on channel %d SPAD %d" % (path, c, s))
+            shots[k] = _Hits(zip(*hits.T.tolist()))
+            shots[k].table = hits
+            continue
         for c, s, _ in hits:
             if not (0 <= c < cfg["num_ch"] and 0 <= s < cfg["spads"]):
                 raise ValueError("%s: hit on channel %d SPAD %d" % (path, c, s))
@@ -535,7 +635,9 @@ def read_events(path):
 
 def shot_table(hits):
     """Hits of one shot as an int array [count, 3] sorted by channel."""
-    table = np.array(hits, dtype=np.int64).reshape(-1, 3)
+    table = getattr(hits, "table", None)
+    if table is None:
+        table = np.array(hits, dtype=np.int64).reshape(-1, 3)
     return table[np.argsort(table[:, 0], kind="stable")]
 
 
