@@ -250,7 +250,8 @@ module tb_clm_stat;
     int n;
     int slot;
     n = int'(cycle);
-    if (model_on) begin
+    // Whole buses first, then each channel of one that differs
+    if (model_on && (snap !== exp_snap || amb_out !== exp_amb)) begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (snap[ch] !== exp_snap[ch])
           fail($sformatf(
@@ -269,6 +270,8 @@ module tb_clm_stat;
           fail($sformatf("channel %0d ambient 0x%06h, expected 0x%06h", ch, amb_out[ch], exp_amb[ch]
                ));
       end
+    end
+    if (model_on) begin
       if (alarm_noret !== exp_alarm_noret)
         fail($sformatf("ALARM_NORET 0x%08h, expected 0x%08h", alarm_noret, exp_alarm_noret));
       if (alarm_sat !== exp_alarm_sat)
@@ -308,12 +311,18 @@ module tb_clm_stat;
       end
 
       // Outputs of the next cycle
-      for (int ch = 0; ch < NUM_CH; ch++) begin
-        if (zone_load[ch]) exp_amb[ch] = ambient[ch];
-        if (clr_noret[ch] && due_noret[slot][ch]) n_alarm_kept++;
-        else if (clr_noret[ch] && exp_alarm_noret[ch]) n_alarm_cleared++;
-        if (clr_sat[ch] && due_sat[slot][ch]) n_alarm_kept++;
-        else if (clr_sat[ch] && exp_alarm_sat[ch]) n_alarm_cleared++;
+      if (zone_load != '0) begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (zone_load[ch]) exp_amb[ch] = ambient[ch];
+        end
+      end
+      if (clr_noret != '0 || clr_sat != '0) begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (clr_noret[ch] && due_noret[slot][ch]) n_alarm_kept++;
+          else if (clr_noret[ch] && exp_alarm_noret[ch]) n_alarm_cleared++;
+          if (clr_sat[ch] && due_sat[slot][ch]) n_alarm_kept++;
+          else if (clr_sat[ch] && exp_alarm_sat[ch]) n_alarm_cleared++;
+        end
       end
       exp_alarm_noret = (exp_alarm_noret & ~clr_noret) | due_noret[slot];
       exp_alarm_sat   = (exp_alarm_sat & ~clr_sat) | due_sat[slot];
@@ -329,8 +338,7 @@ module tb_clm_stat;
     end
   end
 
-  // Stimulus. Each tick drives the inputs of one cycle and returns the
-  // outputs seen in that cycle.
+  // Stimulus settings, which the cases change between cycles
   int                                        ev_pct              [    2];
   bit                                        worst_rate = 1'b0;
   bit                                        worst_line = 1'b0;
@@ -344,19 +352,18 @@ module tb_clm_stat;
   bit                                        restart_now = 1'b0;
   logic       [STAT_PERIOD_W-1:0]            period_val = '0;
   logic       [STAT_PERIOD_W-1:0]            period_new;
+  stat_thr_t  [       NUM_CH-1:0]            thr_now = '0;
   logic       [       NUM_CH-1:0]            clr_noret_now = '0;
   logic       [       NUM_CH-1:0]            clr_sat_now = '0;
-  stat_snap_t [       NUM_CH-1:0]            seen_snap;
-  logic       [       NUM_CH-1:0]            seen_alarm_noret;
-  logic       [       NUM_CH-1:0]            seen_alarm_sat;
-  logic       [ STAT_COUNT_W-1:0]            seen_periods;
-  logic                                      seen_irq;
-  logic       [       NUM_CH-1:0][AMB_W-1:0] seen_amb;
   bit                                        tb_parity = 1'b0;
   // Rows of the lines driven, ROWS for a flash line
   int                                        tb_rows = 1;
 
-  task automatic tick();
+  // Inputs of each cycle, driven at the falling edge in its middle.
+  // We drive from this one process rather than from a task that the cases
+  // call, because Verilator copies a task into every place that calls it,
+  // and each copy's nonblocking writes were checked in every cycle.
+  always @(negedge clk) begin
     stat_cnt_t [NUM_CH-1:0]            beat;
     lane_res_t [ LANES-1:0]            lane_res;
     logic      [ LANES-1:0]            lane_valid;
@@ -365,15 +372,16 @@ module tb_clm_stat;
 
     // Fields of a beat that is not valid carry noise
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      beat[ch] = $bits(stat_cnt_t)'($urandom());
-      beat[ch].valid = 1'b0;
       if (worst_rate) begin
         beat[ch].valid   = 1'b1;
         beat[ch].parity  = worst_parity;
         beat[ch].singles = SINGLES_W'(MAX_SINGLES);
         beat[ch].accept  = worst_accept;
       end else begin
-        int pick = $urandom_range(0, 1);
+        int pick;
+        pick = $urandom_range(0, 1);
+        beat[ch] = $bits(stat_cnt_t)'($urandom());
+        beat[ch].valid = 1'b0;
         if (ev_pct[pick] == 0) pick = 1 - pick;
         if ($urandom_range(0, 99) < ev_pct[pick]) begin
           beat[ch].valid = 1'b1;
@@ -408,16 +416,9 @@ module tb_clm_stat;
     line_written <= lw_now;
     restart      <= restart_now;
     period       <= period_val;
+    if (thr != thr_now) thr <= thr_now;
     clr_noret    <= clr_noret_now;
     clr_sat      <= clr_sat_now;
-
-    @(posedge clk);
-    seen_snap        = snap;
-    seen_alarm_noret = alarm_noret;
-    seen_alarm_sat   = alarm_sat;
-    seen_periods     = periods;
-    seen_irq         = irq_event;
-    seen_amb         = amb_out;
 
     // STAT_PERIOD takes its new value in the cycle after the write
     if (restart_now) period_val = period_new;
@@ -425,6 +426,13 @@ module tb_clm_stat;
     restart_now   = 1'b0;
     clr_noret_now = '0;
     clr_sat_now   = '0;
+  end
+
+  // One cycle, with the settings made before it. It returns at the rising
+  // edge that ends the cycle, before the unit's registers take their new
+  // values, so the outputs still show the cycle until the next tick.
+  task automatic tick();
+    @(posedge clk);
   endtask
 
   // Hooks of one line, at cycles relative to its line written pulse
@@ -442,7 +450,6 @@ module tb_clm_stat;
   logic       [      NUM_CH-1:0] result_channels = '1;
   logic       [      NUM_CH-1:0] h_force_noret = '0;
   logic       [      NUM_CH-1:0] h_force_echo = '0;
-  // Outputs seen around the line written, from two cycles before to five after
   // Outputs seen around the line written, index rel + 2 for rel = -2 to 5
   stat_snap_t [      NUM_CH-1:0] rel_snap             [8];
   logic       [      NUM_CH-1:0] rel_alarm_noret      [8];
@@ -517,10 +524,10 @@ module tb_clm_stat;
       end
       tick();
       if (rel >= -2 && rel <= 5) begin
-        rel_snap[rel+2]        = seen_snap;
-        rel_alarm_noret[rel+2] = seen_alarm_noret;
-        rel_periods[rel+2]     = seen_periods;
-        rel_irq[rel+2]         = seen_irq;
+        rel_snap[rel+2]        = snap;
+        rel_alarm_noret[rel+2] = alarm_noret;
+        rel_periods[rel+2]     = periods;
+        rel_irq[rel+2]         = irq_event;
       end
     end
     ev_pct[0] = 0;
@@ -537,8 +544,8 @@ module tb_clm_stat;
 
   task automatic set_thresholds(int noret_max, int sat_max);
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      thr[ch].noret = STAT_THR_W'($urandom_range(0, noret_max));
-      thr[ch].sat   = STAT_THR_W'($urandom_range(0, sat_max));
+      thr_now[ch].noret = STAT_THR_W'($urandom_range(0, noret_max));
+      thr_now[ch].sat   = STAT_THR_W'($urandom_range(0, sat_max));
     end
   endtask
 
@@ -548,7 +555,7 @@ module tb_clm_stat;
     ev_pct[1]  = 0;
     rst_now    = 1'b0;
     period_val = '0;
-    thr        = '0;
+    thr_now    = '0;
     repeat (cycles) tick();
     rst_now   = 1'b1;
     tb_parity = 1'b0;
@@ -557,12 +564,12 @@ module tb_clm_stat;
   endtask
 
   task automatic check_reset_values(string when);
-    if (seen_snap !== '0) fail({when, ": snapshots not at reset value"});
-    if (seen_amb !== '0) fail({when, ": ambient not at reset value"});
-    if (seen_alarm_noret !== '0 || seen_alarm_sat !== '0)
+    if (snap !== '0) fail({when, ": snapshots not at reset value"});
+    if (amb_out !== '0) fail({when, ": ambient not at reset value"});
+    if (alarm_noret !== '0 || alarm_sat !== '0)
       fail({when, ": alarms not at reset value"});
-    if (seen_periods !== '0) fail({when, ": PERIODS not at reset value"});
-    if (seen_irq !== 1'b0) fail({when, ": interrupt event out of reset"});
+    if (periods !== '0) fail({when, ": PERIODS not at reset value"});
+    if (irq_event !== 1'b0) fail({when, ": interrupt event out of reset"});
   endtask
 
   // Directed cases at their exact cycles
@@ -587,9 +594,9 @@ module tb_clm_stat;
   // of a bit already set in that cycle still clears it. The last channel
   // raises its alarm first, and channel 0 raises its own at the period end.
   task automatic case_alarm_clear();
-    thr = '0;
-    thr[0].noret = 1;
-    thr[NUM_CH-1].noret = 1;
+    thr_now = '0;
+    thr_now[0].noret = 1;
+    thr_now[NUM_CH-1].noret = 1;
     write_period_now(3);
     h_force_noret[NUM_CH-1] = 1'b1;
     run_line(10, 30);
@@ -679,8 +686,8 @@ module tb_clm_stat;
     run_line(WORST_BEATS * ROWS, 0);
     worst_line = 1'b0;
     worst_extra = 0;
-    thr = '0;
-    thr[0].noret = STAT_THR_W'(2 * ROWS);
+    thr_now = '0;
+    thr_now[0].noret = STAT_THR_W'(2 * ROWS);
     write_period_now(3);
     for (int l = 0; l < 3; l++) begin
       h_force_noret = '1;
@@ -858,16 +865,18 @@ module tb_clm_stat;
     result_channels[even] = 1'b1;
     result_channels[odd] = 1'b1;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      thr[ch].noret = limit_threshold();
-      thr[ch].sat   = limit_threshold();
+      thr_now[ch].noret = limit_threshold();
+      thr_now[ch].sat   = limit_threshold();
     end
-    thr[even].noret = '1;
-    thr[odd].sat = '1;
+    thr_now[even].noret = '1;
+    thr_now[odd].sat = '1;
     armed = 0;
     for (int ch = 0; ch < NUM_CH; ch++)
-      if (result_channels[ch]) armed += int'(thr[ch].noret != 0) + int'(thr[ch].sat != 0);
+      if (result_channels[ch])
+        armed += int'(thr_now[ch].noret != 0) + int'(thr_now[ch].sat != 0);
     $display("channels %0d and %0d at the limit, NORET thresholds %0d and %0d, SAT %0d and %0d",
-             even, odd, thr[even].noret, thr[odd].noret, thr[even].sat, thr[odd].sat);
+             even, odd, thr_now[even].noret, thr_now[odd].noret, thr_now[even].sat,
+             thr_now[odd].sat);
 
     write_period_now(LIMIT_LINES);
     tb_rows   = ROWS;
@@ -888,18 +897,18 @@ module tb_clm_stat;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       longint noret = result_channels[ch] ? NORET_LIMIT : 0;
       longint sat = result_channels[ch] ? SAT_LIMIT : 0;
-      if (longint'(seen_snap[ch].noret) != noret || longint'(seen_snap[ch].sat) != sat)
+      if (longint'(snap[ch].noret) != noret || longint'(snap[ch].sat) != sat)
         fail($sformatf(
              "channel %0d after the period: NORET %0d SAT %0d, expected %0d and %0d",
              ch,
-             seen_snap[ch].noret,
-             seen_snap[ch].sat,
+             snap[ch].noret,
+             snap[ch].sat,
              noret,
              sat
              ));
     end
     $display("period of %0d lines: NORET %0d in %0d bits, SAT %0d in %0d bits", LIMIT_LINES,
-             seen_snap[even].noret, STAT_NORET_W, seen_snap[even].sat, STAT_SAT_W);
+             snap[even].noret, STAT_NORET_W, snap[even].sat, STAT_SAT_W);
     $display("alarms armed %0d, raised %0d", armed, n_alarm_sets);
     if (n_alarm_sets != armed) fail("an armed alarm was not raised exactly once");
     if (n_period_ends != 1) fail("the long period did not end once");
@@ -915,7 +924,7 @@ module tb_clm_stat;
     lines = (1 << STAT_COUNT_W) - int'(exp_periods) + 3;
     for (int l = 0; l < lines; l++) quick_line();
     repeat (10) tick();
-    $display("PERIODS wrapped %0d times, reads %0d", n_periods_wrapped, seen_periods);
+    $display("PERIODS wrapped %0d times, reads %0d", n_periods_wrapped, periods);
     if (n_periods_wrapped != 1) fail("PERIODS did not wrap once");
   endtask
 
