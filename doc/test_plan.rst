@@ -119,8 +119,8 @@ from this. The other top-level tests run outside the default build only in
 every build, the top-level tests of the other builds mostly in Verilator, and
 needed a Verilator build of the top-level testbench in each of the ten
 builds. Now only the default build has one. The simulator runs one thread a
-run, the top-level and statistics testbenches are compiled at ``-O1`` and
-the other unit testbenches at ``-O0``.
+run. Verilator compiles the top-level testbench at ``-O1`` and the unit
+testbenches at ``-O0``.
 
 ``make ci`` times each of its stages with GNU ``time`` and prints the
 wall and CPU seconds of each stage and of the whole run before the test
