@@ -231,6 +231,8 @@ top_dma_capture      Several captures over one run with random bases, masks and 
                      no channel, and the register fields.
 top_dma_bandwidth    Every channel at KC = KF = 1 and P = 960 into a memory that is always ready.
                      The capture ends without overrun before the first bank is reclaimed.
+                     A second capture does the same for every pixel of every row in flash mode,
+                     at a settle time of 0 (in line mode in ``rows1``).
 top_dma_overrun      A memory stalled until the captured banks are reclaimed, then a memory ready
                      in 0.05 % of cycles a channel, each sped up once the captured
                      banks are reclaimed. ERR, DMA_ADDR, no burst after the reclaim, the end time
@@ -521,6 +523,9 @@ Both histograms exact with every channel          top_dense               all
 accepting in every cycle
 Capture of 32 channels at KC = KF = 1 and         top_dma_bandwidth       ch32
 P = 960 ends before any bank is reclaimed
+Capture of every pixel at 32 channels in flash    top_dma_bandwidth       ch32
+mode at KC = KF = 1 and P = 960 ends before any
+of its banks is reclaimed
 99 % of ranges within 1/16 fine bin of the double rng_lane_ranging        all
 model, every result bit-exact
 Zone decision of each pixel within 160 cycles of  top_flash_latency       all

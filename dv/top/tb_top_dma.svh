@@ -487,6 +487,42 @@ task automatic test_dma_bandwidth();
     sb.fail($sformatf(
             "capture ended in cycle %0d, the first bank was reclaimed in %0d", finish, reclaim));
   wait_idle();
+
+  // Every pixel of every row in flash mode
+  if (ROWS == 1) $display("one row: MODE reads 0, so the flash pass runs in line mode");
+  flash_channels();
+  cfg.kc = 1;
+  cfg.kf = 1;
+  cfg.period = 960;
+  // A settle time of 0 holds no shot, so the slots stay P apart and the
+  // banks are reclaimed as early as the period allows
+  cfg.row_settle = 0;
+  scene_flash(2, 10.0, 2.5, 2.0e-3);
+  u_mem.set_ready(100, 100, 1, 1);
+  dma_arm(dma_random_base(), '1);
+  run_lines(3, 0);
+  dma_finish("flash capture of every pixel");
+
+  // Before any of its banks is reclaimed
+  entry = dma_line_after(dma_arm_cycle);
+  while (dma_first_pulse.size() < entry + 3 && cycle < watchdog - 10) @(posedge clk);
+  reclaim = -1;
+  for (int c = 0; c < NUM_CH; c++)
+    if (reclaim < 0 || dma_reclaim(entry, c) < reclaim) reclaim = dma_reclaim(entry, c);
+  finish = u_mem.end_cycle + 1;
+  if (ROWS > 1)
+    $display("MEASURE dma_flash_capture %0d %0d", finish - dma_coarse_fire[entry],
+             reclaim - dma_coarse_fire[entry]);
+  else
+    $display("line-mode capture in place of flash mode: end %0d, first reclaim %0d",
+             finish - dma_coarse_fire[entry], reclaim - dma_coarse_fire[entry]);
+  if (!u_mem.flash && ROWS > 1) sb.fail("the flash line was not captured in flash layout");
+  if (finish >= reclaim)
+    sb.fail($sformatf(
+            "flash capture ended in cycle %0d, the first bank was reclaimed in %0d", finish,
+            reclaim));
+  wait_idle();
+  flash_wait_row_zero();
 endtask
 
 // Overrun: ERR, a masked channel's base in DMA_ADDR, no burst after the
