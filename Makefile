@@ -72,7 +72,8 @@ VLT_COMPILE := $(VLT_DPI) && verilator --binary --assert --timing -Wno-fatal \
 export CLM_SIM_verilator_COMPILE := $(VLT_COMPILE)
 export CLM_SIM_verilator_RUN := {obj}/sim +verilator+rand+reset+2 \
   +verilator+seed+{seed} {plusargs}
-export CLM_SIM_coverage_COMPILE := $(VLT_COMPILE) --coverage-line --coverage-user
+export CLM_SIM_coverage_COMPILE := $(VLT_COMPILE) --coverage-line --coverage-user \
+  dv/cover/clm_cover.vlt
 export CLM_SIM_coverage_RUN := {obj}/sim +verilator+rand+reset+2 \
   +verilator+seed+{seed} +verilator+coverage+file+{work}/coverage.dat \
   {plusargs}
