@@ -339,25 +339,25 @@ module tb_clm_stat;
   end
 
   // Stimulus settings, which the cases change between cycles
-  int                                        ev_pct              [    2];
-  bit                                        worst_rate = 1'b0;
-  bit                                        worst_line = 1'b0;
-  bit                                        worst_accept = 1'b1;
-  int                                        worst_extra = 0;
-  bit                                        worst_parity;
-  lane_res_t                                 res_queue           [LANES] [$];
-  int                                        res_pct = 70;
-  bit                                        rst_now = 1'b0;
-  bit                                        lw_now = 1'b0;
-  bit                                        restart_now = 1'b0;
-  logic       [STAT_PERIOD_W-1:0]            period_val = '0;
-  logic       [STAT_PERIOD_W-1:0]            period_new;
-  stat_thr_t  [       NUM_CH-1:0]            thr_now = '0;
-  logic       [       NUM_CH-1:0]            clr_noret_now = '0;
-  logic       [       NUM_CH-1:0]            clr_sat_now = '0;
-  bit                                        tb_parity = 1'b0;
+  int                            ev_pct              [    2];
+  bit                            worst_rate = 1'b0;
+  bit                            worst_line = 1'b0;
+  bit                            worst_accept = 1'b1;
+  int                            worst_extra = 0;
+  bit                            worst_parity;
+  lane_res_t                     res_queue           [LANES] [$];
+  int                            res_pct = 70;
+  bit                            rst_now = 1'b0;
+  bit                            lw_now = 1'b0;
+  bit                            restart_now = 1'b0;
+  logic      [STAT_PERIOD_W-1:0] period_val = '0;
+  logic      [STAT_PERIOD_W-1:0] period_new;
+  stat_thr_t [       NUM_CH-1:0] thr_now = '0;
+  logic      [       NUM_CH-1:0] clr_noret_now = '0;
+  logic      [       NUM_CH-1:0] clr_sat_now = '0;
+  bit                            tb_parity = 1'b0;
   // Rows of the lines driven, ROWS for a flash line
-  int                                        tb_rows = 1;
+  int                            tb_rows = 1;
 
   // Inputs of each cycle, driven at the falling edge in its middle.
   // We drive from this one process rather than from a task that the cases
@@ -417,8 +417,8 @@ module tb_clm_stat;
     restart      <= restart_now;
     period       <= period_val;
     if (thr != thr_now) thr <= thr_now;
-    clr_noret    <= clr_noret_now;
-    clr_sat      <= clr_sat_now;
+    clr_noret <= clr_noret_now;
+    clr_sat   <= clr_sat_now;
 
     // STAT_PERIOD takes its new value in the cycle after the write
     if (restart_now) period_val = period_new;
@@ -566,8 +566,7 @@ module tb_clm_stat;
   task automatic check_reset_values(string when);
     if (snap !== '0) fail({when, ": snapshots not at reset value"});
     if (amb_out !== '0) fail({when, ": ambient not at reset value"});
-    if (alarm_noret !== '0 || alarm_sat !== '0)
-      fail({when, ": alarms not at reset value"});
+    if (alarm_noret !== '0 || alarm_sat !== '0) fail({when, ": alarms not at reset value"});
     if (periods !== '0) fail({when, ": PERIODS not at reset value"});
     if (irq_event !== 1'b0) fail({when, ": interrupt event out of reset"});
   endtask
@@ -872,8 +871,7 @@ module tb_clm_stat;
     thr_now[odd].sat = '1;
     armed = 0;
     for (int ch = 0; ch < NUM_CH; ch++)
-      if (result_channels[ch])
-        armed += int'(thr_now[ch].noret != 0) + int'(thr_now[ch].sat != 0);
+      if (result_channels[ch]) armed += int'(thr_now[ch].noret != 0) + int'(thr_now[ch].sat != 0);
     $display("channels %0d and %0d at the limit, NORET thresholds %0d and %0d, SAT %0d and %0d",
              even, odd, thr_now[even].noret, thr_now[odd].noret, thr_now[even].sat,
              thr_now[odd].sat);
