@@ -255,8 +255,10 @@ tests that measure them, at one seed per test.
 | Sink ready at random 50 % | no record lost, laser held | no record lost, no shot fired without room, every build | `make test` (`top_backpressure`) |
 | Every channel accepting in every cycle of every gate | both histograms exact | exact in every build | `make test` (`top_dense`) |
 | Ranges within 1/16 fine bin of the double-precision model, 2,000 pixels | 99 % | 99.6 % to 99.9 % per build | `make test` (`rng_lane_ranging`) |
+| Flash mode: ranges within 1/16 fine bin of the double-precision model, each pixel with its own histogram and calibration | 99 % | default 486 of 489, ch32 975 of 978, zones1 243 of 243, zones3 723 of 724 (simulator), default 486 of 489 (Verilator). ch1 has 31 flash pixels and rows1 none, too few for the figure | `make test` (`rng_lane_ranging`) |
 | Records bit-exact to the fixed-point model | every record | every record of every test | `make test` |
 | Readout at 32 channels, one coarse and one fine shot a line, period 960, ready memory | capture complete before any bank is reclaimed | complete 2,460 cycles after the last coarse shot, the first bank reclaimed at 3,859, no overrun | `make test` (`top_dma_bandwidth`, ch32) |
+| Flash mode: readout of every pixel at 32 channels and four rows, one coarse and one fine shot a line, period 960, ready memory | capture complete before any bank is reclaimed | complete 7,024 cycles after the last coarse shot, the first bank reclaimed at 12,485 (simulator), 7,091 and 12,481 (Verilator), every byte of the 128 pixels' regions equal to the model | `make test` (`top_dma_bandwidth`, ch32) |
 | Readout memory image against the model's coarse histograms, random masks, bases, memory timing, error responses and overruns | every masked byte, nothing outside | exact in every build | `make test` (`top_dma_*`, `top_dense`) |
 | Statistics snapshots against the model over several periods, with returns, dark channels and saturating returns | every snapshot register | equal in every build | `make test` (`top_stat_periods`, `top_stat_alarms`) |
 | Flash mode: zone decision after each row's last coarse gate end | 160 cycles | 28 to 30 cycles in default, ch1, ch32, zones1 and zones3 (simulator) | `make test` (`top_flash_latency` and the other flash tests) |
@@ -604,6 +606,30 @@ time).
   Outside `top_write_in_apply` it knows the moment of an apply to within a
   few cycles, and no top-level test writes UPDATE in the apply cycle, which
   the register testbench drives at unit level.
+- The flash pixels of `rng_lane_ranging` take the settings of the last
+  line-mode line (KF, holdoff, walk table, no blanking), and its saturation,
+  clipped-zone and review cases run in line mode only. A first version of
+  the flash count copied the last line's histograms into every row and
+  gave 496 of 512 in the default build, all 16 misses one pixel repeated in
+  four lines and four rows, which misses in line mode as well. Each flash
+  pixel now has a histogram of its own. The default build passes with 486
+  of 489, one miss inside the limit, at one seed.
+- The flash pass of `top_dma_bandwidth` runs with `ROW_SETTLE` 0, so that
+  no shot is held and the reclaim comes as early as the period allows. Its
+  figure counts from the last coarse shot and so includes the last row's
+  gate and the zone decision, which is why it reads about 7,000 cycles
+  against the specification's 6,200 for the copy alone. It runs at one
+  seed.
+- With four rows the per-period singles and accepts counts of the
+  statistics unit have low parts of 28 and 21 bits, and no period of
+  `stat_unit` passes them, so the carry into the high part is exercised in
+  rows1 only.
+- The readout's capture-end cover (`clm_dma_end`) now runs with the yices
+  solver. No planted fault checks that this cover fails when the end cannot
+  be reached.
+- The formatter cannot parse `dv/top/tb_top_dma.svh` as a file of its own,
+  and its check still exits 0 there, so `make lint-format` does not check
+  that file's formatting.
 - While a channel waits for its lane, its fine-histogram read port shows the
   reads of the channel being ranged. The reads are harmless, but they let a
   read-coverage check pass on reads meant for another channel.
