@@ -124,8 +124,27 @@ testbenches at ``-O0``.
 
 ``make ci`` times each of its stages with GNU ``time`` and prints the
 wall and CPU seconds of each stage and of the whole run before the test
-summary, and ``.ci/run`` prints the CPU time of its install steps. CI's time
-with this selection has not been measured.
+summary, and ``.ci/run`` prints the CPU time of its install steps. With this
+selection a clean run took the following wall and CPU seconds. The two-core
+run shared the machine with a regression on its other six cores.
+
+=========== =============== ===============
+Stage       Two cores       Eight cores
+=========== =============== ===============
+tests       4,419 / 7,467   1,538 / 7,058
+mutants     302 / 260       246 / 267
+formal      754 / 748       262 / 582
+lint        147 / 146       85 / 140
+elab        9 / 9           7 / 6
+model-test  3 / 3           3 / 4
+whole run   4,421 / 8,633   1,539 / 8,059
+=========== =============== ===============
+
+The tests are nearly all of it. Of their CPU time the default build's
+Verilator coverage build took about 310 s, its 54 coverage runs about
+1,600 s to 1,900 s, its simulator runs of the top-level tests about
+1,350 s, and the other nine builds' top-level runs in the simulator about
+2,700 s to 3,050 s.
 
 Unit tests
 ----------
