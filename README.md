@@ -313,7 +313,8 @@ on purpose (test plan, Statistics).
 
 The flash-mode latency rows above come from runs of the flash tests in the
 simulator in the builds they name. Every test also passed in every build
-and both simulators in the full regression.
+and both simulators in the full regression, which ran before the flash
+passes of `rng_lane_ranging` and `top_dma_bandwidth` were added.
 
 The CI rows above were measured with the present selection. With the
 earlier one, in which every build ran every test (888 test runs), CI took
