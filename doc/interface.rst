@@ -23,14 +23,17 @@ are tested.
 ========= ======= ============== ======= =======================================
 Parameter Default Shipped builds Range   Meaning
 ========= ======= ============== ======= =======================================
-NUM_CH    16      1, 4, 32       1 to 32 Receiver channels
+NUM_CH    16      1, 4, 24, 32   1 to 32 Receiver channels
 SPADS     16      4, 12          1 to 16 SPADs per channel
 WIN_MAX   32      8              2 to 32 Largest coincidence window in fine bins
 ZONES     2       1, 3           1 to 3  Echoes per channel and line
 ROWS      4       1              1 to 4  Receiver rows read in flash mode
 ========= ======= ============== ======= =======================================
 
-The other shipped builds keep four rows. A build with
+Each shipped build changes one parameter from the default, except the build
+of 24 channels, which also has three zones. It is the largest legal
+``NUM_CH * ZONES`` (below) and measures the record bound at its limit. The
+other shipped builds keep four rows. A build with
 ``ROWS = 1`` has no flash mode and none of its storage. Its ``MODE`` field
 reads 0 and ignores writes, and ``o_row``, ``PIX_ROW`` and the record's ``ROW``
 field are always 0. Two derived numbers are used below: the array has
@@ -255,13 +258,99 @@ a spent boundary *B*, which starts at -1 at every gate start.
 * Position *g* is blocked while ``g < A + holdoff`` for the last accept *A*.
 * At an unblocked position, SPAD *s* counts if it has a passed hit at some
   bin *t* with ``max(g - W + 1, B + 1) <= t <= g``.
-* The position is accepted if at least ``N`` SPADs count. Its timestamp is
-  *g*, and the spent boundary becomes ``B = g + holdoff - 1``.
+* The position is accepted if at least ``N`` SPADs count, the channel has a
+  passed hit at *g* itself, and *g* is confirmed (Spatial coincidence). Its
+  timestamp is *g*, and the spent boundary becomes ``B = g + holdoff - 1``.
+* A position that fails any of the three terms is not an accept. It moves
+  neither *A* nor *B*.
 
 So every hit at or before the last blocked position is spent and never counts
 again, and every accept is timestamped at the arrival of the Nth fresh SPAD.
 Accepts are at least ``holdoff`` bins apart, so holdoff 8 allows one accept in
 every cycle. Each accept is counted in the channel's ``ACCEPTS`` counter.
+
+With ``SP_MODE`` 0 every position is confirmed, and the hit term changes
+nothing: the first unblocked position at which ``N`` SPADs count always
+holds the hit of the SPAD that made the count reach ``N``. The rule is then
+exactly the N-of-M rule alone.
+
+Spatial coincidence
+~~~~~~~~~~~~~~~~~~~
+
+A return from a real target lights neighbouring pixels at nearly the same
+range, while ambient photons arrive independently in each pixel. With
+``SP_MODE`` above 0 a channel accepts a position only when its neighbours
+saw a coincidence near the same gate fine bin, which removes most ambient
+accepts before they reach either histogram. The settings ``SP_MODE``,
+``SP_N`` and ``SP_WIN`` are staged in the ``SPATIAL`` register.
+
+The neighbours of channel *c* are channels *c - 1* and *c + 1*, measured on
+the same shot. In flash mode they are the pixels of the same row on those
+channels. Rows are measured on different shots and never confirm each other.
+All positions below are gate fine bins, each channel counted from its own
+gate start, so the comparison is made after each pixel's own ``T0``.
+
+Raw flag. For neighbour *n* and each bin *q* of its gate, the raw flag
+``F[n][q]`` is set when at least ``SP_N`` SPADs of *n* have a passed hit
+(Front end) at some bin *t* with ``max(0, q - W + 1) <= t <= q``, where
+``W`` is the active ``WINDOW``. The raw flag ignores the neighbour's holdoff,
+spent boundary and accepts, so it depends only on the neighbour's passed
+hits in the same shot.
+
+Usable neighbours. Neighbour *n* is usable for pixel (*r*, *c*) when it
+exists (``0 <= n < NUM_CH``), when ``|T0[r][n] - T0[r][c]| <= SKEW_MAX``
+with ``SKEW_MAX = 32`` fine bins, and when ``CH_MASK[r][n]`` has at least
+``SP_N`` of its ``SPADS`` bits set, all taken from the active settings. A
+pixel with *u* usable neighbours needs ``m = min(SP_MODE, u)``
+confirmations. So the edge channels 0 and ``NUM_CH - 1`` need their one
+neighbour in either mode when it is usable, and a pixel with no usable
+neighbour (every pixel of a one-channel build) has ``m = 0``.
+
+Confirmation. Position *g* of channel *c* is confirmed when at least *m* of
+its usable neighbours each have ``F[n][q]`` set for some *q* with
+``g - SP_WIN <= q <= g + SP_WIN``. With ``m = 0`` every position is
+confirmed.
+
+For example, with ``N = 2``, ``W = 32``, ``holdoff`` 8, ``SP_MODE = 1`` and
+``SP_WIN = 0``, let two SPADs of channel *c* fire at bins 1000 and 1002 and
+the only neighbour flag be set from bin 1020 on. Bin 1002 has two fresh SPADs
+but is not confirmed, so it spends nothing. Bin 1020 is confirmed and still
+has two SPADs in its window, but channel *c* has no hit at 1020, so there is
+no accept there either. Channel *c* accepts only at a bin where it saw a
+photon itself.
+
+``ACCEPTS``, the histograms and the statistics count the accepts after these
+terms. ``SINGLES`` counts passed hits as before. The pileup correction of
+Ranging arithmetic is applied unchanged, although with spatial coincidence on
+it is no longer exact (the design description gives the bias).
+
+Latency with spatial coincidence
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A neighbour's gate can run up to four cycles after a channel's own. With the
+active ``SP_MODE`` above 0, every channel therefore evaluates its gate
+``SP_DELAY = 9`` cycles later than with ``SP_MODE`` 0, and everything that
+follows from an accept moves by those 9 cycles. The delay follows the active
+``SP_MODE`` and changes only at an apply, when every started line has been
+written to the output FIFO. It is the same in every build and for a pixel
+without usable neighbours.
+
+=========================================== ======================= =========================
+Item                                        SP_MODE 0               SP_MODE 1 or 2
+=========================================== ======================= =========================
+Accept counted in ``ACCEPTS``, coarse and    as before               9 cycles later
+fine histograms, taps, zone loads and
+``fine_ready`` (Verification access)
+Passed hit counted in ``SINGLES``           as before               9 cycles later
+Readout sees a bank reclaim                 8 cycles after ``G>>3`` 17 cycles after ``G>>3``
+Zone decision after the last coarse gate    within 160 cycles       within 160 cycles
+Last record after the last fine gate        within 640 cycles       within 640 cycles
+Laser, slots, gates and ``o_row``           unchanged               unchanged
+=========================================== ======================= =========================
+
+Records and their credits come back 9 cycles later as well, so a line that
+waits for room in the output FIFO may start one slot later than it would
+with ``SP_MODE`` 0.
 
 Coarse histogram
 ~~~~~~~~~~~~~~~~
@@ -507,11 +596,13 @@ reclaimed together, and ``DMA_ADDR`` holds the base of its row 0 region,
 which is the same address. The bank's words are overwritten only once
 the accumulator takes the gate's first beat, so the readout sees the
 reclaim 8 cycles after cycle ``G >> 3``, the cycle in which that gate opens
-(Range gate). The first fault that the readout sees decides ``ERR`` and
+(Range gate), or 17 cycles after it with ``SP_MODE`` above 0 (Latency with
+spatial coincidence). The first fault that the readout sees decides ``ERR`` and
 ``DMA_ADDR``, and an error response wins over an overrun seen in the same
 cycle. For example, with the gate opening in cycle 1000, an error response
 handshaken in cycle 1008 or earlier decides the status, and one in cycle
-1009 or later leaves it to the overrun. Data not yet issued when a capture stops is dropped, and
+1009 or later leaves it to the overrun. With ``SP_MODE`` above 0 those
+cycles are 1017 and 1018. Data not yet issued when a capture stops is dropped, and
 regions that were not completely written hold whatever was there before
 or a part of the new data.
 
@@ -593,6 +684,7 @@ Offset    Register         Access Fields
 0x010     IRQ_STATUS       W1C    [0] LINE, [1] DONE, [2] DMA, [3] STAT
 0x014     IRQ_ENABLE       RW     [3:0], one bit per IRQ_STATUS bit
 0x018     PIX_ROW          RW     [1:0] row of the pixels that CH_MASK, CH_T0 and CH_CAL access
+0x01C     SPATIAL          staged [1:0] SP_MODE, [12:8] SP_N, [19:16] SP_WIN
 0x020     LINE             staged [7:0] KC, [15:8] KF
 0x024     PERIOD           staged [15:0] P
 0x028     LINE_COUNT       staged [15:0]
@@ -652,6 +744,9 @@ MIN_SEP      16      8 to 63      Minimum peak separation S in coarse bins
 MODE         0       0, 1         0 line mode, 1 flash mode. Reads 0 and ignores writes when ROWS = 1
 ROW_SETTLE   16      0 to 255     Cycles o_row must show a shot's row before its slot
 PIX_ROW      0       0 to ROWS-1  Acts at once. A write at or above ROWS stores ROWS - 1
+SP_MODE      0       0 to 2       0 off, 1 one neighbour, 2 both neighbours (Spatial coincidence)
+SP_N         2       1 to SPADS   SPADs a neighbour's raw flag needs
+SP_WIN       4       0 to 8       Confirmation reach in fine bins on each side
 WALK[i]      0       any          Signed, 8 fraction bits, fine bins
 CH_MASK      all 1   any          Bit s enables SPAD s
 CH_T0        0       0 to 1023    Time zero in fine bins
@@ -722,6 +817,7 @@ UPDATE written in the apply cycle                 The apply happens and UPDATE s
 IRQ_STATUS bit cleared as its event recurs        The event wins and the bit stays set.
 CNT_CLR while a counter counts                    The clear wins and that cycle's count is lost.
 Register written in mid-gate                      Only staging changes, so the gate is not affected.
+Apply that changes SP_MODE                        Every started line has been written to the output FIFO, so no gate is evaluated partly with each latency.
 EN written 0 in mid-line                          The line completes with all its records.
 EN written 0 and then 1 within one line           The line completes, and the run continues at the next slot.
 ARM written while DMA_STATUS.BUSY reads 1         Ignored, and the running capture goes on. This includes an ARM in the last cycle of a capture.
@@ -759,6 +855,9 @@ Bin with every live shot detected         r = ln(2D), SAT set on the echo
 Bin with no live shot (D = 0)             r = 0, no saturation
 Zone past a gate edge or below BLANK      Those bins read zero, the ambient group is dropped, range still reported
 Out-of-range setting                      Clamped at the apply
+Neighbour T0 more than 32 bins away       The neighbour is not usable, and confirmation needs only the other
+Neighbour with fewer than SP_N SPADs      The neighbour is not usable, and confirmation needs only the other
+Pixel with no usable neighbour            Every position is confirmed, with the latency of the active SP_MODE
 Unmapped address                          PSLVERR, read data zero, no effect
 Reset in mid-gate or mid-stream           Everything returns to reset values, records in flight are lost
 ========================================= ========================================================

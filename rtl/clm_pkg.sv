@@ -54,6 +54,20 @@ package clm_pkg;
   localparam int unsigned PIX_W = (PIXELS > 1) ? $clog2(PIXELS) : 1;
   localparam int unsigned SETTLE_W = 8;
 
+  // Spatial coincidence
+  // A usable neighbour's T0 is at most SKEW_MAX fine bins from ours, so its
+  // gate beats run at most four cycles from ours. SP_DELAY covers those four
+  // cycles, the neighbour's flag stages and our lookup, and SP_HIST beats of
+  // each neighbour's flags are kept for the lookup.
+  localparam int unsigned SKEW_MAX = 32;
+  localparam int unsigned SP_DELAY = 9;
+  localparam int unsigned SP_HIST = 16;
+  localparam int unsigned SP_WIN_MAX = 8;
+  localparam int unsigned SP_MODE_W = 2;
+  localparam int unsigned SP_WIN_W = 4;
+  localparam int unsigned NBR_LO = 0;
+  localparam int unsigned NBR_HI = 1;
+
   // Coarse histogram
   localparam int unsigned BIN_W = 8;
   localparam int unsigned WORD_BINS = 8;
@@ -194,6 +208,13 @@ package clm_pkg;
     phase_t phase;
   } event_t;
 
+  // Raw coincidence flags of one gate beat, sent to both neighbours
+  typedef struct packed {
+    logic valid;
+    logic [COARSE_W-1:0] coarse;
+    logic [SUB-1:0] flag;
+  } sp_flag_t;
+
   // Statistics counts of one channel, one per gate beat
   typedef struct packed {
     logic valid;
@@ -262,6 +283,9 @@ package clm_pkg;
     logic [5:0] min_sep;
     logic flash;
     logic [SETTLE_W-1:0] row_settle;
+    logic [SP_MODE_W-1:0] sp_mode;
+    logic [4:0] sp_n;
+    logic [SP_WIN_W-1:0] sp_win;
   } cfg_t;
 
   // Active per-pixel configuration
@@ -290,6 +314,7 @@ package clm_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h014;
   localparam logic [APB_ADDR_W-1:0] REG_PIX_ROW = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_SPATIAL = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] REG_LINE = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_PERIOD = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_LINE_COUNT = 12'h028;
@@ -339,6 +364,9 @@ package clm_pkg;
   localparam logic [7:0] RST_CFAR_K = 8'h30;
   localparam logic [5:0] RST_MIN_SEP = 6'd16;
   localparam logic [SETTLE_W-1:0] RST_ROW_SETTLE = 8'd16;
+  localparam logic [SP_MODE_W-1:0] RST_SP_MODE = 2'd0;
+  localparam logic [4:0] RST_SP_N = 5'd2;
+  localparam logic [SP_WIN_W-1:0] RST_SP_WIN = 4'd4;
 
   // Dither generator, x^16 + x^14 + x^13 + x^11 + 1 in Galois form
   localparam logic [15:0] LFSR_TAPS = 16'hB400;
