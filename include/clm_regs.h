@@ -9,6 +9,7 @@
 #define CLM_IRQ_STATUS        0x010u
 #define CLM_IRQ_ENABLE        0x014u
 #define CLM_PIX_ROW           0x018u
+#define CLM_SPATIAL           0x01Cu
 #define CLM_LINE              0x020u
 #define CLM_PERIOD            0x024u
 #define CLM_LINE_COUNT        0x028u
@@ -112,6 +113,14 @@
 #define CLM_PEAK_BOXCAR_SHIFT     0
 #define CLM_PEAK_CFAR_K_SHIFT     8
 #define CLM_PEAK_MIN_SEP_SHIFT    16
+
+/* SPATIAL */
+#define CLM_SPATIAL_MODE_SHIFT    0
+#define CLM_SPATIAL_MODE_MASK     0x3u
+#define CLM_SPATIAL_N_SHIFT       8
+#define CLM_SPATIAL_N_MASK        0x1Fu
+#define CLM_SPATIAL_WIN_SHIFT     16
+#define CLM_SPATIAL_WIN_MASK      0xFu
 
 /* FLASH */
 #define CLM_FLASH_MODE            (1u << 0)

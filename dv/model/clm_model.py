@@ -435,7 +435,7 @@ def flash_beats(row_results, zones):
 
 CFG_NAMES = ("num_ch", "spads", "win_max", "zones", "kc", "kf", "period", "n",
              "window", "holdoff", "blank", "boxcar", "cfar_k", "min_sep")
-CFG_OPTIONAL = {"row": 0}
+CFG_OPTIONAL = {"row": 0, "sp_mode": 0, "sp_n": 2, "sp_win": 4}
 
 
 def _clamp(value, low, high):
@@ -455,6 +455,9 @@ def clamp_config(cfg):
     out["boxcar"] = _clamp(cfg["boxcar"], 1, 4)
     out["cfar_k"] = cfg["cfar_k"] & 0xFF
     out["min_sep"] = _clamp(cfg["min_sep"], 8, 63)
+    out["sp_mode"] = _clamp(cfg["sp_mode"] & 3, 0, 2)
+    out["sp_n"] = _clamp(cfg["sp_n"] & 31, 1, cfg["spads"])
+    out["sp_win"] = _clamp(cfg["sp_win"] & 15, 0, 8)
     return out
 
 
@@ -545,6 +548,8 @@ def read_events(path):
     cfg NAME VALUE   every name of CFG_NAMES once, the active settings
     cfg row R        optional, 0 to 3, default 0: the row of the pixels,
                      written into the ROW field of every beat
+    cfg sp_mode V    optional, as are sp_n and sp_win, with the reset
+                     values 0, 2 and 4 as defaults
     ch C MASK T0 CAL every channel 0 to num_ch - 1, MASK in hex, CAL signed
     walk I VALUE     every entry 0 to 31
     shot K           starts shot K, 0 to kc + kf - 1, coarse shots first

@@ -29,6 +29,9 @@ package clm_tb_cfg_pkg;
     int min_sep = 16;
     bit flash = 0;
     int row_settle = RST_ROW_SETTLE;
+    int sp_mode = RST_SP_MODE;
+    int sp_n = RST_SP_N;
+    int sp_win = RST_SP_WIN;
     int walk[WALK_ENTRIES];
     // Per pixel, p = row * NUM_CH + channel, so that line mode uses entries
     // 0 to NUM_CH - 1
@@ -62,6 +65,9 @@ package clm_tb_cfg_pkg;
       copy.min_sep = min_sep;
       copy.flash = flash;
       copy.row_settle = row_settle;
+      copy.sp_mode = sp_mode;
+      copy.sp_n = sp_n;
+      copy.sp_win = sp_win;
       copy.walk = walk;
       copy.mask = mask;
       copy.t0 = t0;
@@ -82,6 +88,9 @@ package clm_tb_cfg_pkg;
       cfar_k = cfar_k & 'hFF;
       min_sep = clamp(min_sep, 8, 63);
       row_settle = row_settle & 'hFF;
+      sp_mode = clamp(sp_mode & 'h3, 0, 2);
+      sp_n = clamp(sp_n & 'h1F, 1, SPADS);
+      sp_win = clamp(sp_win & 'hF, 0, SP_WIN_MAX);
       if (ROWS == 1) flash = 0;
     endfunction
 

@@ -156,6 +156,9 @@ package clm_tb_sb_pkg;
       clm_tb_events_line(file, $sformatf("cfg boxcar %0d", cfg.boxcar));
       clm_tb_events_line(file, $sformatf("cfg cfar_k %0d", cfg.cfar_k));
       clm_tb_events_line(file, $sformatf("cfg min_sep %0d", cfg.min_sep));
+      clm_tb_events_line(file, $sformatf("cfg sp_mode %0d", cfg.sp_mode));
+      clm_tb_events_line(file, $sformatf("cfg sp_n %0d", cfg.sp_n));
+      clm_tb_events_line(file, $sformatf("cfg sp_win %0d", cfg.sp_win));
       if (cfg.flash) clm_tb_events_line(file, $sformatf("cfg row %0d", row));
       for (int c = 0; c < NUM_CH; c++) begin
         int p;

@@ -38,6 +38,9 @@ int clm_tb_reg(const char *name, int index)
     if (!strcmp(name, "COINC")) return CLM_COINC;
     if (!strcmp(name, "BLANK")) return CLM_BLANK;
     if (!strcmp(name, "PEAK")) return CLM_PEAK;
+    if (!strcmp(name, "SPATIAL")) return CLM_SPATIAL;
+    if (!strcmp(name, "SPATIAL_N_SHIFT")) return CLM_SPATIAL_N_SHIFT;
+    if (!strcmp(name, "SPATIAL_WIN_SHIFT")) return CLM_SPATIAL_WIN_SHIFT;
     if (!strcmp(name, "WALK")) return CLM_WALK(index);
     if (!strcmp(name, "CH_MASK")) return CLM_CH_MASK(index);
     if (!strcmp(name, "CH_T0")) return CLM_CH_T0(index);
