@@ -526,8 +526,13 @@ clm_cover_flash u_cover_flash (
     words.push_back('{clm_tb_reg("PEAK", 0), c.boxcar | (c.cfar_k << 8) | (c.min_sep << 16), 0});
     words.push_back('{int'(REG_FLASH), flash_word(c), 0});
     words.push_back('{clm_tb_reg("SPATIAL", 0),
-                    c.sp_mode | (c.sp_n << clm_tb_reg("SPATIAL_N_SHIFT", 0))
-                    | (c.sp_win << clm_tb_reg("SPATIAL_WIN_SHIFT", 0)), 0});
+                    c.sp_mode
+                    | (
+                    c.sp_n << clm_tb_reg("SPATIAL_N_SHIFT", 0)
+                    ) | (
+                    c.sp_win << clm_tb_reg("SPATIAL_WIN_SHIFT", 0)
+                    ),
+                    0});
     foreach (c.walk[i]) words.push_back('{clm_tb_reg("WALK", i), c.walk[i] & 'hFFFF, 0});
     for (int r = 0; r < ROWS; r++) begin
       words.push_back('{int'(REG_PIX_ROW), r, 1});
