@@ -513,6 +513,15 @@ clm_cover_flash u_cover_flash (
     return 32'(c.flash) | (32'(c.row_settle) << 8);
   endfunction
 
+  function automatic logic [31:0] spatial_word(clm_tb_cfg c);
+    /* verilator no_inline_task */
+    return 32'(c.sp_mode) | (32'(c.sp_n) << clm_tb_reg(
+        "SPATIAL_N_SHIFT", 0
+    )) | (32'(c.sp_win) << clm_tb_reg(
+        "SPATIAL_WIN_SHIFT", 0
+    ));
+  endfunction
+
   function automatic void staged_words(clm_tb_cfg c, ref reg_word_t words[$]);
     /* verilator no_inline_task */
     words.delete();
@@ -525,14 +534,7 @@ clm_cover_flash u_cover_flash (
     words.push_back('{clm_tb_reg("BLANK", 0), c.blank, 0});
     words.push_back('{clm_tb_reg("PEAK", 0), c.boxcar | (c.cfar_k << 8) | (c.min_sep << 16), 0});
     words.push_back('{int'(REG_FLASH), flash_word(c), 0});
-    words.push_back('{clm_tb_reg("SPATIAL", 0),
-                    c.sp_mode
-                    | (
-                    c.sp_n << clm_tb_reg("SPATIAL_N_SHIFT", 0)
-                    ) | (
-                    c.sp_win << clm_tb_reg("SPATIAL_WIN_SHIFT", 0)
-                    ),
-                    0});
+    words.push_back('{clm_tb_reg("SPATIAL", 0), spatial_word(c), 0});
     foreach (c.walk[i]) words.push_back('{clm_tb_reg("WALK", i), c.walk[i] & 'hFFFF, 0});
     for (int r = 0; r < ROWS; r++) begin
       words.push_back('{int'(REG_PIX_ROW), r, 1});
