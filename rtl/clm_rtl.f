@@ -5,6 +5,7 @@ rtl/clm_ram_1r1w.sv
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/clm_fe.sv
+rtl/clm_spatial.sv
 rtl/clm_coinc.sv
 rtl/clm_chist.sv
 rtl/clm_fhist.sv
