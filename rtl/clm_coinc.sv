@@ -6,7 +6,9 @@
 // so the single-cycle loop is just the compare of those latest hits with B,
 // the count, the pick of the first accepted position and the update of B.
 // B is kept relative to the cycle being evaluated and saturates far in the
-// past. Events leave three cycles after their gate beat.
+// past. A position also needs a hit of its own and its spatial
+// confirmation, and both are ANDed in as one registered bit per position.
+// Events leave three cycles after their gate beat.
 module clm_coinc
   import clm_pkg::*;
 (
@@ -14,6 +16,7 @@ module clm_coinc
     input  logic                   i_rst_n,
     input  cfg_t                   i_cfg,
     input  gate_t                  i_gate,
+    input  logic   [      SUB-1:0] i_confirm,
     input  logic                   i_cnt_clr,
     output event_t                 o_event,
     output logic   [         31:0] o_singles,
@@ -37,6 +40,7 @@ module clm_coinc
   hits_t                              hist_r      [HIST];
   logic  [WIN_MAX-1:0]                win_mask_r;
   logic  [  SPADS-1:0][BIT_CNT_W-1:0] spad_bits_r;
+  logic  [    SUB-1:0]                confirm1_r;
 
   gate_t                              beat1_nxt;
 
@@ -75,6 +79,10 @@ module clm_coinc
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    confirm1_r <= i_confirm;
+  end
+
   // Singles, per-SPAD partial counts
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SPADS; s++) begin
@@ -92,6 +100,8 @@ module clm_coinc
   rel_t  [    SPADS-1:0][SUB-1:0] latest_r;
   logic  [SINGLES_W-1:0]          singles_sum;
   logic  [SINGLES_W-1:0]          singles_sum_r;
+  logic  [      SUB-1:0]          own_hit;
+  logic  [      SUB-1:0]          qualify_r;
 
   always_comb begin
     for (int s = 0; s < SPADS; s++) begin
@@ -131,6 +141,20 @@ module clm_coinc
     latest_r <= latest;
   end
 
+  // Own hit and confirmation per position
+  always_comb begin
+    for (int p = 0; p < SUB; p++) begin
+      own_hit[p] = 1'b0;
+      for (int s = 0; s < SPADS; s++) begin
+        own_hit[p] = own_hit[p] | beat1_r.hits[s][p];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    qualify_r <= own_hit & confirm1_r;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       singles_sum_r <= '0;
@@ -155,7 +179,7 @@ module clm_coinc
       for (int s = 0; s < SPADS; s++) begin
         fresh_cnt[p] = fresh_cnt[p] + SPAD_CNT_W'($signed(latest_r[s][p]) > $signed(bound_r));
       end
-      accept[p] = beat2_r.valid && ($signed(rel_t'(p)) > $signed(bound_r)) &&
+      accept[p] = beat2_r.valid && qualify_r[p] && ($signed(rel_t'(p)) > $signed(bound_r)) &&
           (int'(fresh_cnt[p]) >= int'(i_cfg.coinc_n));
     end
   end

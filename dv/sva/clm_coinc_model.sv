@@ -8,6 +8,7 @@ module clm_coinc_model
     input  logic                              i_rst_n,
     input  cfg_t                              i_cfg,
     input  gate_t                             i_gate,
+    input  logic   [    SUB-1:0]              i_confirm,
     output logic   [  SPADS-1:0][WIN_MAX-1:0] o_fresh,
     output logic   [        5:0]              o_blocked,
     output logic                              o_double,
@@ -35,7 +36,8 @@ module clm_coinc_model
 
   // Walk of the eight bins
   // A blocked position and an accept both empty the window, so a hit at or
-  // before the spent boundary never counts again.
+  // before the spent boundary never counts again. A position without a hit
+  // of its own or without confirmation leaves the window as it is.
   fresh_t             fresh_nxt;
   logic   [      5:0] blocked_nxt;
   logic               hit;
@@ -45,6 +47,7 @@ module clm_coinc_model
     fresh_t       fresh;
     logic   [5:0] blocked;
     int           count;
+    logic         own;
 
     fresh    = o_fresh;
     blocked  = o_blocked;
@@ -54,15 +57,17 @@ module clm_coinc_model
 
     for (int p = 0; p < SUB; p++) begin
       count = 0;
+      own   = 1'b0;
       for (int s = 0; s < SPADS; s++) begin
         fresh[s] = {fresh[s][WIN_MAX-2:0], i_gate.hits[s][p]} & window_mask;
         count    = count + int'(fresh[s] != '0);
+        own      = own | i_gate.hits[s][p];
       end
 
       if (blocked != '0) begin
         blocked = blocked - 1'b1;
         fresh   = '0;
-      end else if (count >= int'(i_cfg.coinc_n)) begin
+      end else if ((count >= int'(i_cfg.coinc_n)) && own && i_confirm[p]) begin
         if (hit) begin
           o_double = 1'b1;
         end else begin

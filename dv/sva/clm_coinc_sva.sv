@@ -2,13 +2,14 @@
 module clm_coinc_sva
   import clm_pkg::*;
 (
-    input logic          i_clk,
-    input logic          i_rst_n,
-    input cfg_t          i_cfg,
-    input gate_t         i_gate,
-    input logic          i_cnt_clr,
-    input event_t        i_event,
-    input logic   [31:0] i_accepts
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input cfg_t             i_cfg,
+    input gate_t            i_gate,
+    input logic   [SUB-1:0] i_confirm,
+    input logic             i_cnt_clr,
+    input event_t           i_event,
+    input logic   [   31:0] i_accepts
 );
 
   localparam int unsigned LATENCY = 3;
@@ -24,6 +25,7 @@ module clm_coinc_sva
       .i_rst_n  (i_rst_n),
       .i_cfg    (i_cfg),
       .i_gate   (i_gate),
+      .i_confirm(i_confirm),
       .o_fresh  (),
       .o_blocked(),
       .o_double (model_double),
@@ -66,6 +68,7 @@ bind clm_coinc clm_coinc_sva u_coinc_sva (
     .i_rst_n  (i_rst_n),
     .i_cfg    (i_cfg),
     .i_gate   (i_gate),
+    .i_confirm(i_confirm),
     .i_cnt_clr(i_cnt_clr),
     .i_event  (o_event),
     .i_accepts(o_accepts)

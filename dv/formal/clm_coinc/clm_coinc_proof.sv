@@ -6,7 +6,8 @@
 // at or before the spent boundary can never count again. Its events are
 // delayed by the detector latency and must match the detector exactly. The
 // window, N and holdoff are free but constant, and every input bit is free
-// apart from the shape of the gate stream.
+// apart from the shape of the gate stream. The spatial confirmation is held
+// at all ones, as with SP_MODE 0.
 module clm_coinc_proof
   import clm_pkg::*;
 (
@@ -52,6 +53,7 @@ module clm_coinc_proof
       .i_rst_n  (i_rst_n),
       .i_cfg    (cfg),
       .i_gate   (gate),
+      .i_confirm('1),
       .i_cnt_clr(i_cnt_clr),
       .o_event  (dut_event),
       .o_singles(singles),
@@ -118,6 +120,7 @@ module clm_coinc_proof
       .i_rst_n  (i_rst_n),
       .i_cfg    (cfg),
       .i_gate   (gate),
+      .i_confirm('1),
       .o_fresh  (fresh_in),
       .o_blocked(blocked_in),
       .o_double (model_double),

@@ -23,6 +23,7 @@ module tb_clm_coinc;
       .i_rst_n  (rst_n),
       .i_cfg    (cfg),
       .i_gate   (gate),
+      .i_confirm('1),
       .i_cnt_clr(cnt_clr),
       .o_event  (event_s),
       .o_singles(singles),
