@@ -8,6 +8,10 @@ module clm_chan
     input  cfg_t                                    i_cfg,
     input  ch_cfg_t    [       ROWS-1:0]            i_pix_cfg,
     input  logic       [      SPADS-1:0][  SUB-1:0] i_hit,
+    input  logic       [       ROWS-1:0][      1:0] i_sp_usable,
+    input  sp_flag_t                                i_sp_flag_lo,
+    input  sp_flag_t                                i_sp_flag_hi,
+    output sp_flag_t                                o_sp_flag,
     input  logic                                    i_cnt_clr,
     output logic                                    o_idle,
     output logic       [           31:0]            o_singles,
@@ -46,6 +50,8 @@ module clm_chan
   end
 
   gate_t                     gate;
+  gate_t                     spatial_gate;
+  logic      [      SUB-1:0] confirm;
   event_t                    event_s;
   zone_set_t                 zones;
   logic      [SINGLES_W-1:0] singles_inc;
@@ -66,11 +72,25 @@ module clm_chan
       .o_idle   (o_idle)
   );
 
+  clm_spatial u_spatial (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_cfg    (cfg_r),
+      .i_usable (i_sp_usable),
+      .i_gate   (gate),
+      .o_flag   (o_sp_flag),
+      .i_flag_lo(i_sp_flag_lo),
+      .i_flag_hi(i_sp_flag_hi),
+      .o_gate   (spatial_gate),
+      .o_confirm(confirm)
+  );
+
   clm_coinc u_coinc (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_cfg        (cfg_r),
-      .i_gate       (gate),
+      .i_gate       (spatial_gate),
+      .i_confirm    (confirm),
       .i_cnt_clr    (i_cnt_clr),
       .o_event      (event_s),
       .o_singles    (o_singles),

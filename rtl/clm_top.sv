@@ -105,6 +105,7 @@ module clm_top
   cfg_t                                                        cfg;
   walk_t                                                       walk;
   ch_cfg_t     [         ROWS-1:0][     NUM_CH-1:0]            pix_cfg;
+  logic        [         ROWS-1:0][     NUM_CH-1:0][      1:0] sp_usable;
   logic                                                        mode_change;
   logic                                                        cnt_clr;
   logic                                                        upd_pending;
@@ -137,6 +138,7 @@ module clm_top
   logic        [       NUM_CH-1:0][     WORD_W-1:0]            dma_data;
   logic        [       NUM_CH-1:0][            1:0]            bank_readable;
   logic        [       NUM_CH-1:0][            1:0]            bank_lost;
+  sp_flag_t    [       NUM_CH-1:0]                             sp_flag;
 
   // Readout and statistics
   dma_cfg_t                                                    dma_cfg;
@@ -189,6 +191,7 @@ module clm_top
       .o_cfg            (cfg),
       .o_walk           (walk),
       .o_pix_cfg        (pix_cfg),
+      .o_sp_usable      (sp_usable),
       .o_cnt_clr        (cnt_clr),
       .i_singles        (singles),
       .i_accepts        (accepts),
@@ -232,10 +235,26 @@ module clm_top
   assign gates_idle = &chan_idle;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_chan
-    ch_cfg_t [ROWS-1:0] chan_pix_cfg;
+    ch_cfg_t  [ROWS-1:0]      chan_pix_cfg;
+    logic     [ROWS-1:0][1:0] chan_sp_usable;
+    sp_flag_t                 sp_flag_lo;
+    sp_flag_t                 sp_flag_hi;
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      assign chan_pix_cfg[row] = pix_cfg[row][ch];
+      assign chan_pix_cfg[row]   = pix_cfg[row][ch];
+      assign chan_sp_usable[row] = sp_usable[row][ch];
+    end
+
+    // Neighbour flags, none beyond the edge channels
+    if (ch > 0) begin : g_lo
+      assign sp_flag_lo = sp_flag[ch-1];
+    end else begin : g_lo_edge
+      assign sp_flag_lo = '0;
+    end
+    if (ch < NUM_CH - 1) begin : g_hi
+      assign sp_flag_hi = sp_flag[ch+1];
+    end else begin : g_hi_edge
+      assign sp_flag_hi = '0;
     end
 
     clm_chan u_chan (
@@ -245,6 +264,10 @@ module clm_top
         .i_cfg          (cfg),
         .i_pix_cfg      (chan_pix_cfg),
         .i_hit          (i_spad_hit[ch]),
+        .i_sp_usable    (chan_sp_usable),
+        .i_sp_flag_lo   (sp_flag_lo),
+        .i_sp_flag_hi   (sp_flag_hi),
+        .o_sp_flag      (sp_flag[ch]),
         .i_cnt_clr      (cnt_clr),
         .o_singles      (singles[ch]),
         .o_accepts      (accepts[ch]),

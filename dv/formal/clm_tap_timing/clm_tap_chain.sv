@@ -1,40 +1,45 @@
-// Front end, coincidence detector and accumulator wired as in a channel, with
-// the control registers of each stage brought out
+// Front end, spatial stage, coincidence detector and accumulator wired as in
+// a channel, with the control registers of each stage brought out
 module clm_tap_chain
   import clm_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  shot_t                              i_shot,
-    input  cfg_t                               i_cfg,
-    input  ch_cfg_t [       ROWS-1:0]          i_pix_cfg,
-    input  logic    [      SPADS-1:0][SUB-1:0] i_hit,
-    input  logic                               i_cnt_clr,
-    input  logic                               i_dma_req,
-    input  logic                               i_dma_bank,
-    input  logic    [BANK_ADDR_W-1:0]          i_dma_addr,
-    output logic                               o_tap_valid,
-    output logic    [  CH_ADDR_W-1:0]          o_tap_addr,
-    output logic                               o_fe_pending,
-    output logic    [           10:0]          o_fe_wait,
-    output logic                               o_fe_active,
-    output logic                               o_fe_stop,
-    output logic    [   COARSE_W-1:0]          o_fe_coarse,
-    output phase_t                             o_fe_phase,
-    output gate_t                              o_gate,
-    output gate_t                              o_beat1,
-    output gate_t                              o_beat2,
-    output event_t                             o_event,
-    output event_t                             o_acc_event,
-    output logic                               o_sum_valid,
-    output logic    [  CH_ADDR_W-1:0]          o_sum_addr,
-    output logic                               o_sum_last,
-    output logic                               o_wr_valid,
-    output logic    [  CH_ADDR_W-1:0]          o_wr_addr,
-    output logic                               o_wr_last
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  shot_t                               i_shot,
+    input  cfg_t                                i_cfg,
+    input  ch_cfg_t  [       ROWS-1:0]          i_pix_cfg,
+    input  logic     [      SPADS-1:0][SUB-1:0] i_hit,
+    input  logic     [       ROWS-1:0][    1:0] i_sp_usable,
+    input  sp_flag_t                            i_sp_flag_lo,
+    input  sp_flag_t                            i_sp_flag_hi,
+    input  logic                                i_cnt_clr,
+    input  logic                                i_dma_req,
+    input  logic                                i_dma_bank,
+    input  logic     [BANK_ADDR_W-1:0]          i_dma_addr,
+    output logic                                o_tap_valid,
+    output logic     [  CH_ADDR_W-1:0]          o_tap_addr,
+    output logic                                o_fe_pending,
+    output logic     [           10:0]          o_fe_wait,
+    output logic                                o_fe_active,
+    output logic                                o_fe_stop,
+    output logic     [   COARSE_W-1:0]          o_fe_coarse,
+    output phase_t                              o_fe_phase,
+    output gate_t                               o_gate,
+    output gate_t                               o_beat1,
+    output gate_t                               o_beat2,
+    output event_t                              o_event,
+    output event_t                              o_acc_event,
+    output logic                                o_sum_valid,
+    output logic     [  CH_ADDR_W-1:0]          o_sum_addr,
+    output logic                                o_sum_last,
+    output logic                                o_wr_valid,
+    output logic     [  CH_ADDR_W-1:0]          o_wr_addr,
+    output logic                                o_wr_last
 );
 
   gate_t                  gate;
+  gate_t                  spatial_gate;
+  logic   [      SUB-1:0] confirm;
   event_t                 event_s;
   logic   [         31:0] singles;
   logic   [         31:0] accepts;
@@ -57,11 +62,25 @@ module clm_tap_chain
       .o_idle  ()
   );
 
+  clm_spatial u_spatial (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_cfg    (i_cfg),
+      .i_usable (i_sp_usable),
+      .i_gate   (gate),
+      .o_flag   (),
+      .i_flag_lo(i_sp_flag_lo),
+      .i_flag_hi(i_sp_flag_hi),
+      .o_gate   (spatial_gate),
+      .o_confirm(confirm)
+  );
+
   clm_coinc u_coinc (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_cfg        (i_cfg),
-      .i_gate       (gate),
+      .i_gate       (spatial_gate),
+      .i_confirm    (confirm),
       .i_cnt_clr    (i_cnt_clr),
       .o_event      (event_s),
       .o_singles    (singles),
