@@ -382,9 +382,15 @@ module clm_peak
   logic unused_peak;
   assign unused_peak = ^win_r[BOX_MAX-1];
 
+  // With spatial coincidence on, the taps come SP_DELAY cycles later after
+  // the same gate end, so the decision has that much less time after them
+  logic [7:0] budget_allow;
+
+  assign budget_allow = (i_cfg.sp_mode == '0) ? 8'(DECISION_BUDGET - TAP_LATENCY)
+      : 8'(DECISION_BUDGET - TAP_LATENCY - SP_DELAY);
+
   a_budget :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    budget_run_r |-> (budget_r < 8'(DECISION_BUDGET - TAP_LATENCY)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) budget_run_r |-> (budget_r < budget_allow))
   else $error("clm_peak: zone decision over budget");
 
   // A restart clears the decision path, so a row's zone set must be loaded
