@@ -6,7 +6,8 @@
 // short history addressed by the low bits of the coarse index. Our own beats
 // wait SP_DELAY cycles in a shift register, and in the cycle before a beat
 // leaves we look up the flags of the neighbours' beats j - 1 to j + 1 and
-// register the confirmation of its eight positions, so it leaves with it.
+// register the confirmations of its eight positions, which then leave
+// together with the beat.
 module clm_spatial
   import clm_pkg::*;
 (
@@ -181,11 +182,12 @@ module clm_spatial
   // Lookup
   // Beat j is on i_gate in cycle u and is looked up in cycle u + 8, from
   // delay_r[SP_DELAY-2]. A neighbour four cycles late has beat j + 1 on its
-  // own i_gate in cycle u + 5, its flags in u + 7, and our history entry in
-  // u + 8, just in time. A neighbour four cycles early wrote beat j - 1 in
-  // u - 2 and has written at most beat j + 10 by u + 8, so the slot of
-  // j - 1 is still intact with 16 slots. The delay line's neighbouring
-  // stages carry the coarse indices of beats j - 1 and j + 1.
+  // own i_gate in cycle u + 5 and its flags in u + 7, which we can read
+  // from u + 8, just in time. A neighbour four cycles early sends the flags
+  // of beat j - 1 in u - 3 and of beat j + 9 in u + 7, so the lookup needs
+  // 11 slots and the slot of j - 1 is still intact with 16. The delay
+  // line's neighbouring stages carry the coarse indices of beats j - 1 and
+  // j + 1.
   logic                                  look_valid;
   logic                                  look_first;
   logic                                  look_last;
