@@ -27,22 +27,22 @@ repeated here.
 
 ::
 
-                  +----------------- clm_chan, one per channel -----------------+
-                  |                                                             |
-    i_spad_hit -->| clm_fe --> clm_coinc --+--> clm_chist --tap--> clm_peak     |
-                  |   ^  |                 |                           |        |
-                  |   |  |                 +--> clm_fhist <-- zones ---+        |
-                  |   |  |                        |    ^                        |
-                  +---|--|------------------------|----|------------------------+
-                 shot |  | idle         ready,  |    | reads,
-    o_laser_fire,     |  v              bins    v    | done
-    o_row        <-- clm_seq                   clm_rng, two lanes
-                      ^     ^                        |
-            enable,   |     | credit,                | results
-            apply     |     | line_written           v
-    APB4 <-------> clm_regs +------------------- clm_out -------> AXI4-Stream
-                   ^  ^   ^                          |
-                   |  |   +------- line_sent --------+
+                  +------------------------- clm_chan, one per channel -------------------------+
+                  |                                                                             |
+    i_spad_hit -->| clm_fe --> clm_spatial --> clm_coinc --+--> clm_chist --tap--> clm_peak     |
+                  |   ^  |         ^ v                     |                           |        |
+                  |   |  |    flags of c - 1, c + 1        +--> clm_fhist <-- zones ---+        |
+                  |   |  |                                        |    ^                        |
+                  +---|--|----------------------------------------|----|------------------------+
+                 shot |  | idle                         ready,  |    | reads,
+    o_laser_fire,     |  v                              bins    v    | done
+    o_row        <-- clm_seq                                   clm_rng, two lanes
+                      ^     ^                                        |
+            enable,   |     | credit,                                | results
+            apply     |     | line_written                           v
+    APB4 <-------> clm_regs +----------------------------------- clm_out -------> AXI4-Stream
+                   ^  ^   ^                                          |
+                   |  |   +------- line_sent ------------------------+
                    |  |
                    |  +-- clm_dma <-- idle coarse banks, shot ---> AXI4 master
                    +----- clm_stat <-- counts, ambient, results, line_written
@@ -59,7 +59,8 @@ u_regs                          clm_regs        1           APB slave, staging a
                                                             per-pixel settings, interrupts
 u_seq                           clm_seq         1           Shot timer, line and row state, dither, fire
                                                             delay, row select, credits
-g_chan[c].u_chan                clm_chan        NUM_CH      u_fe, u_coinc, u_chist, u_peak, u_fhist
+g_chan[c].u_chan                clm_chan        NUM_CH      u_fe, u_spatial, u_coinc, u_chist, u_peak,
+                                                            u_fhist
 u_chist.g_bank[b].u_ram         clm_ram_1rw     2 per slice Coarse banks, one per line parity, one SRAM
                                                             macro per row region
 u_peak.u_sel                    clm_peak_sel    1 per slice Greedy selection machines
@@ -137,9 +138,20 @@ Shot           shot_t           clm_seq, every clm_fe   One beat in the fire cyc
 Idle           level            every clm_fe, clm_seq   High while the front end has no shot waiting and cuts
                                                         no gate cycle. clm_top passes the AND over the
                                                         channels.
-Gate           gate_t           clm_fe, clm_coinc       768 contiguous beats, one per gate cycle, with the
+Gate           gate_t           clm_fe, clm_spatial     768 contiguous beats, one per gate cycle, with the
                                                         gate cycle index, first and last flags, the masked
                                                         and blanked hits and the shot's phase.
+Spatial flag   sp_flag_t        clm_spatial, the        One beat per gate beat, two cycles after it, with the
+                                clm_spatial of both     gate cycle index and the raw flags of its eight bins.
+                                neighbour slices        Idle beats are all zero. The edge slices get zero
+                                                        from beyond the edge.
+Usable         two bits per     clm_regs, clm_spatial   Whether channels c - 1 and c + 1 are usable
+               row                                      neighbours of pixel (r, c), registered from the
+                                                        active settings.
+Delayed gate   gate_t and one   clm_spatial, clm_coinc  The gate beats, passed through with ``SP_MODE`` 0 and
+               bit per bin                              ``SP_DELAY`` cycles later otherwise, with the
+                                                        confirmation of each of the eight bins. The
+                                                        confirmation is all ones with ``SP_MODE`` 0.
 Event          event_t          clm_coinc, clm_chist    One beat per gate beat, three cycles later, carrying
                                 and clm_fhist           at most one accept as ``hit`` and ``sub``.
 Tap            valid, addr,     clm_chist, clm_peak     Each coarse word as it is written in a last coarse
@@ -181,22 +193,25 @@ fine bin 0 (``G >> 3`` in the interface specification, which is
 *n0 + 767*, or *n0 + 768* when *G* is not a multiple of 8. The fixed
 latencies then place each item of the gate. In flash mode the same table
 holds for every shot, with the ``T0`` of the shot's pixel and the last
-coarse and fine shots of the shot's row.
+coarse and fine shots of the shot's row. With the active ``SP_MODE`` above
+0 everything from the delayed gate on moves by ``SP_DELAY`` (9) cycles.
 
-=============================================== ==========================
-Item                                            Cycle
-=============================================== ==========================
-Shot descriptor and laser pulse                 F
-Gate beat *j* leaves clm_fe                     n0 + j + 3
-Event beat *j* leaves clm_coinc                 n0 + j + 6
-Coarse word *w* written, and tapped in the      n0 + 8w + 16
+=============================================== ================= =================
+Item                                            SP_MODE 0         SP_MODE 1 or 2
+=============================================== ================= =================
+Shot descriptor and laser pulse                 F                 F
+Gate beat *j* leaves clm_fe                     n0 + j + 3        n0 + j + 3
+Spatial flags of beat *j* leave clm_spatial     n0 + j + 5        n0 + j + 5
+Gate beat *j* leaves clm_spatial                n0 + j + 3        n0 + j + 12
+Event beat *j* leaves clm_coinc                 n0 + j + 6        n0 + j + 15
+Coarse word *w* written, and tapped in the      n0 + 8w + 16      n0 + 8w + 25
 last coarse shot
-Bank done                                       n0 + 777
-Zone load after the last coarse shot            n0 + 794 + ZONES
-Fine ready rises after the last fine shot,      n0 + 775
+Bank done                                       n0 + 777          n0 + 786
+Zone load after the last coarse shot            n0 + 794 + ZONES  n0 + 803 + ZONES
+Fine ready rises after the last fine shot,      n0 + 775          n0 + 784
 when no other buffer of the channel is
 presented
-=============================================== ==========================
+=============================================== ================= =================
 
 Sequencer
 ---------
@@ -306,6 +321,159 @@ cycles for ``T0 = 1023``), while two shots are at least 929 cycles apart (the
 minimum period less the largest dither delay). A new shot therefore cannot
 arrive while a gate is pending or open, and an assertion checks it.
 
+Spatial coincidence stage
+-------------------------
+
+clm_spatial sits between the front end and the coincidence detector of
+every slice. It works out the raw flags of its own channel for the two
+neighbouring slices, and it holds its own gate beats back until the
+neighbours' flags for them have arrived, so that it can hand the detector a
+confirmation bit for each position along with the beat. With the active
+``SP_MODE`` at 0 the beat and an all-ones confirmation pass straight
+through, and the slice behaves exactly as it did without the stage.
+
+Flag path
+~~~~~~~~~
+
+The stage keeps its own history of the passed hits of the last
+``(WIN_MAX + 6) / 8`` beats, four at the default ``WIN_MAX`` of 32, as the
+detector does. The history is cleared as the first beat of a gate goes in
+and is masked while that beat is evaluated, so hits of an earlier gate never
+count. In the cycle a beat arrives we OR each SPAD's hits over the
+``WINDOW`` bins that end at each of its eight positions and register the
+result. In the next cycle the SPADs are counted per position and compared
+with ``SP_N``, and the eight flags are registered with the gate cycle index
+as ``o_flag``, two cycles after the beat. The raw flag ignores holdoff and
+accepts, so this path has no feedback. It runs in every mode, because the
+neighbours cannot know our mode.
+
+Neighbour histories
+~~~~~~~~~~~~~~~~~~~
+
+For each side the stage keeps the flags of the last ``SP_HIST`` (16)
+neighbour beats, beat *j* in slot ``j mod 16``. A slot holds the eight
+flags, the upper six bits of the gate cycle index as a tag and a valid bit,
+which reset clears. Together with the slot number the tag names the full
+index, so a lookup hits only the beat it asks for. A slot left from an
+earlier gate, and beats -1 and 768 at the gate edges, read as no flag. The
+slots are never cleared between gates. The timing below makes sure that a
+usable neighbour has written every slot we read, for the current gate,
+before we read it.
+
+Delay and bypass
+~~~~~~~~~~~~~~~~
+
+The delay line is ``SP_DELAY`` (9) ``gate_t`` registers that shift in every
+cycle, whatever the mode. A mux on the active ``SP_MODE`` takes the
+undelayed beat at 0 and the last register otherwise, and a second mux gives
+an all-ones confirmation at 0. An apply that changes ``SP_MODE`` waits until
+every started line has been written to the output FIFO, so the delay line
+holds only idle beats whenever the mux can switch.
+
+Lookup
+~~~~~~
+
+In the cycle before beat *j* leaves, it sits in register 8 of the delay
+line, with beat *j + 1* in register 7 and beat *j - 1* in register 9. Their
+gate cycle indices address the histories directly, so no adder sits in
+front of the slot select. For each side the three slots are read and their
+tags checked, which gives a line of 24 flags for the neighbour's bins
+``8j - 8`` to ``8j + 15``. Position *g* of our beat ORs the flags of bins
+``g - SP_WIN`` to ``g + SP_WIN`` out of that line under a registered reach
+mask. The usable bits of the beat's row decide which sides count, and a
+position is confirmed when the count of confirming usable sides reaches
+``m = min(SP_MODE, usable count)``. The eight confirmations are registered
+and leave with the beat on the delayed gate.
+
+The detector takes the confirmation with its beat. In stage 1 it registers
+the confirmation, and in stage 2 it ANDs it with the OR of all SPADs' hits
+at each position (the own-hit term) and registers the result. The accept
+loop of stage 3 gets that bit as one more input of the AND in front of its
+priority pick, so the loop is no longer than before. A position that fails
+either term is no accept and moves neither the last accept nor the spent
+boundary. With an all-ones confirmation the own-hit term never decides,
+because the first unblocked position where ``N`` SPADs count always holds
+the hit that made the count reach ``N``.
+
+Why the delay is 9 cycles
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A usable neighbour's ``T0`` is at most ``SKEW_MAX`` (32) fine bins from
+ours, so its gate beats leave its front end at most four cycles before or
+after ours. The late case sets the delay. With beat *j* leaving our front
+end in cycle *u*, the worst case runs as follows.
+
+======= ============================================= =============================================
+Cycle   Our slice                                     Neighbour four cycles late
+======= ============================================= =============================================
+u       Beat *j* leaves clm_fe, window OR             \-
+u + 1   SPAD count of beat *j*                        \-
+u + 2   Flags of beat *j* sent                        \-
+u + 4   \-                                            Beat *j* leaves clm_fe
+u + 5   \-                                            Beat *j + 1* leaves clm_fe
+u + 7   \-                                            Flags of beat *j + 1* sent, written into
+                                                      our history at the end of the cycle
+u + 8   Beat *j* in register 8, lookup reads slot     \-
+        *j + 1*
+u + 9   Beat *j* and its confirmation leave           \-
+======= ============================================= =============================================
+
+A delay of 8 would read slot *j + 1* in the cycle it is written, one cycle
+too early, so 9 is the least delay that works and there is no spare cycle.
+The early case sets the history depth. A neighbour four cycles early sends
+beat *j - 1* in cycle *u - 3* and beat *j + 9* in cycle *u + 7*, so the
+lookup in *u + 8* needs 11 slots, *j - 1* to *j + 9*. Slot *j - 1* would be
+overwritten by beat *j + 15*, which leaves five slots of margin in the 16.
+
+A neighbour that is not usable can be up to 128 cycles away and may leave
+stale slots behind, but its sides are ignored. A pixel without usable
+neighbours has ``m = 0`` and is confirmed everywhere, still with the delay
+of the active mode.
+
+Cost
+~~~~
+
+The added flops per slice in the default build, counted from the RTL, are
+listed below. Assertion-only counters are not included. More than half is
+the delay line, which carries the whole beat with its 128 hit bits.
+
+=========================================================== =====
+Part                                                        Flops
+=========================================================== =====
+Own hit history, 4 beats of 16 SPADs x 8 bins               512
+Window mask                                                 32
+Window ORs, valid and gate cycle index of flag stage 1      139
+Outgoing flags                                              19
+Neighbour histories, 2 sides x 16 slots x (8 + 6 + 1)       480
+Delay line, 9 x 148-bit ``gate_t``                          1332
+Reach mask and registered confirmation                      25
+Confirmation and own-hit registers in the detector          16
+Total                                                       2555
+=========================================================== =====
+
+Synthesis of the slice alone (``make synth-units``, clm_chan at the default
+build) keeps 2496 of them, 2480 in clm_spatial and 16 in the detector, out
+of 13127 registers in the slice. It drops the oldest hit bit of each SPAD,
+which no window reaches, and merges the window mask with the detector's and
+the symmetric halves of the reach mask. No endpoint of the spatial stage is
+among the 200 worst endpoints of that run, so each has at least 1071 ps of
+slack at 384 MHz with an ideal clock.
+
+Checks
+~~~~~~
+
+Assertions in clm_spatial check that, while a usable neighbour has sent a
+flag within the last 16 cycles, the lookup finds every slot of beats *j - 1*
+to *j + 1* that lies in the gate. They also check that the delayed beat is
+the front end's beat of ``SP_DELAY`` cycles earlier, that beat and
+confirmation pass through with ``SP_MODE`` 0, that the flags follow their
+beat by two cycles and are zero between beats, and that the delay line's
+neighbouring registers hold beats *j - 1* and *j + 1*. The bound model of
+the detector applies the own-hit and confirmation terms from the
+detector's confirmation input, so it stays a full check with spatial
+coincidence on. The tap-timing proof runs the channel chain with the
+spatial stage in it and ``SP_MODE`` held at 0.
+
 Coincidence detector
 --------------------
 
@@ -334,7 +502,9 @@ only feedback path of the detector, and it has to close in one cycle.
 Events leave three cycles after their gate beat. The singles and accepts
 counters are 32-bit and wrap, and ``CNT_CLR`` wins over a count in the same
 cycle. The detector has a k-induction proof against a bin-by-bin model of
-the rule (``make formal``), at four SPADs and ``WIN_MAX`` 8.
+the rule (``make formal``), at four SPADs and ``WIN_MAX`` 8, with the
+spatial confirmation held at all ones. A proof with a free confirmation has
+not been written yet.
 
 Coarse histogram
 ----------------
