@@ -234,6 +234,12 @@ module clm_top
   // The row may change only while every front end is idle
   assign gates_idle = &chan_idle;
 
+  // With one channel no slice reads the flags
+  if (NUM_CH == 1) begin : g_no_neighbour
+    logic unused_sp_flag;
+    assign unused_sp_flag = ^sp_flag;
+  end
+
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_chan
     ch_cfg_t  [ROWS-1:0]      chan_pix_cfg;
     logic     [ROWS-1:0][1:0] chan_sp_usable;
