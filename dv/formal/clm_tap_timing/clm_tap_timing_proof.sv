@@ -4,27 +4,24 @@
 // channel, with SP_MODE held at 0. After a last coarse shot in cycle F, word
 // w must be tapped in cycle F + ((sub + T0) >> 3) + 16 + 8w for w from 0 to
 // 95, and no other tap may come. Any other shot gives no tap. Hits, settings,
-// neighbour flags, shot phases and readout requests are free, apart from no
-// shot while taps are still expected.
+// shot phases and readout requests are free, apart from no shot while taps
+// are still expected.
 
 `include "clm_check.svh"
 
 module clm_tap_timing_proof
   import clm_pkg::*;
 (
-    input logic                                i_clk,
-    input logic                                i_rst_n,
-    input shot_t                               i_shot,
-    input cfg_t                                i_cfg,
-    input ch_cfg_t  [       ROWS-1:0]          i_pix_cfg,
-    input logic     [      SPADS-1:0][SUB-1:0] i_hit,
-    input logic     [       ROWS-1:0][    1:0] i_sp_usable,
-    input sp_flag_t                            i_sp_flag_lo,
-    input sp_flag_t                            i_sp_flag_hi,
-    input logic                                i_cnt_clr,
-    input logic                                i_dma_req,
-    input logic                                i_dma_bank,
-    input logic     [BANK_ADDR_W-1:0]          i_dma_addr
+    input logic                               i_clk,
+    input logic                               i_rst_n,
+    input shot_t                              i_shot,
+    input cfg_t                               i_cfg,
+    input ch_cfg_t [       ROWS-1:0]          i_pix_cfg,
+    input logic    [      SPADS-1:0][SUB-1:0] i_hit,
+    input logic                               i_cnt_clr,
+    input logic                               i_dma_req,
+    input logic                               i_dma_bank,
+    input logic    [BANK_ADDR_W-1:0]          i_dma_addr
 );
 
   localparam int unsigned COUNT_W = 11;
@@ -61,9 +58,6 @@ module clm_tap_timing_proof
       .i_cfg       (i_cfg),
       .i_pix_cfg   (i_pix_cfg),
       .i_hit       (i_hit),
-      .i_sp_usable (i_sp_usable),
-      .i_sp_flag_lo(i_sp_flag_lo),
-      .i_sp_flag_hi(i_sp_flag_hi),
       .i_cnt_clr   (i_cnt_clr),
       .i_dma_req   (i_dma_req),
       .i_dma_bank  (i_dma_bank),
