@@ -82,8 +82,21 @@ def wrap_signed(value, bits):
 # Coincidence
 
 
-def coinc(hits, n, window, holdoff):
-    """Accept gate bins of one gate, in increasing order."""
+def window_count(hits, window):
+    """SPADs with a passed hit in bins max(g - window + 1, 0) to g, per bin g."""
+    bins = hits.shape[1]
+    index = np.arange(bins, dtype=np.int32)
+    latest = np.maximum.accumulate(np.where(hits, index, -1), axis=1)
+    low = np.maximum(index - window + 1, 0)
+    return (latest >= low).sum(axis=0)
+
+
+def coinc(hits, n, window, holdoff, eligible=None, count=None):
+    """Accept gate bins of one gate, in increasing order.
+
+    eligible, a bool per bin, limits accepts to those bins (the hit and
+    confirmation terms of spatial coincidence). count, if given, is
+    window_count(hits, window)."""
     hits = np.asarray(hits, dtype=bool)
     if hits.ndim != 2:
         raise ValueError("hits must be [SPADS, bins]")
@@ -93,13 +106,17 @@ def coinc(hits, n, window, holdoff):
     index = np.arange(bins, dtype=np.int32)
     none = np.int32(bins)
 
-    # latest passed hit at or before each bin, and first at or after
-    latest = np.maximum.accumulate(np.where(hits, index, -1), axis=1)
+    # first passed hit at or after each bin
     following = np.minimum.accumulate(np.where(hits, index, none)[:, ::-1], axis=1)[:, ::-1]
 
     # positions that pass with the window as the only limit
-    low = np.maximum(index - window + 1, 0)
-    free_accepts = np.flatnonzero((latest >= low).sum(axis=0) >= n)
+    if count is None:
+        count = window_count(hits, window)
+    passing = count >= n
+    if eligible is not None:
+        passing &= eligible
+        eligible_bins = np.flatnonzero(eligible)
+    free_accepts = np.flatnonzero(passing)
 
     accepts = []
     position = 0
@@ -112,6 +129,11 @@ def coinc(hits, n, window, holdoff):
             if spent + 1 >= bins:
                 break
             nth = int(np.partition(following[:, spent + 1], n - 1)[n - 1])
+            if eligible is not None and nth < bins:
+                # the count cannot fall before spent + window, so the
+                # first eligible bin from the Nth arrival on is the accept
+                k = int(np.searchsorted(eligible_bins, nth))
+                nth = int(eligible_bins[k]) if k < eligible_bins.size else bins
             if nth < min(spent + window, bins):
                 accepts.append(nth)
                 position = nth + holdoff
@@ -125,8 +147,10 @@ def coinc(hits, n, window, holdoff):
     return accepts
 
 
-def coinc_literal(hits, n, window, holdoff):
-    """Coincidence transcribed position by position, slow, for self-checks."""
+def coinc_literal(hits, n, window, holdoff, confirmed=None):
+    """Coincidence transcribed position by position, slow, for self-checks.
+    With confirmed, a function of the bin, the hit and confirmation terms
+    apply."""
     hits = np.asarray(hits, dtype=bool)
     spads, bins = hits.shape
     accepts = []
@@ -140,10 +164,96 @@ def coinc_literal(hits, n, window, holdoff):
         for s in range(spads):
             if hits[s, max(low, 0):g + 1].any():
                 count += 1
-        if count >= n:
+        if count >= n and (confirmed is None or (hits[:, g].any() and confirmed(g))):
             accepts.append(g)
             last_accept = g
             spent = g + holdoff - 1
+    return accepts
+
+
+# Spatial coincidence
+
+SKEW_MAX = 32
+
+
+def neighbours(chan, t0s, masks, spads, sp_n):
+    """Usable neighbours of a pixel, from its row's T0 and masks."""
+    usable = []
+    for other in (chan - 1, chan + 1):
+        if not 0 <= other < len(t0s):
+            continue
+        enabled = bin(masks[other] & ((1 << spads) - 1)).count("1")
+        if abs(t0s[other] - t0s[chan]) <= SKEW_MAX and enabled >= sp_n:
+            usable.append(other)
+    return usable
+
+
+def confirmations_needed(chan, t0s, masks, spads, sp_mode, sp_n):
+    return min(sp_mode, len(neighbours(chan, t0s, masks, spads, sp_n)))
+
+
+def spatial_coinc(grids, t0s, masks, spads, n, window, holdoff, sp_mode, sp_n, sp_win):
+    """Accepts of every pixel of one row in one shot, from the passed hits
+    of each, bool [SPADS, bins]."""
+    pixels = len(grids)
+    need = [confirmations_needed(c, t0s, masks, spads, sp_mode, sp_n) for c in range(pixels)]
+    if not any(need):
+        return [coinc(grid, n, window, holdoff) for grid in grids]
+    bins = grids[0].shape[1]
+
+    # raw flags, then each flag widened by sp_win on both sides
+    count = np.zeros((pixels, bins), dtype=np.int64)
+    for c, grid in enumerate(grids):
+        if grid.any():
+            count[c] = window_count(grid, window)
+    sums = np.zeros((pixels, bins + 1), dtype=np.int32)
+    np.cumsum(count >= sp_n, axis=1, out=sums[:, 1:])
+    index = np.arange(bins)
+    reach = (sums[:, np.minimum(index + sp_win + 1, bins)] - sums[:, np.maximum(index - sp_win, 0)]) > 0
+
+    accepts = []
+    for c, grid in enumerate(grids):
+        if not need[c]:
+            accepts.append(coinc(grid, n, window, holdoff, count=count[c]))
+            continue
+        if not grid.any():
+            accepts.append([])
+            continue
+        confirms = np.zeros(bins, dtype=np.int32)
+        for other in neighbours(c, t0s, masks, spads, sp_n):
+            confirms += reach[other]
+        eligible = grid.any(axis=0) & (confirms >= need[c])
+        accepts.append(coinc(grid, n, window, holdoff, eligible=eligible, count=count[c]))
+    return accepts
+
+
+def raw_flag_literal(hits, q, window, sp_n):
+    spads = hits.shape[0]
+    count = 0
+    for s in range(spads):
+        if hits[s, max(0, q - window + 1):q + 1].any():
+            count += 1
+    return count >= sp_n
+
+
+def spatial_literal(grids, t0s, masks, spads, n, window, holdoff, sp_mode, sp_n, sp_win):
+    """spatial_coinc transcribed position by position, slow, for self-checks."""
+    grids = [np.asarray(grid, dtype=bool) for grid in grids]
+    bins = grids[0].shape[1]
+    accepts = []
+    for c, grid in enumerate(grids):
+        usable = neighbours(c, t0s, masks, spads, sp_n)
+        need = min(sp_mode, len(usable))
+
+        def confirmed(g):
+            seen = 0
+            for other in usable:
+                if any(raw_flag_literal(grids[other], q, window, sp_n)
+                       for q in range(max(0, g - sp_win), min(bins, g + sp_win + 1))):
+                    seen += 1
+            return seen >= need
+
+        accepts.append(coinc_literal(grid, n, window, holdoff, confirmed))
     return accepts
 
 
@@ -657,22 +767,34 @@ def passed_hits(table, chan, mask, t0, blank, spads):
     return grid
 
 
+def shot_accepts(table, cfg, channels):
+    """Passed hits and accept bins of every channel in one shot."""
+    grids = []
+    for chan in range(cfg["num_ch"]):
+        mask, t0, _ = channels[chan]
+        grids.append(passed_hits(table, chan, mask, t0, cfg["blank"], cfg["spads"]))
+    singles = [int(grid.sum()) for grid in grids]
+    if cfg["sp_mode"] == 0:
+        return singles, [coinc(grid, cfg["n"], cfg["window"], cfg["holdoff"]) for grid in grids]
+    t0s = [channels[c][1] for c in range(cfg["num_ch"])]
+    masks = [channels[c][0] for c in range(cfg["num_ch"])]
+    accepts = spatial_coinc(grids, t0s, masks, cfg["spads"], cfg["n"], cfg["window"], cfg["holdoff"],
+                            cfg["sp_mode"], cfg["sp_n"], cfg["sp_win"])
+    return singles, accepts
+
+
 def simulate_line(cfg, channels, walk, shots):
     """Every result of one line, per channel, as a dict."""
+    cfg = dict(CFG_OPTIONAL, **cfg)
     kc = cfg["kc"]
     kf = cfg["kf"]
     zones = cfg["zones"]
-    tables = [shot_table(shots.get(k, [])) for k in range(kc + kf)]
+    per_shot = [shot_accepts(shot_table(shots.get(k, [])), cfg, channels) for k in range(kc + kf)]
     results = []
     for chan in range(cfg["num_ch"]):
-        mask, t0, cal = channels[chan]
-        cal = wrap_signed(cal, 16)
-        accepts = []
-        singles = 0
-        for k in range(kc + kf):
-            grid = passed_hits(tables[k], chan, mask, t0, cfg["blank"], cfg["spads"])
-            singles += int(grid.sum())
-            accepts.append(coinc(grid, cfg["n"], cfg["window"], cfg["holdoff"]))
+        cal = wrap_signed(channels[chan][2], 16)
+        accepts = [shot[1][chan] for shot in per_shot]
+        singles = sum(shot[0][chan] for shot in per_shot)
         chist = coarse_histogram(accepts[:kc])
         zone = zone_decision(chist, zones, cfg["boxcar"], cfg["cfar_k"], cfg["min_sep"])
         h, guard = fine_histogram(accepts[kc:], zone, cfg["holdoff"])

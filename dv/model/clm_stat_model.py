@@ -323,11 +323,9 @@ def shot_counts(event_path):
     counts = []
     for k in range(cfg["kc"] + cfg["kf"]):
         table = clm_model.shot_table(shots.get(k, []))
+        singles, accepts = clm_model.shot_accepts(table, cfg, channels)
         for chan in range(cfg["num_ch"]):
-            mask, t0, _ = channels[chan]
-            grid = clm_model.passed_hits(table, chan, mask, t0, cfg["blank"], cfg["spads"])
-            accepts = clm_model.coinc(grid, cfg["n"], cfg["window"], cfg["holdoff"])
-            counts.append((k, chan, int(grid.sum()), len(accepts)))
+            counts.append((k, chan, singles[chan], len(accepts[chan])))
     return counts
 
 

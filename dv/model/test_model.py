@@ -607,6 +607,275 @@ def bad_event_file_fails():
         assert "row must be 0 to 3" in err.getvalue()
 
 
+# Spatial coincidence
+
+
+def row_grids(pixels, spads, points):
+    """Passed hits of a row of pixels from (pixel, SPAD, gate bin) points."""
+    grids = [np.zeros((spads, m.GATE_BINS), dtype=bool) for _ in range(pixels)]
+    for c, s, g in points:
+        grids[c][s, g] = True
+    return grids
+
+
+def spatial(points, pixels=2, spads=4, n=2, window=32, holdoff=8, sp_mode=1, sp_n=2, sp_win=0,
+            t0s=None, masks=None):
+    """Accepts of every pixel by the fast path, checked against the literal
+    reading on the gate bins up to just past the last hit, where every
+    accept and every flag that can confirm one lies."""
+    t0s = t0s or [0] * pixels
+    masks = masks or [(1 << spads) - 1] * pixels
+    grids = row_grids(pixels, spads, points)
+    args = (t0s, masks, spads, n, window, holdoff, sp_mode, sp_n, sp_win)
+    fast = m.spatial_coinc(grids, *args)
+    end = max([g for _, _, g in points] + [0]) + 16
+    assert fast == m.spatial_literal([grid[:, :end] for grid in grids], *args), fast
+    return fast
+
+
+def spatial_events(num_ch, spads, shots, channels, **settings):
+    """Settings, channels and shots of a one-shot line as read_events gives
+    them, with KC 1 and KF 1."""
+    cfg = dict(num_ch=num_ch, spads=spads, win_max=32, zones=1, kc=1, kf=1, period=960, n=2, window=8,
+               holdoff=8, blank=0, boxcar=1, cfar_k=48, min_sep=16, row=0, sp_mode=1, sp_n=2, sp_win=0)
+    cfg.update(settings)
+    return m.clamp_config(cfg), channels, [0] * 32, shots
+
+
+@check
+def spatial_example_of_the_spec():
+    # channel 0 fires at 1000 and 1002, and its neighbour's flag is set
+    # from 1020 on by two SPADs at 1019 and 1020; no accept at 1002
+    # (unconfirmed) or at 1020 (no own hit)
+    own = [(0, 0, 1000), (0, 1, 1002)]
+    neighbour = [(1, 0, 1019), (1, 1, 1020)]
+    assert spatial(own + neighbour)[0] == []
+    assert spatial(own + neighbour, sp_mode=0)[0] == [1002]
+    # channel 0's own flag, 1002 to 1031, confirms the neighbour at 1020
+    assert spatial(own + neighbour)[1] == [1020]
+
+
+@check
+def spatial_unconfirmed_position_spends_nothing():
+    # 1002 is not confirmed, so the hits at 1000 and 1002 are still fresh
+    # at 1025, where channel 0 fires again and the flag confirms
+    points = [(0, 0, 1000), (0, 1, 1002), (0, 2, 1025), (1, 0, 1019), (1, 1, 1020)]
+    assert spatial(points)[0] == [1025]
+    # without the spatial rule 1002 accepts and spends both hits
+    assert spatial(points, sp_mode=0)[0] == [1002]
+    # with N 3 all three SPADs must be fresh at 1025
+    assert spatial(points, n=3)[0] == [1025]
+    assert spatial(points, n=3, sp_mode=0)[0] == [1025]
+    points[2] = (0, 2, 1004)
+    assert spatial(points, n=3, sp_mode=0)[0] == [1004]
+    assert spatial(points, n=3)[0] == []
+    # just after an accept the first confirmed own hit accepts, not the
+    # first fresh one: 110 is not confirmed, so 112 accepts, and 110 counts
+    points = [(0, 0, 100), (0, 1, 110), (0, 2, 112), (1, 0, 100), (1, 0, 112)]
+    assert spatial(points, n=1, window=8, sp_n=1)[0] == [100, 112]
+    assert spatial(points, n=1, window=8, sp_n=1, sp_mode=0)[0] == [100, 110]
+    assert spatial(points, n=2, window=8, sp_n=1)[0] == [112]
+
+
+@check
+def spatial_window_reach():
+    # N 1 and SP_N 1: a neighbour hit at t flags t to t + W - 1. With W 2
+    # a flag lies in reach of g from t = g - SP_WIN - 1 to g + SP_WIN.
+    g = 300
+    for sp_win in (0, 3, 8):
+        def accepts(t):
+            return spatial([(0, 0, g), (1, 2, t)], n=1, window=2, sp_n=1, sp_win=sp_win)[0]
+        assert accepts(g + sp_win) == [g], sp_win
+        assert accepts(g + sp_win + 1) == [], sp_win
+        assert accepts(g - sp_win - 1) == [g], sp_win
+        assert accepts(g - sp_win - 2) == [], sp_win
+    # a longer window keeps the flag W bins, so it confirms from further back
+    assert spatial([(0, 0, g), (1, 2, g - 31 - 4)], n=1, window=32, sp_n=1, sp_win=4)[0] == [g]
+    assert spatial([(0, 0, g), (1, 2, g - 32 - 4)], n=1, window=32, sp_n=1, sp_win=4)[0] == []
+
+
+@check
+def spatial_reach_at_the_gate_edges():
+    # the confirmation reach is cut at both ends of the neighbour's gate
+    last = m.GATE_BINS - 1
+    assert spatial([(0, 0, 0), (1, 1, 2)], n=1, sp_n=1, sp_win=2)[0] == [0]
+    assert spatial([(0, 0, 0), (1, 1, 3)], n=1, sp_n=1, sp_win=2)[0] == []
+    assert spatial([(0, 0, last), (1, 1, last - 33)], n=1, sp_n=1, sp_win=2)[0] == [last]
+    assert spatial([(0, 0, last), (1, 1, last - 34)], n=1, sp_n=1, sp_win=2)[0] == []
+
+
+@check
+def spatial_neighbour_skew():
+    # channel 0 has a coincidence at 500 and its neighbour no flag, so
+    # the coincidence survives only when the neighbour is not usable
+    points = [(0, 0, 498), (0, 1, 500)]
+    for other, usable in ((132, True), (133, False), (68, True), (67, False)):
+        t0s = [100, other]
+        assert m.neighbours(0, t0s, [15, 15], 4, 2) == ([1] if usable else [])
+        assert spatial(points, t0s=t0s)[0] == ([] if usable else [500]), other
+    # the same holds for channel 1, seen from the other side
+    assert m.neighbours(1, [133, 100], [15, 15], 4, 2) == []
+    assert m.neighbours(1, [132, 100], [15, 15], 4, 2) == [0]
+
+
+@check
+def spatial_neighbour_spad_count():
+    # a neighbour with SP_N - 1 enabled SPADs is not usable, with SP_N it is
+    points = [(0, 0, 498), (0, 1, 500)]
+    for mask, usable in ((0b0011, False), (0b0111, True), (0b1011, True), (0xFFF0 | 0b0011, False)):
+        assert m.neighbours(0, [0, 0], [15, mask], 4, 3) == ([1] if usable else [])
+        assert spatial(points, sp_n=3, masks=[15, mask])[0] == ([] if usable else [500]), mask
+    # a usable neighbour flags only from its passed hits: SPAD 2 masked
+    # leaves two of three
+    hits = [(0, 0, 498), (0, 1, 500), (1, 0, 500), (1, 1, 500), (1, 2, 500)]
+    for mask, expected in ((0b0111, [500]), (0b1011, [])):
+        cfg, chans, _, shots = spatial_events(2, 4, {0: hits}, {0: (15, 0, 0), 1: (mask, 0, 0)}, sp_n=3)
+        assert m.shot_accepts(m.shot_table(shots[0]), cfg, chans)[1][0] == expected, mask
+
+
+@check
+def spatial_mode_two():
+    # channel 1 of three, coincidence at 500, only channel 2 flags there
+    points = [(1, 0, 499), (1, 1, 500), (2, 0, 500), (2, 3, 500)]
+    assert spatial(points, pixels=3, sp_mode=1)[1] == [500]
+    assert spatial(points, pixels=3, sp_mode=2)[1] == []
+    # channel 0 not usable: one usable neighbour, so one confirmation
+    for t0s, masks in (([40, 0, 0], None), ([0, 0, 0], [1, 15, 15])):
+        assert m.confirmations_needed(1, t0s, masks or [15] * 3, 4, 2, 2) == 1
+        assert spatial(points, pixels=3, sp_mode=2, t0s=t0s, masks=masks)[1] == [500]
+    # both flag: accepted in either mode
+    both = points + [(0, 1, 497), (0, 2, 499)]
+    assert spatial(both, pixels=3, sp_mode=2)[1] == [500]
+    assert spatial(both, pixels=3, sp_mode=1)[1] == [500]
+
+
+@check
+def spatial_edge_channels():
+    # channels 0 and 2 of three have one neighbour, channel 1, and need it
+    # in both modes
+    edges = [(0, 0, 700), (0, 1, 701), (2, 2, 800), (2, 3, 801)]
+    middle = [(1, 0, 695), (1, 1, 700), (1, 2, 796), (1, 3, 800)]
+    for sp_mode in (1, 2):
+        assert m.confirmations_needed(0, [0] * 3, [15] * 3, 4, sp_mode, 2) == 1
+        assert m.confirmations_needed(2, [0] * 3, [15] * 3, 4, sp_mode, 2) == 1
+        found = spatial(edges, pixels=3, sp_mode=sp_mode)
+        assert found[0] == [] and found[2] == [], sp_mode
+        found = spatial(edges + middle, pixels=3, sp_mode=sp_mode)
+        assert found[0] == [701] and found[2] == [801], sp_mode
+
+
+@check
+def spatial_one_channel_line():
+    # no neighbour, so m = 0 and the line is the N-of-M rule alone
+    rng = np.random.default_rng(11)
+    grid = rng.random((4, m.GATE_BINS)) < 0.01
+    plain = m.coinc(grid, 2, 8, 8)
+    assert len(plain) > 20
+    for sp_mode in (1, 2):
+        assert m.confirmations_needed(0, [0], [15], 4, sp_mode, 2) == 0
+        assert m.spatial_coinc([grid], [0], [15], 4, 2, 8, 8, sp_mode, 2, 0) == [plain]
+
+
+@check
+def spatial_flag_ignores_neighbour_holdoff():
+    # N 1, W 8, SP_N 3. The neighbour accepts at 500 without spatial, which
+    # spends its hits at 501 and 505, but its raw flag counts all three
+    # SPADs from 505 to 507. The neighbour itself has no accept with
+    # spatial on, because channel 0 never raises a flag.
+    neighbour = [(1, 0, 500), (1, 1, 501), (1, 2, 505)]
+    assert spatial(neighbour, n=1, window=8, sp_n=3, sp_mode=0)[1] == [500]
+    assert spatial(neighbour + [(0, 3, 506)], n=1, window=8, sp_n=3) == [[506], []]
+    assert spatial(neighbour + [(0, 3, 504)], n=1, window=8, sp_n=3) == [[], []]
+    assert spatial(neighbour + [(0, 3, 508)], n=1, window=8, sp_n=3) == [[], []]
+
+
+@check
+def spatial_flag_needs_passed_hits():
+    # channel 1 starts its gate 20 bins later. Its hits before the gate
+    # and below BLANK raise no flag, while the same hits passed do.
+    channels = {0: (15, 0, 0), 1: (15, 20, 0)}
+    early = [(0, 0, 3), (0, 1, 5)]
+    late = [(0, 0, 103), (0, 1, 105)]
+    cases = [
+        (early, [(1, 0, 18), (1, 1, 19)], 0, []),  # gate bins -2 and -1
+        (early, [(1, 0, 20), (1, 1, 21)], 0, [5]),  # gate bins 0 and 1
+        (late, [(1, 0, 118), (1, 1, 119)], 100, []),  # gate bins 98 and 99, blanked
+        (late, [(1, 0, 120), (1, 1, 121)], 100, [105]),  # gate bins 100 and 101
+        (late, [(1, 0, 119), (1, 2, 121)], 100, []),  # one of two blanked
+    ]
+    for own, hits, blank, expected in cases:
+        cfg, chans, _, shots = spatial_events(2, 4, {0: own + hits}, channels, blank=blank, window=32,
+                                              sp_win=8)
+        singles, accepts = m.shot_accepts(m.shot_table(shots[0]), cfg, chans)
+        assert accepts[0] == expected, (hits, blank)
+        assert singles[1] == sum(1 for _, _, t in hits if t - 20 >= blank)
+
+
+@check
+def spatial_compares_gate_bins():
+    # T0 20 on channel 1 puts its hit at 1020 after the pulse in gate bin
+    # 1000, where channel 0's coincidence lies
+    channels = {0: (15, 0, 0), 1: (15, 20, 0)}
+    own = [(0, 0, 999), (0, 1, 1000)]
+    for t, expected in ((1020, [1000]), (1021, []), (1000, [])):
+        cfg, chans, _, shots = spatial_events(2, 4, {0: own + [(1, 2, t)]}, channels, sp_n=1)
+        assert m.shot_accepts(m.shot_table(shots[0]), cfg, chans)[1][0] == expected, t
+
+
+@check
+def spatial_matches_literal_reading():
+    rng = random.Random(29)
+    filtered = 0
+    accepted = 0
+    for trial in range(120):
+        pixels = rng.choice([1, 2, 3, 5])
+        spads = rng.choice([1, 4, 16])
+        bins = 160
+        draw = np.random.default_rng(trial)
+        density = rng.choice([0.01, 0.05, 0.2, 0.5]) * draw.random()
+        grids = [draw.random((spads, bins)) < density for _ in range(pixels)]
+        t0s = [rng.choice([0, 10, 32, 33, 40]) for _ in range(pixels)]
+        masks = [rng.randrange(1 << spads) for _ in range(pixels)]
+        n = rng.randint(1, spads)
+        window = rng.randint(2, 32)
+        holdoff = rng.randint(8, 32)
+        sp_mode = rng.randint(1, 2)
+        sp_n = rng.randint(1, spads)
+        sp_win = rng.randint(0, 8)
+        args = (t0s, masks, spads, n, window, holdoff)
+        fast = m.spatial_coinc(grids, *args, sp_mode, sp_n, sp_win)
+        slow = m.spatial_literal(grids, *args, sp_mode, sp_n, sp_win)
+        assert fast == slow, (trial, fast, slow)
+        plain = m.spatial_coinc(grids, *args, 0, sp_n, sp_win)
+        assert plain == [m.coinc(grid, n, window, holdoff) for grid in grids]
+        filtered += plain != fast
+        accepted += any(fast)
+    # the comparison must have seen the rule act, and accepts survive it
+    assert filtered >= 15 and accepted >= 60, (filtered, accepted)
+
+
+@check
+def spatial_settings_from_the_event_file():
+    # the small line's channel is alone, so it is unchanged in any mode,
+    # and a second channel with no hits filters every accept in mode 1
+    walk = "\n".join("walk %d 0" % i for i in range(32))
+    text = LINE_EVENTS.format(walk=walk)
+    with tempfile.TemporaryDirectory() as tmp:
+        plain = run_model(tmp, text, "plain")
+        alone = run_model(tmp, text + "cfg sp_mode 2\ncfg sp_n 1\ncfg sp_win 8\n", "alone")
+        pair = text.replace("cfg num_ch 1", "cfg num_ch 2")
+        pair = pair.replace("ch 0 7 100 0", "ch 0 7 100 0\nch 1 f 100 0")
+        off = run_model(tmp, pair, "off")
+        on = run_model(tmp, pair + "cfg sp_mode 1\n", "on")
+        path = os.path.join(tmp, "on.txt")
+        assert [count[3] for count in s.shot_counts(path) if count[1] == 0] == [0] * 6
+        assert [count[2] for count in s.shot_counts(path) if count[1] == 0] == [2, 2, 2, 2, 1, 2]
+    assert alone == plain
+    assert "accepts 0 5" in off and "singles 0 11" in off
+    assert "accepts 0 0" in on and "singles 0 11" in on
+    assert "zone 0 0 0" in on and "beat 0000000000000000" in on
+
+
 def serve(script, requests):
     """Answers of a model's --serve process to the requests, in order."""
     path = os.path.join(os.path.dirname(os.path.abspath(__file__)), script)
