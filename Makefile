@@ -83,7 +83,7 @@ RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --build-cores $(BUILD_CORES)
   $(if $(TESTS),--tests '$(TESTS)') $(if $(BUILDS),--builds '$(BUILDS)') \
   $(if $(KEEP),--keep)
 
-.PHONY: all ci ci-stages ci-test lint elab test regress model-test formal
+.PHONY: all ci ci-stages ci-test lint elab test regress model-test model-bias formal
 .PHONY: mutants coverage clean lint-files lint-format lint-refused
 .PHONY: $(FORMAL_TARGETS)
 
@@ -215,6 +215,11 @@ regress:
 # Self-checks of the reference models against cases worked out by hand
 model-test:
 	@python3 dv/model/test_model.py
+
+# Range bias of the pileup correction with spatial coincidence, from a
+# synthetic scene in the reference model on fixed seeds
+model-bias:
+	@python3 dv/model/spatial_bias.py
 
 # Proofs, each in its own work folder; one that does not end in PASS fails
 formal: $(FORMAL_TARGETS)
