@@ -115,7 +115,7 @@ def coinc(hits, n, window, holdoff, eligible=None, count=None):
     passing = count >= n
     if eligible is not None:
         passing &= eligible
-        eligible_bins = np.flatnonzero(eligible)
+        next_eligible = np.minimum.accumulate(np.where(eligible, index, none)[::-1])[::-1]
     free_accepts = np.flatnonzero(passing)
 
     accepts = []
@@ -132,8 +132,7 @@ def coinc(hits, n, window, holdoff, eligible=None, count=None):
             if eligible is not None and nth < bins:
                 # the count cannot fall before spent + window, so the
                 # first eligible bin from the Nth arrival on is the accept
-                k = int(np.searchsorted(eligible_bins, nth))
-                nth = int(eligible_bins[k]) if k < eligible_bins.size else bins
+                nth = int(next_eligible[nth])
             if nth < min(spent + window, bins):
                 accepts.append(nth)
                 position = nth + holdoff
