@@ -8,50 +8,52 @@
 module clm_regs
   import clm_pkg::*;
 (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
-    input  logic                                        i_port_rst_n,
-    input  logic                                        i_psel,
-    input  logic                                        i_penable,
-    input  logic                                        i_pwrite,
-    input  logic        [   APB_ADDR_W-1:0]             i_paddr,
-    input  logic        [   APB_DATA_W-1:0]             i_pwdata,
-    input  logic        [ APB_DATA_W/8-1:0]             i_pstrb,
-    output logic        [   APB_DATA_W-1:0]             o_prdata,
-    output logic                                        o_pready,
-    output logic                                        o_pslverr,
-    input  logic                                        i_apply,
-    output logic                                        o_upd_pending,
-    output logic                                        o_mode_change,
-    output logic                                        o_enable,
-    input  logic                                        i_enable_clr,
-    input  logic                                        i_busy,
-    input  logic        [        IRQ_W-1:0]             i_irq_event,
-    output logic                                        o_irq,
-    output cfg_t                                        o_cfg,
-    output walk_t                                       o_walk,
-    output ch_cfg_t     [         ROWS-1:0][NUM_CH-1:0] o_pix_cfg,
-    output logic                                        o_cnt_clr,
-    input  logic        [       NUM_CH-1:0][      31:0] i_singles,
-    input  logic        [       NUM_CH-1:0][      31:0] i_accepts,
-    output dma_cfg_t                                    o_dma_cfg,
-    output logic                                        o_dma_arm,
-    input  dma_status_t                                 i_dma_status,
-    output logic        [STAT_PERIOD_W-1:0]             o_stat_period,
-    output logic                                        o_stat_restart,
-    output stat_thr_t   [       NUM_CH-1:0]             o_stat_thr,
-    output logic        [       NUM_CH-1:0]             o_alarm_clr_noret,
-    output logic        [       NUM_CH-1:0]             o_alarm_clr_sat,
-    input  stat_snap_t  [       NUM_CH-1:0]             i_stat_snap,
-    input  logic        [       NUM_CH-1:0][ AMB_W-1:0] i_stat_ambient,
-    input  logic        [       NUM_CH-1:0]             i_alarm_noret,
-    input  logic        [       NUM_CH-1:0]             i_alarm_sat,
-    input  logic        [ STAT_COUNT_W-1:0]             i_stat_periods
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  logic                                             i_port_rst_n,
+    input  logic                                             i_psel,
+    input  logic                                             i_penable,
+    input  logic                                             i_pwrite,
+    input  logic        [   APB_ADDR_W-1:0]                  i_paddr,
+    input  logic        [   APB_DATA_W-1:0]                  i_pwdata,
+    input  logic        [ APB_DATA_W/8-1:0]                  i_pstrb,
+    output logic        [   APB_DATA_W-1:0]                  o_prdata,
+    output logic                                             o_pready,
+    output logic                                             o_pslverr,
+    input  logic                                             i_apply,
+    output logic                                             o_upd_pending,
+    output logic                                             o_mode_change,
+    output logic                                             o_enable,
+    input  logic                                             i_enable_clr,
+    input  logic                                             i_busy,
+    input  logic        [        IRQ_W-1:0]                  i_irq_event,
+    output logic                                             o_irq,
+    output cfg_t                                             o_cfg,
+    output walk_t                                            o_walk,
+    output ch_cfg_t     [         ROWS-1:0][NUM_CH-1:0]      o_pix_cfg,
+    output logic        [         ROWS-1:0][NUM_CH-1:0][1:0] o_sp_usable,
+    output logic                                             o_cnt_clr,
+    input  logic        [       NUM_CH-1:0][      31:0]      i_singles,
+    input  logic        [       NUM_CH-1:0][      31:0]      i_accepts,
+    output dma_cfg_t                                         o_dma_cfg,
+    output logic                                             o_dma_arm,
+    input  dma_status_t                                      i_dma_status,
+    output logic        [STAT_PERIOD_W-1:0]                  o_stat_period,
+    output logic                                             o_stat_restart,
+    output stat_thr_t   [       NUM_CH-1:0]                  o_stat_thr,
+    output logic        [       NUM_CH-1:0]                  o_alarm_clr_noret,
+    output logic        [       NUM_CH-1:0]                  o_alarm_clr_sat,
+    input  stat_snap_t  [       NUM_CH-1:0]                  i_stat_snap,
+    input  logic        [       NUM_CH-1:0][ AMB_W-1:0]      i_stat_ambient,
+    input  logic        [       NUM_CH-1:0]                  i_alarm_noret,
+    input  logic        [       NUM_CH-1:0]                  i_alarm_sat,
+    input  logic        [ STAT_COUNT_W-1:0]                  i_stat_periods
 );
 
   typedef logic [APB_DATA_W-1:0] word_t;
 
   // Defined bits of the staged registers
+  localparam word_t SPATIAL_BITS = 32'h000F_1F03;
   localparam word_t LINE_BITS = 32'h0000_FFFF;
   localparam word_t PERIOD_BITS = 32'h0000_FFFF;
   localparam word_t LINE_COUNT_BITS = 32'h0000_FFFF;
@@ -73,6 +75,7 @@ module clm_regs
   localparam word_t BUILD_VALUE = {1'b0, 3'(ROWS), 4'(ZONES), 8'(WIN_MAX), 8'(SPADS), 8'(NUM_CH)};
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(ROWS - 1);
 
+  localparam word_t RST_SPATIAL = {12'd0, RST_SP_WIN, 3'd0, RST_SP_N, 6'd0, RST_SP_MODE};
   localparam word_t RST_LINE = {16'd0, RST_KF, RST_KC};
   localparam word_t RST_DITHER = {15'd0, 1'b0, RST_SEED};
   localparam word_t RST_COINC = {10'd0, RST_HOLDOFF, 2'd0, RST_WINDOW, 3'd0, RST_COINC_N};
@@ -97,6 +100,15 @@ module clm_regs
   endfunction
 
   // Clamping at the apply
+  function automatic word_t clamp_spatial(word_t value);
+    word_t result;
+    result        = '0;
+    result[1:0]   = SP_MODE_W'(limit(16'(value[1:0]), 16'd0, 16'd2));
+    result[12:8]  = 5'(limit(16'(value[12:8]), 16'd1, 16'(SPADS)));
+    result[19:16] = SP_WIN_W'(limit(16'(value[19:16]), 16'd0, 16'(SP_WIN_MAX)));
+    return result;
+  endfunction
+
   function automatic word_t clamp_line(word_t value);
     word_t result;
     result       = '0;
@@ -181,9 +193,9 @@ module clm_regs
   always_comb begin
     unique case (i_paddr)
       REG_ID, REG_BUILD, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_PIX_ROW,
-          REG_LINE, REG_PERIOD, REG_LINE_COUNT, REG_DITHER, REG_COINC, REG_BLANK, REG_PEAK,
-          REG_FLASH, REG_STAT_PERIOD, REG_STAT_STATUS, REG_ALARM_NORET, REG_ALARM_SAT, REG_DMA_BASE,
-          REG_DMA_MASK, REG_DMA_CTRL, REG_DMA_STATUS, REG_DMA_ADDR:
+          REG_SPATIAL, REG_LINE, REG_PERIOD, REG_LINE_COUNT, REG_DITHER, REG_COINC, REG_BLANK,
+          REG_PEAK, REG_FLASH, REG_STAT_PERIOD, REG_STAT_STATUS, REG_ALARM_NORET, REG_ALARM_SAT,
+          REG_DMA_BASE, REG_DMA_MASK, REG_DMA_CTRL, REG_DMA_STATUS, REG_DMA_ADDR:
       mapped = 1'b1;
       default: mapped = walk_sel || ch_mapped || st_mapped;
     endcase
@@ -263,6 +275,7 @@ module clm_regs
   assign o_irq         = irq_r;
 
   // Global staged settings
+  word_t stg_spatial_r;
   word_t stg_line_r;
   word_t stg_period_r;
   word_t stg_line_count_r;
@@ -271,6 +284,7 @@ module clm_regs
   word_t stg_blank_r;
   word_t stg_peak_r;
   word_t stg_flash_r;
+  word_t act_spatial;
   word_t act_line;
   word_t act_period;
   word_t act_dither;
@@ -279,13 +293,14 @@ module clm_regs
   word_t act_peak;
   word_t act_flash;
 
-  assign act_line   = clamp_line(stg_line_r);
-  assign act_period = clamp_period(stg_period_r);
-  assign act_dither = clamp_dither(stg_dither_r);
-  assign act_coinc  = clamp_coinc(stg_coinc_r);
-  assign act_blank  = clamp_blank(stg_blank_r);
-  assign act_peak   = clamp_peak(stg_peak_r);
-  assign act_flash  = clamp_flash(stg_flash_r);
+  assign act_spatial = clamp_spatial(stg_spatial_r);
+  assign act_line    = clamp_line(stg_line_r);
+  assign act_period  = clamp_period(stg_period_r);
+  assign act_dither  = clamp_dither(stg_dither_r);
+  assign act_coinc   = clamp_coinc(stg_coinc_r);
+  assign act_blank   = clamp_blank(stg_blank_r);
+  assign act_peak    = clamp_peak(stg_peak_r);
+  assign act_flash   = clamp_flash(stg_flash_r);
 
   function automatic word_t staged(word_t current, word_t clamped, logic apply, logic wr,
                                    word_t data, logic [APB_DATA_W/8-1:0] strb, word_t bits);
@@ -299,6 +314,7 @@ module clm_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      stg_spatial_r    <= RST_SPATIAL;
       stg_line_r       <= RST_LINE;
       stg_period_r     <= word_t'(RST_PERIOD);
       stg_line_count_r <= '0;
@@ -308,6 +324,17 @@ module clm_regs
       stg_peak_r       <= RST_PEAK;
       stg_flash_r      <= RST_FLASH;
     end else begin
+      stg_spatial_r <= staged(
+          stg_spatial_r,
+          act_spatial,
+          i_apply,
+          write && hit(
+              i_paddr, REG_SPATIAL
+          ),
+          i_pwdata,
+          i_pstrb,
+          SPATIAL_BITS
+      );
       stg_line_r <= staged(
           stg_line_r,
           act_line,
@@ -418,6 +445,9 @@ module clm_regs
       cfg_r.min_sep    <= RST_MIN_SEP;
       cfg_r.flash      <= 1'b0;
       cfg_r.row_settle <= RST_ROW_SETTLE;
+      cfg_r.sp_mode    <= RST_SP_MODE;
+      cfg_r.sp_n       <= RST_SP_N;
+      cfg_r.sp_win     <= RST_SP_WIN;
     end else if (i_apply) begin
       cfg_r.kc         <= act_line[7:0];
       cfg_r.kf         <= act_line[15:8];
@@ -434,6 +464,9 @@ module clm_regs
       cfg_r.min_sep    <= act_peak[21:16];
       cfg_r.flash      <= act_flash[0];
       cfg_r.row_settle <= act_flash[15:8];
+      cfg_r.sp_mode    <= act_spatial[1:0];
+      cfg_r.sp_n       <= act_spatial[12:8];
+      cfg_r.sp_win     <= act_spatial[19:16];
     end
   end
 
@@ -518,6 +551,65 @@ module clm_regs
   end
 
   assign o_pix_cfg = pix_r;
+
+  // Usable neighbours of every pixel
+  // Each adjacent pair of a row shares one T0 comparison. Taken from the
+  // active copies, the result follows an apply in the second cycle after it.
+  function automatic logic within_skew(logic [T0_W-1:0] first, logic [T0_W-1:0] second);
+    logic [T0_W-1:0] gap;
+    gap = (first >= second) ? first - second : second - first;
+    return gap <= T0_W'(SKEW_MAX);
+  endfunction
+
+  // Reset settings: every SPAD enabled and every T0 equal
+  function automatic logic [ROWS-1:0][NUM_CH-1:0][1:0] reset_usable();
+    logic [ROWS-1:0][NUM_CH-1:0][1:0] result;
+    result = '0;
+    for (int row = 0; row < ROWS; row++) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        result[row][ch][NBR_LO] = (ch > 0) && (SPADS >= RST_SP_N);
+        result[row][ch][NBR_HI] = (ch < NUM_CH - 1) && (SPADS >= RST_SP_N);
+      end
+    end
+    return result;
+  endfunction
+
+  localparam logic [ROWS-1:0][NUM_CH-1:0][1:0] RST_USABLE = reset_usable();
+
+  logic [ROWS-1:0][NUM_CH-1:0] sp_enough;
+  logic [ROWS-1:0][NUM_CH-1:0] sp_near_hi;
+  logic [ROWS-1:0][NUM_CH-1:0][1:0] sp_usable;
+  logic [ROWS-1:0][NUM_CH-1:0][1:0] sp_usable_r;
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_sp_row
+    for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_sp_pix
+      assign sp_enough[row][ch] = ($countones(pix_r[row][ch].mask) >= 32'(cfg_r.sp_n));
+
+      if (ch < NUM_CH - 1) begin : g_pair
+        assign sp_near_hi[row][ch] = within_skew(pix_r[row][ch].t0, pix_r[row][ch+1].t0);
+        assign sp_usable[row][ch][NBR_HI] = sp_near_hi[row][ch] && sp_enough[row][ch+1];
+      end else begin : g_last
+        assign sp_near_hi[row][ch] = 1'b0;
+        assign sp_usable[row][ch][NBR_HI] = 1'b0;
+      end
+
+      if (ch > 0) begin : g_lower
+        assign sp_usable[row][ch][NBR_LO] = sp_near_hi[row][ch-1] && sp_enough[row][ch-1];
+      end else begin : g_first
+        assign sp_usable[row][ch][NBR_LO] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sp_usable_r <= RST_USABLE;
+    end else begin
+      sp_usable_r <= sp_usable;
+    end
+  end
+
+  assign o_sp_usable = sp_usable_r;
 
   // Alarm thresholds, per channel whatever the row
   stat_thr_t [NUM_CH-1:0] thr_r;
@@ -668,6 +760,7 @@ module clm_regs
       REG_IRQ_STATUS:  rdata = word_t'(irq_status_r);
       REG_IRQ_ENABLE:  rdata = word_t'(irq_enable_r);
       REG_PIX_ROW:     rdata = word_t'(pix_row_r);
+      REG_SPATIAL:     rdata = stg_spatial_r;
       REG_LINE:        rdata = stg_line_r;
       REG_PERIOD:      rdata = stg_period_r;
       REG_LINE_COUNT:  rdata = stg_line_count_r;
@@ -722,6 +815,10 @@ module clm_regs
       i_apply |=> cfg_r.kc != '0 && cfg_r.kf != '0 && cfg_r.period >= 16'(PERIOD_MIN) && cfg_r.seed != '0
       && cfg_r.holdoff >= 6'(HOLDOFF_MIN) && cfg_r.holdoff <= 6'(HOLDOFF_MAX)
       && cfg_r.boxcar != '0 && cfg_r.boxcar <= 3'd4 && cfg_r.blank <= BLANK_MAX);
+  a_spatial_legal :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      cfg_r.sp_mode <= SP_MODE_W'(2) && cfg_r.sp_n != '0 && 32'(cfg_r.sp_n) <= SPADS
+      && cfg_r.sp_win <= SP_WIN_W'(SP_WIN_MAX));
   a_pix_row_range :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n) 32'(pix_row_r) < ROWS);
   a_line_only :
@@ -732,5 +829,19 @@ module clm_regs
       i_apply && o_mode_change |=> cfg_r.flash != $past(
       cfg_r.flash
   ));
+
+  // Usable neighbours move only in the second cycle after an apply
+  a_sp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) $changed(
+      sp_usable_r
+  ) |-> $past(
+      i_apply, 2
+  ));
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_sp_check
+    a_sp_edges :
+    assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+        !sp_usable_r[row][0][NBR_LO] && !sp_usable_r[row][NUM_CH-1][NBR_HI]);
+  end
 
 endmodule

@@ -105,6 +105,7 @@ module clm_top
   cfg_t                                                        cfg;
   walk_t                                                       walk;
   ch_cfg_t     [         ROWS-1:0][     NUM_CH-1:0]            pix_cfg;
+  logic        [         ROWS-1:0][     NUM_CH-1:0][      1:0] sp_usable;
   logic                                                        mode_change;
   logic                                                        cnt_clr;
   logic                                                        upd_pending;
@@ -189,6 +190,7 @@ module clm_top
       .o_cfg            (cfg),
       .o_walk           (walk),
       .o_pix_cfg        (pix_cfg),
+      .o_sp_usable      (sp_usable),
       .o_cnt_clr        (cnt_clr),
       .i_singles        (singles),
       .i_accepts        (accepts),
