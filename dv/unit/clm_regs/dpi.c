@@ -12,6 +12,7 @@ int clm_off_status(void) { return CLM_STATUS; }
 int clm_off_irq_status(void) { return CLM_IRQ_STATUS; }
 int clm_off_irq_enable(void) { return CLM_IRQ_ENABLE; }
 int clm_off_pix_row(void) { return CLM_PIX_ROW; }
+int clm_off_spatial(void) { return CLM_SPATIAL; }
 int clm_off_line(void) { return CLM_LINE; }
 int clm_off_period(void) { return CLM_PERIOD; }
 int clm_off_line_count(void) { return CLM_LINE_COUNT; }
@@ -76,6 +77,12 @@ unsigned clm_dma_status_done(void) { return CLM_DMA_STATUS_DONE; }
 int clm_dma_status_err_shift(void) { return CLM_DMA_STATUS_ERR_SHIFT; }
 unsigned clm_dma_status_err_mask(void) { return CLM_DMA_STATUS_ERR_MASK; }
 
+int clm_spatial_mode_shift(void) { return CLM_SPATIAL_MODE_SHIFT; }
+unsigned clm_spatial_mode_mask(void) { return CLM_SPATIAL_MODE_MASK; }
+int clm_spatial_n_shift(void) { return CLM_SPATIAL_N_SHIFT; }
+unsigned clm_spatial_n_mask(void) { return CLM_SPATIAL_N_MASK; }
+int clm_spatial_win_shift(void) { return CLM_SPATIAL_WIN_SHIFT; }
+unsigned clm_spatial_win_mask(void) { return CLM_SPATIAL_WIN_MASK; }
 int clm_line_kc_shift(void) { return CLM_LINE_KC_SHIFT; }
 int clm_line_kf_shift(void) { return CLM_LINE_KF_SHIFT; }
 int clm_dither_seed_shift(void) { return CLM_DITHER_SEED_SHIFT; }

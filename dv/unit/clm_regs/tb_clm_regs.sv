@@ -9,6 +9,7 @@ module tb_clm_regs;
   import "DPI-C" function int clm_off_irq_status();
   import "DPI-C" function int clm_off_irq_enable();
   import "DPI-C" function int clm_off_pix_row();
+  import "DPI-C" function int clm_off_spatial();
   import "DPI-C" function int clm_off_line();
   import "DPI-C" function int clm_off_period();
   import "DPI-C" function int clm_off_line_count();
@@ -69,6 +70,12 @@ module tb_clm_regs;
   import "DPI-C" function int unsigned clm_dma_status_done();
   import "DPI-C" function int clm_dma_status_err_shift();
   import "DPI-C" function int unsigned clm_dma_status_err_mask();
+  import "DPI-C" function int clm_spatial_mode_shift();
+  import "DPI-C" function int unsigned clm_spatial_mode_mask();
+  import "DPI-C" function int clm_spatial_n_shift();
+  import "DPI-C" function int unsigned clm_spatial_n_mask();
+  import "DPI-C" function int clm_spatial_win_shift();
+  import "DPI-C" function int unsigned clm_spatial_win_mask();
   import "DPI-C" function int clm_line_kc_shift();
   import "DPI-C" function int clm_line_kf_shift();
   import "DPI-C" function int clm_dither_seed_shift();
@@ -81,7 +88,7 @@ module tb_clm_regs;
   import "DPI-C" function int clm_peak_min_sep_shift();
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
-  localparam int unsigned MAX_FIELDS = 48 + 3 * ROWS * NUM_CH;
+  localparam int unsigned MAX_FIELDS = 52 + 3 * ROWS * NUM_CH;
   localparam int unsigned MAX_PLAINS = 40;
   localparam int unsigned HISTORY = 8;
 
@@ -101,42 +108,43 @@ module tb_clm_regs;
   );
 
   // DUT
-  logic                                        psel;
-  logic                                        penable;
-  logic                                        pwrite;
-  logic        [   APB_ADDR_W-1:0]             paddr;
-  logic        [   APB_DATA_W-1:0]             pwdata;
-  logic        [ APB_DATA_W/8-1:0]             pstrb;
-  logic        [   APB_DATA_W-1:0]             prdata;
-  logic                                        pready;
-  logic                                        pslverr;
-  logic                                        apply;
-  logic                                        upd_pending;
-  logic                                        mode_change;
-  logic                                        enable;
-  logic                                        enable_clr;
-  logic                                        busy;
-  logic        [        IRQ_W-1:0]             irq_event;
-  logic                                        irq;
-  cfg_t                                        cfg;
-  walk_t                                       walk;
-  ch_cfg_t     [         ROWS-1:0][NUM_CH-1:0] pix_cfg;
-  logic                                        cnt_clr;
-  logic        [       NUM_CH-1:0][      31:0] singles;
-  logic        [       NUM_CH-1:0][      31:0] accepts;
-  dma_cfg_t                                    dma_cfg;
-  logic                                        dma_arm;
-  dma_status_t                                 dma_status;
-  logic        [STAT_PERIOD_W-1:0]             stat_period;
-  logic                                        stat_restart;
-  stat_thr_t   [       NUM_CH-1:0]             stat_thr;
-  logic        [       NUM_CH-1:0]             alarm_clr_noret;
-  logic        [       NUM_CH-1:0]             alarm_clr_sat;
-  stat_snap_t  [       NUM_CH-1:0]             stat_snap;
-  logic        [       NUM_CH-1:0][ AMB_W-1:0] stat_ambient;
-  logic        [       NUM_CH-1:0]             alarm_noret;
-  logic        [       NUM_CH-1:0]             alarm_sat;
-  logic        [ STAT_COUNT_W-1:0]             stat_periods;
+  logic                                             psel;
+  logic                                             penable;
+  logic                                             pwrite;
+  logic        [   APB_ADDR_W-1:0]                  paddr;
+  logic        [   APB_DATA_W-1:0]                  pwdata;
+  logic        [ APB_DATA_W/8-1:0]                  pstrb;
+  logic        [   APB_DATA_W-1:0]                  prdata;
+  logic                                             pready;
+  logic                                             pslverr;
+  logic                                             apply;
+  logic                                             upd_pending;
+  logic                                             mode_change;
+  logic                                             enable;
+  logic                                             enable_clr;
+  logic                                             busy;
+  logic        [        IRQ_W-1:0]                  irq_event;
+  logic                                             irq;
+  cfg_t                                             cfg;
+  walk_t                                            walk;
+  ch_cfg_t     [         ROWS-1:0][NUM_CH-1:0]      pix_cfg;
+  logic        [         ROWS-1:0][NUM_CH-1:0][1:0] sp_usable;
+  logic                                             cnt_clr;
+  logic        [       NUM_CH-1:0][      31:0]      singles;
+  logic        [       NUM_CH-1:0][      31:0]      accepts;
+  dma_cfg_t                                         dma_cfg;
+  logic                                             dma_arm;
+  dma_status_t                                      dma_status;
+  logic        [STAT_PERIOD_W-1:0]                  stat_period;
+  logic                                             stat_restart;
+  stat_thr_t   [       NUM_CH-1:0]                  stat_thr;
+  logic        [       NUM_CH-1:0]                  alarm_clr_noret;
+  logic        [       NUM_CH-1:0]                  alarm_clr_sat;
+  stat_snap_t  [       NUM_CH-1:0]                  stat_snap;
+  logic        [       NUM_CH-1:0][ AMB_W-1:0]      stat_ambient;
+  logic        [       NUM_CH-1:0]                  alarm_noret;
+  logic        [       NUM_CH-1:0]                  alarm_sat;
+  logic        [ STAT_COUNT_W-1:0]                  stat_periods;
 
   clm_regs u_dut (
       .i_clk            (clk),
@@ -162,6 +170,7 @@ module tb_clm_regs;
       .o_cfg            (cfg),
       .o_walk           (walk),
       .o_pix_cfg        (pix_cfg),
+      .o_sp_usable      (sp_usable),
       .o_cnt_clr        (cnt_clr),
       .i_singles        (singles),
       .i_accepts        (accepts),
@@ -303,10 +312,14 @@ module tb_clm_regs;
   int first_ch;
   int mode_field = -1;
   int settle_field = -1;
+  int sp_mode_field = -1;
+  int sp_n_field = -1;
+  int sp_win_field = -1;
   int model_pix_row = 0;
 
   function automatic void add_field(string name, int offset, int shift, int width, longint low,
                                     longint high, longint reset, int row = -1);
+    if (num_fields >= MAX_FIELDS) $fatal(1, "testbench: more than %0d fields", MAX_FIELDS);
     fields[num_fields] = '{name, row, offset, shift, width, low, high, reset, reset, reset};
     num_fields++;
   endfunction
@@ -344,6 +357,15 @@ module tb_clm_regs;
     end
     settle_field = num_fields;
     add_field("ROW_SETTLE", clm_off_flash(), clm_flash_row_settle_shift(), 8, 0, 255, 16);
+    sp_mode_field = num_fields;
+    add_field("SP_MODE", clm_off_spatial(), clm_spatial_mode_shift(), $countones(
+              clm_spatial_mode_mask()), 0, 2, 0);
+    sp_n_field = num_fields;
+    add_field("SP_N", clm_off_spatial(), clm_spatial_n_shift(), $countones(clm_spatial_n_mask()), 1,
+              SPADS, 2);
+    sp_win_field = num_fields;
+    add_field("SP_WIN", clm_off_spatial(), clm_spatial_win_shift(), $countones(
+              clm_spatial_win_mask()), 0, 8, 4);
     first_walk = num_fields;
     for (int entry = 0; entry < clm_walk_entries(); entry++) begin
       add_field($sformatf("WALK[%0d]", entry), clm_off_walk(entry), 0, 16, 0, 65535, 0);
@@ -645,6 +667,9 @@ module tb_clm_regs;
       "MIN_SEP": return longint'(cfg.min_sep);
       "MODE": return longint'(cfg.flash);
       "ROW_SETTLE": return longint'(cfg.row_settle);
+      "SP_MODE": return longint'(cfg.sp_mode);
+      "SP_N": return longint'(cfg.sp_n);
+      "SP_WIN": return longint'(cfg.sp_win);
       default: return -1;
     endcase
   endfunction
@@ -676,6 +701,113 @@ module tb_clm_regs;
     if (enable !== model_en) fail($sformatf("%s: o_enable %0b", where, enable));
     if (upd_pending !== model_pending) fail($sformatf("%s: o_upd_pending %0b", where, upd_pending));
   endtask
+
+  // Usable neighbours, written from the spatial coincidence rule of the interface
+  localparam int SKEW_LIMIT = 32;
+
+  function automatic bit usable_rule(longint nbr_mask, longint nbr_t0, longint own_t0,
+                                     longint sp_n);
+    longint skew = nbr_t0 - own_t0;
+    if (skew < 0) skew = -skew;
+    return skew <= SKEW_LIMIT && $countones(nbr_mask) >= sp_n;
+  endfunction
+
+  function automatic int mask_field(int row, int ch);
+    return first_ch + 3 * (row * NUM_CH + ch);
+  endfunction
+
+  function automatic int neighbour(int ch, int side);
+    return (side == NBR_LO) ? ch - 1 : ch + 1;
+  endfunction
+
+  // From the active copies of the field model
+  function automatic bit [1:0] model_usable(int row, int ch);
+    bit [1:0] result = '0;
+    for (int side = 0; side < 2; side++) begin
+      int nbr = neighbour(ch, side);
+      if (nbr >= 0 && nbr < NUM_CH) begin
+        result[side] = usable_rule(
+            fields[mask_field(
+                row, nbr
+            )].active,
+            fields[mask_field(
+                row, nbr
+            )+1].active,
+            fields[mask_field(
+                row, ch
+            )+1].active,
+            fields[sp_n_field].active
+        );
+      end
+    end
+    return result;
+  endfunction
+
+  task automatic check_usable(string where);
+    for (int row = 0; row < ROWS; row++) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (sp_usable[row][ch] !== model_usable(row, ch)) begin
+          fail($sformatf(
+               "%s: o_sp_usable[%0d][%0d] %02b, expected %02b",
+               where,
+               row,
+               ch,
+               sp_usable[row][ch],
+               model_usable(
+                   row, ch
+               )
+               ));
+        end
+      end
+    end
+  endtask
+
+  // From the active outputs of the DUT
+  function automatic bit [1:0] active_usable(int row, int ch);
+    bit [1:0] result = '0;
+    for (int side = 0; side < 2; side++) begin
+      int nbr = neighbour(ch, side);
+      if (nbr >= 0 && nbr < NUM_CH) begin
+        result[side] = usable_rule(
+            longint'(pix_cfg[row][nbr].mask),
+            longint'(pix_cfg[row][nbr].t0),
+            longint'(pix_cfg[row][ch].t0),
+            longint'(cfg.sp_n)
+        );
+      end
+    end
+    return result;
+  endfunction
+
+  // In every cycle after two with the same active settings, from the DUT's own
+  // active outputs, so the check also holds across resets and random writes
+  ch_cfg_t [ROWS-1:0][NUM_CH-1:0] pix_cfg_before;
+  logic [4:0] sp_n_before;
+  int unsigned usable_cycles = 0;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && pix_cfg === pix_cfg_before && cfg.sp_n === sp_n_before) begin
+      usable_cycles++;
+      for (int row = 0; row < ROWS; row++) begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          if (sp_usable[row][ch] !== active_usable(row, ch)) begin
+            fail($sformatf(
+                 "cycle %0d: o_sp_usable[%0d][%0d] %02b, active settings give %02b",
+                 cycle,
+                 row,
+                 ch,
+                 sp_usable[row][ch],
+                 active_usable(
+                     row, ch
+                 )
+                 ));
+          end
+        end
+      end
+    end
+    pix_cfg_before = pix_cfg;
+    sp_n_before = cfg.sp_n;
+  end
 
   // APB master. Signals change after the rising edge, results are taken at
   // the falling edge of the access phase.
@@ -867,6 +999,8 @@ module tb_clm_regs;
     model_pending = 0;
     @(negedge clk);
     check_active("after apply");
+    @(negedge clk);
+    check_usable("second cycle after the apply");
   endtask
 
   task automatic pin_reset(int cycles);
@@ -949,7 +1083,13 @@ module tb_clm_regs;
   endtask
 
   task automatic test_reset_values();
+    bit [31:0] rdata;
+    bit err;
     check_all("reset values");
+    // SP_MODE 0, SP_N 2, SP_WIN 4, written out rather than taken from the field table
+    apb_transfer(0, clm_off_spatial(), '0, '0, rdata, err);
+    if (err || rdata !== 32'h0004_0200) fail($sformatf("SPATIAL reset 0x%08h", rdata));
+    check_usable("reset values");
   endtask
 
   task automatic test_write_read();
@@ -1043,8 +1183,12 @@ module tb_clm_regs;
       end
       reg_check(offset);
     end
+    if (!is_mapped(clm_off_spatial())) fail("model leaves SPATIAL unmapped");
     offsets = '{
         'h001,
+        clm_off_spatial() + 1,
+        clm_off_spatial() + 2,
+        clm_off_spatial() + 3,
         'h402,
         clm_off_stat_period() + 1,
         clm_off_alarm_noret() + 2,
@@ -1065,6 +1209,7 @@ module tb_clm_regs;
     if (NUM_CH < 32 && is_mapped(clm_off_st_singles_lo(NUM_CH))) fail("model maps channel NUM_CH");
     if (is_mapped(clm_off_st_ambient(0) + 4)) fail("model maps the last statistics word");
     $display("unmapped: %0d of %0d words", unmapped, 1 << (APB_ADDR_W - 2));
+    $display("usable neighbours checked in %0d cycles so far", usable_cycles);
     check_all("after unmapped writes");
   endtask
 
@@ -1499,6 +1644,31 @@ module tb_clm_regs;
     check_active("write in the apply cycle");
     reg_check(offset);
 
+    // The same on SPATIAL, with every field out of range before the apply
+    offset = clm_off_spatial();
+    reg_write(offset, 32'hFFFF_FFFF);
+    data = 32'h0005_0001;
+    apb_transfer(1, offset, data, 4'b0100, rdata, err, 1'b1);
+    model_apply();
+    model_write_staged(offset, data, 4'b0100);
+    @(negedge clk);
+    check_active("SPATIAL written in the apply cycle");
+    @(negedge clk);
+    check_usable("SPATIAL written in the apply cycle");
+    if (cfg.sp_mode !== 2'd2 || 32'(cfg.sp_n) != SPADS || cfg.sp_win !== 4'd8) begin
+      fail($sformatf(
+           "SPATIAL active %0d %0d %0d after a write in the apply cycle",
+           cfg.sp_mode,
+           cfg.sp_n,
+           cfg.sp_win
+           ));
+    end
+    apb_transfer(0, offset, '0, '0, rdata, err);
+    if (err || rdata !== (32'h0005_0002 | (SPADS << 8))) begin
+      fail($sformatf("SPATIAL staging 0x%08h after a write in the apply cycle", rdata));
+    end
+    reg_check(offset);
+
     // UPDATE in the apply cycle stays pending
     reg_write(clm_off_ctrl(), clm_ctrl_update());
     apb_transfer(1, clm_off_ctrl(), clm_ctrl_update(), 4'hF, rdata, err, 1'b1);
@@ -1625,6 +1795,203 @@ module tb_clm_regs;
     check_all("one pixel per row applied");
   endtask
 
+  // Every value of each SPATIAL field through an apply, the others held legal
+  task automatic test_spatial_clamp();
+    int offset = clm_off_spatial();
+    int sp_fields[3] = '{sp_mode_field, sp_n_field, sp_win_field};
+    foreach (sp_fields[k]) begin
+      int i = sp_fields[k];
+      for (longint value = 0; value <= field_mask(i); value++) begin
+        longint expected = value;
+        bit [31:0] word = staged_word(offset);
+        word &= ~32'(field_mask(i) << fields[i].shift);
+        word |= 32'(value << fields[i].shift);
+        reg_write(offset, word);
+        reg_check(offset);
+        update_and_apply();
+        reg_check(offset);
+        // Legal ranges of the interface, written out
+        case (fields[i].name)
+          "SP_MODE": if (expected > 2) expected = 2;
+          "SP_N": begin
+            if (expected < 1) expected = 1;
+            if (expected > SPADS) expected = SPADS;
+          end
+          "SP_WIN":  if (expected > 8) expected = 8;
+          default:   fail($sformatf("no range for %s", fields[i].name));
+        endcase
+        if (dut_active(i) != expected) begin
+          fail($sformatf(
+               "%s written %0d: active %0d, expected %0d",
+               fields[i].name,
+               value,
+               dut_active(
+                   i
+               ),
+               expected
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Usable neighbours against the rule, with T0 steps at the limit of 32 bins
+  // either way and neighbour masks at SP_N bits and one below
+  typedef enum int {
+    SKEW_PLUS_32,
+    SKEW_MINUS_32,
+    SKEW_PLUS_33,
+    SKEW_MINUS_33,
+    BITS_BELOW,
+    BITS_AT,
+    BIT_CLEAR,
+    BIT_SET,
+    USABLE_CASES
+  } usable_case_e;
+
+  int usable_seen[ROWS][2][USABLE_CASES];
+
+  localparam int NUM_STEPS = 14;
+  localparam int T0_STEPS[NUM_STEPS] = '{
+      32,
+      -32,
+      33,
+      -33,
+      0,
+      1,
+      -1,
+      31,
+      -31,
+      992,
+      -992,
+      991,
+      -991,
+      1023
+  };
+
+  // T0 of one channel from the one below, a random step kept inside 0 to 1023
+  function automatic int spread_t0(int below);
+    int step;
+    if ($urandom_range(3) == 0) begin
+      step = int'($urandom_range(1023)) - below;
+    end else begin
+      step = T0_STEPS[$urandom_range(NUM_STEPS-1)];
+    end
+    if (below + step < 0 || below + step > 1023) step = -step;
+    if (below + step < 0 || below + step > 1023) return $urandom_range(1023);
+    return below + step;
+  endfunction
+
+  function automatic bit [31:0] mask_of(int bits);
+    bit [31:0] mask = '0;
+    int placed = 0;
+    while (placed < bits) begin
+      int spad = $urandom_range(SPADS - 1);
+      if (!mask[spad]) begin
+        mask[spad] = 1'b1;
+        placed++;
+      end
+    end
+    return mask | ($urandom() << SPADS);
+  endfunction
+
+  function automatic void tally_usable();
+    for (int row = 0; row < ROWS; row++) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        for (int side = 0; side < 2; side++) begin
+          int nbr = neighbour(ch, side);
+          longint skew;
+          longint bits;
+          bit [1:0] usable;
+          if (nbr < 0 || nbr >= NUM_CH) continue;
+          skew = fields[mask_field(row, nbr)+1].active - fields[mask_field(row, ch)+1].active;
+          bits = $countones(fields[mask_field(row, nbr)].active);
+          if (skew == 32) usable_seen[row][side][SKEW_PLUS_32]++;
+          if (skew == -32) usable_seen[row][side][SKEW_MINUS_32]++;
+          if (skew == 33) usable_seen[row][side][SKEW_PLUS_33]++;
+          if (skew == -33) usable_seen[row][side][SKEW_MINUS_33]++;
+          if (skew >= -32 && skew <= 32) begin
+            if (bits == fields[sp_n_field].active - 1) usable_seen[row][side][BITS_BELOW]++;
+            if (bits == fields[sp_n_field].active) usable_seen[row][side][BITS_AT]++;
+          end
+          usable = model_usable(row, ch);
+          usable_seen[row][side][usable[side]?BIT_SET : BIT_CLEAR]++;
+        end
+      end
+    end
+  endfunction
+
+  task automatic test_usable();
+    int layout = 0;
+    for (int round = 0; round < 24; round++) begin
+      int sp_n;
+      int n_active;
+      bit [31:0] spatial;
+      sp_n = (round == 0) ? 0 : (round == 1) ?
+          31 : (round % 5 == 4) ? $urandom_range(31) : 1 + $urandom_range(SPADS - 1);
+      n_active = (sp_n < 1) ? 1 : (sp_n > SPADS) ? SPADS : sp_n;
+      spatial = (32'($urandom_range(3)) << clm_spatial_mode_shift()) |
+          (32'(sp_n) << clm_spatial_n_shift()) |
+          (32'($urandom_range(15)) << clm_spatial_win_shift());
+      reg_write(clm_off_spatial(), spatial);
+
+      // Every fourth round moves SP_N alone. In the first layouts the odd
+      // channels sit one step above the even ones, so every row meets every
+      // step both ways on both sides. Later layouts walk T0 at random.
+      if (round % 4 != 3) begin
+        for (int row = 0; row < ROWS; row++) begin
+          int step = T0_STEPS[(layout+row)%NUM_STEPS];
+          int base = (step < 0) ? 1023 - $urandom_range(1023 + step) : $urandom_range(1023 - step);
+          int t0 = base;
+          reg_write(clm_off_pix_row(), row);
+          for (int ch = 0; ch < NUM_CH; ch++) begin
+            int kind = $urandom_range(5);
+            int bits;
+            case (kind)
+              0, 1: bits = n_active - 1;
+              2, 3: bits = n_active;
+              4: bits = (round % 2 == 0) ? 0 : SPADS;
+              default: bits = $urandom_range(SPADS);
+            endcase
+            if (layout < NUM_STEPS) begin
+              t0 = base + ((ch % 2 == 1) ? step : 0);
+            end else if (ch > 0) begin
+              t0 = spread_t0(t0);
+            end
+            reg_write(clm_off_ch_t0(ch), 32'(t0));
+            reg_write(clm_off_ch_mask(ch), mask_of(bits));
+          end
+        end
+        layout++;
+      end
+
+      // Staging alone leaves the active neighbours as they were
+      repeat (2) @(negedge clk);
+      check_usable($sformatf("round %0d before the apply", round));
+      update_and_apply();
+      tally_usable();
+    end
+
+    if (NUM_CH > 1) begin
+      for (int row = 0; row < ROWS; row++) begin
+        for (int side = 0; side < 2; side++) begin
+          for (int k = 0; k < USABLE_CASES; k++) begin
+            usable_case_e met_case = usable_case_e'(k);
+            if (usable_seen[row][side][k] == 0) begin
+              fail($sformatf(
+                   "usable neighbours: case %s never met in row %0d, side %0d",
+                   met_case.name(),
+                   row,
+                   side
+                   ));
+            end
+          end
+        end
+      end
+    end
+    check_all("usable neighbours");
+  endtask
+
   // FLASH register and the mode-change flag
   task automatic test_flash();
     bit [31:0] rdata;
@@ -1720,9 +2087,13 @@ module tb_clm_regs;
     test_reset_mid_access();
     test_new_after_reset();
     test_pixels();
+    test_spatial_clamp();
+    test_usable();
     test_flash();
 
     repeat (4) @(posedge clk);
+    $display("usable neighbours checked in %0d cycles", usable_cycles);
+    if (usable_cycles == 0) fail("usable neighbours never checked");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
