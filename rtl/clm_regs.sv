@@ -568,7 +568,7 @@ module clm_regs
     for (int row = 0; row < ROWS; row++) begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
         result[row][ch][NBR_LO] = (ch > 0) && (SPADS >= RST_SP_N);
-        result[row][ch][NBR_HI] = (ch < NUM_CH - 1) && (SPADS >= RST_SP_N);
+        result[row][ch][NBR_HI] = (ch + 1 < NUM_CH) && (SPADS >= RST_SP_N);
       end
     end
     return result;
@@ -576,29 +576,33 @@ module clm_regs
 
   localparam logic [ROWS-1:0][NUM_CH-1:0][1:0] RST_USABLE = reset_usable();
 
-  logic [ROWS-1:0][NUM_CH-1:0] sp_enough;
-  logic [ROWS-1:0][NUM_CH-1:0] sp_near_hi;
   logic [ROWS-1:0][NUM_CH-1:0][1:0] sp_usable;
   logic [ROWS-1:0][NUM_CH-1:0][1:0] sp_usable_r;
 
-  for (genvar row = 0; row < ROWS; row++) begin : g_sp_row
-    for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_sp_pix
-      assign sp_enough[row][ch] = ($countones(pix_r[row][ch].mask) >= 32'(cfg_r.sp_n));
+  if (NUM_CH > 1) begin : g_sp
+    logic [ROWS-1:0][NUM_CH-1:0] enough;
+    logic [ROWS-1:0][NUM_CH-2:0] near;
 
-      if (ch < NUM_CH - 1) begin : g_pair
-        assign sp_near_hi[row][ch] = within_skew(pix_r[row][ch].t0, pix_r[row][ch+1].t0);
-        assign sp_usable[row][ch][NBR_HI] = sp_near_hi[row][ch] && sp_enough[row][ch+1];
-      end else begin : g_last
-        assign sp_near_hi[row][ch] = 1'b0;
-        assign sp_usable[row][ch][NBR_HI] = 1'b0;
-      end
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_pix
+        assign enough[row][ch] = ($countones(pix_r[row][ch].mask) >= 32'(cfg_r.sp_n));
 
-      if (ch > 0) begin : g_lower
-        assign sp_usable[row][ch][NBR_LO] = sp_near_hi[row][ch-1] && sp_enough[row][ch-1];
-      end else begin : g_first
-        assign sp_usable[row][ch][NBR_LO] = 1'b0;
+        if (ch < NUM_CH - 1) begin : g_upper
+          assign near[row][ch] = within_skew(pix_r[row][ch].t0, pix_r[row][ch+1].t0);
+          assign sp_usable[row][ch][NBR_HI] = near[row][ch] && enough[row][ch+1];
+        end else begin : g_last
+          assign sp_usable[row][ch][NBR_HI] = 1'b0;
+        end
+
+        if (ch > 0) begin : g_lower
+          assign sp_usable[row][ch][NBR_LO] = near[row][ch-1] && enough[row][ch-1];
+        end else begin : g_first
+          assign sp_usable[row][ch][NBR_LO] = 1'b0;
+        end
       end
     end
+  end else begin : g_sp_single
+    assign sp_usable = '0;
   end
 
   always_ff @(posedge i_clk) begin
