@@ -430,6 +430,40 @@ stale slots behind, but its sides are ignored. A pixel without usable
 neighbours has ``m = 0`` and is confirmed everywhere, still with the delay
 of the active mode.
 
+Pileup correction with the stage on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lanes apply the same Coates correction whatever the mode. The dead
+time it assumes is still right, because a refused position starts no
+holdoff and spends no hits. What changes is that one neighbour coincidence
+keeps its raw flag for up to ``WINDOW`` bins and so confirms a span of our
+later positions, which makes a bin's chance of an accept depend on what
+came earlier in the shot. The correction is then no longer exact. We
+measured the effect with the double-precision model alone (``make
+model-bias``) on a synthetic scene of 16 channels that all see one return
+of three photons with a spread of 1.5 bins at bin 600.0, at ``KC`` 8,
+``KF`` 32, ``N`` 2, ``WINDOW`` 8, holdoff 8, ``SP_N`` 2 and ``SP_WIN`` 4,
+128 pixels at each ambient level. The shift is the mean change of the range
+against ``SP_MODE`` 0 on the same hits, in fine bins, with its standard
+error.
+
+================ ============================ ================= =================
+Ambient per bin  SP_MODE 0 mean, spread       SP_MODE 1 shift   SP_MODE 2 shift
+================ ============================ ================= =================
+1e-4             +0.47, 0.44                  -0.12 (0.03)      -0.40 (0.04)
+1e-3             +0.37, 0.45                  -0.04 (0.02)      -0.27 (0.04)
+3e-3             +0.53, 0.57                  -0.08 (0.04)      -0.39 (0.05)
+================ ============================ ================= =================
+
+So the stage pulls the range earlier by up to about 0.4 fine bin in
+``SP_MODE`` 2 and about 0.1 in ``SP_MODE`` 1. Note that the error with
+``SP_MODE`` 0 is not zero either, because an accept is stamped at the
+arrival of the Nth SPAD, which lies late in a spread return. At 1e-2 per
+bin the zone decision misses about half of the targets with ``SP_MODE`` 0
+and 13 of 128 with ``SP_MODE`` 2, and the ranged pixels scatter too widely
+for a bias figure. The script draws only the first 1024 gate bins, which
+gives the accepts of a full gate but less ambient to the zone decision.
+
 Cost
 ~~~~
 
