@@ -4,7 +4,7 @@
 
 include tools/tools.mk
 
-BUILDS_ALL := default ch1 ch4 ch32 spads4 spads12 win8 zones1 zones3 rows1
+BUILDS_ALL := default ch1 ch4 ch32 spads4 spads12 win8 zones1 zones3 rows1 ch24z3
 BUILDS ?= $(BUILDS_ALL)
 SIMS ?= sim verilator
 CI_OTHER_SIMS ?= sim

@@ -96,6 +96,9 @@ the coverage runs. Each other build runs these tests in the simulator alone:
   ``top_flash_latency``, ``top_flash_dense``, ``top_flash_backpressure`` and
   ``top_flash_random``), and ``top_dma_bandwidth`` in ``ch32``
 * ``rng_lane_ranging`` and ``regs_apb``
+* in ``ch24z3``, the build of 24 channels and three zones, only
+  ``top_record_latency`` and ``top_record_latency_sp1``, since that build is
+  there to measure the record bound at its largest ``NUM_CH * ZONES``
 * the tests of each unit testbench whose unit changes with the build's
   parameters, as in the next table
 
@@ -214,6 +217,43 @@ top_write_in_apply      A staged write in the cycle of an apply at a line bounda
 top_cnt_clr_accept      CNT_CLR inside a gate with accepts in every cycle of every channel
 ======================= ===============================================================
 
+The latency tests also run with spatial coincidence on, under the names
+below, and ``top_spatial_skew`` checks the neighbour timing that the delay
+of 9 cycles has to cover. A neighbour's T0 may differ from the channel's by
+up to 32 fine bins, so its gate beats run up to four cycles from the
+channel's own, and the dither decides from shot to shot how the two gates
+fall against the cycle boundaries.
+
+======================= ===============================================================
+Test                    What it shows
+======================= ===============================================================
+top_zone_latency_sp1    ``top_zone_latency`` with ``SP_MODE`` 1, ``SP_N`` 1 and every T0
+                        within 32 fine bins of the others, so every neighbour is usable.
+                        Then one line with ``SP_MODE`` 0 and the same line with
+                        ``SP_MODE`` 1, on one T0, without dither and with the same hits in
+                        every channel: each zone load and fine buffer and the last record
+                        must come exactly 9 cycles later
+top_zone_latency_sp2    The same with ``SP_MODE`` 2
+top_record_latency_sp1  ``top_record_latency`` with ``SP_MODE`` 1, every T0 within 32 fine
+                        bins and the returns at the same gate bins in every channel. At
+                        least three quarters of the echoes must be valid, so that the
+                        figure is that of a fully ranged line
+top_record_latency_sp2  The same with ``SP_MODE`` 2
+top_spatial_skew        Four lines (``SP_MODE`` 1 and 2, ``WINDOW`` 8 and 32, ``SP_WIN`` 8,
+                        0 and drawn) with neighbour T0 steps of 0, 31, 32 and 33 fine bins
+                        each way in one chain, a channel whose neighbours are both 32 bins
+                        later and one whose neighbours are both 32 bins earlier. The seed
+                        is chosen from the dither sequence so that the coarse and the fine
+                        shots of each line take all eight sub-phases, and the test fails if
+                        one is missing. Each channel has two-SPAD probes on the first and
+                        the last gate bin and in between, the odd channels shifted against
+                        the even ones to each side of the confirmation reach, and a return
+                        that every channel sees. Records, zone sets, fine bins, taps and a
+                        capture of every coarse histogram are compared with the model, and
+                        at least 90 % of the probes must come out of the model confirmed or
+                        rejected as the testbench built them
+======================= ===============================================================
+
 Histogram readout
 -----------------
 
@@ -283,6 +323,9 @@ top_dma_err_overrun  Every channel on one T0, so that all banks are reclaimed in
                      cycle and one cycle after. The error decides ERR
                      and DMA_ADDR in the first two cases and OVERRUN in the third (in builds of
                      three or more channels, as the block may hold one or two whole channels).
+                     ``top_dma_err_overrun_sp1`` and ``_sp2`` run it with ``SP_MODE`` 1 and 2,
+                     where the readout sees the reclaim 17 cycles after the gate opens, so the
+                     error response falls 16, 17 and 18 cycles after it.
 top_dma_lost_many    Every channel on one T0 and a memory stalled from the ARM until the banks are
                      reclaimed, with every channel and then three or more channels masked. OVERRUN,
                      DMA_ADDR the base of a masked channel lost in that cycle, no burst after the
@@ -466,6 +509,9 @@ top_flash_latency       Zone and record latency in flash mode at P = 960 and ``R
                         Row 0's last coarse shot has dither 255 and T0 1023, row 1's T0 0, so row
                         1's taps come soon after row 0's gate and row 0's zone load must come
                         first. A second pass runs without dither
+top_flash_latency_sp1   The same with ``SP_MODE`` 1 and ``SP_N`` 1, so that the single-SPAD
+                        peaks of each row, which has one T0, confirm each other
+top_flash_latency_sp2   The same with ``SP_MODE`` 2
 top_flash_backpressure  Ready at 50 %, then a sink stalled across a switch from line to flash
                         mode and back with records queued: exactly two lines of the active mode
                         start while it is stalled, the apply waits for the FIFO to empty, every
@@ -553,6 +599,17 @@ Last record within 640 cycles of the last fine    top_flash_latency       all
 gate end, in flash mode
 No record lost at 50 % ready and across mode      top_flash_backpressure  all
 changes, laser held after two lines of the mode
+Zone decision within 160 cycles of the gate end   top_zone_latency_sp1,   default
+with ``SP_MODE`` 1 and 2, and 9 cycles later than _sp2
+with ``SP_MODE`` 0
+Last record within 640 cycles of the gate end     top_record_latency_sp1  default,
+with ``SP_MODE`` 1                                                        ch24z3
+Last record within 640 cycles of the gate end     top_record_latency_sp2  default
+with ``SP_MODE`` 2
+Zone decision and last record in flash mode       top_flash_latency_sp1,  default
+within their bounds with ``SP_MODE`` 1 and 2      _sp2
+Readout sees a reclaim 8 cycles after the gate    top_dma_err_overrun,    default
+opens, or 17 with ``SP_MODE`` above 0             _sp1, _sp2
 ================================================= ======================= ==========
 
 Proofs

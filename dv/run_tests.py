@@ -18,8 +18,12 @@ from pathlib import Path
 
 BUILDS = [
     "default", "ch1", "ch4", "ch32", "spads4", "spads12", "win8", "zones1",
-    "zones3", "rows1"
+    "zones3", "rows1", "ch24z3"
 ]
+
+# The builds that "all" names in the list. The build of 24 channels and
+# three zones runs only the tests that name it.
+ALL_BUILDS = [b for b in BUILDS if b != "ch24z3"]
 
 # Any of these in a log fails the run, whatever the exit code
 FAIL_LINE = re.compile(r"TEST FAILED|%Error|^\W*error:|assertion failed",
@@ -42,7 +46,9 @@ def parse_list(path):
 def build_list(path, number, text):
     if text == "-":
         return []
-    chosen = BUILDS if text == "all" else text.split(",")
+    chosen = []
+    for word in text.split(","):
+        chosen += ALL_BUILDS if word == "all" else [word]
     unknown = [b for b in chosen if b not in BUILDS]
     if unknown:
         sys.exit(f"{path}:{number}: unknown build {','.join(unknown)}")

@@ -78,6 +78,13 @@ package clm_tb_sb_pkg;
     longint row_fine_end[ROWS];
     longint fine_end = -1;
     longint fine_end_so_far = -1;
+    // Each pixel's last fine gate end, and the cycles from the gate ends to
+    // its zone load and its fine buffer, and from the line's last fine gate
+    // end to its last beat
+    longint pixel_fine_end[PIXELS];
+    longint zone_latency[PIXELS];
+    longint fine_latency[PIXELS];
+    longint record_latency = -1;
     longint pulses[$];
     longint fires[$];
     // Model result file of each row
@@ -101,7 +108,12 @@ package clm_tb_sb_pkg;
     function new(int index, clm_tb_cfg cfg);
       this.index = index;
       this.cfg   = cfg.copy();
-      foreach (coarse_end[p]) coarse_end[p] = -1;
+      foreach (coarse_end[p]) begin
+        coarse_end[p] = -1;
+        pixel_fine_end[p] = -1;
+        zone_latency[p] = -1;
+        fine_latency[p] = -1;
+      end
       foreach (row_fine_end[r]) row_fine_end[r] = -1;
       foreach (chist[p, w]) chist[p][w] = '0;
       foreach (fhist[p, z, i]) fhist[p][z][i] = 0;
@@ -507,6 +519,7 @@ package clm_tb_sb_pkg;
         if (k >= line.cfg.coarse_shots() - line.cfg.rows() && k < line.cfg.coarse_shots())
           line.coarse_end[p] = gate_end;
         if (k >= line.cfg.shots() - line.cfg.rows()) begin
+          line.pixel_fine_end[p] = gate_end;
           if (gate_end > line.row_fine_end[row]) line.row_fine_end[row] = gate_end;
           if (gate_end > line.fine_end_so_far) line.fine_end_so_far = gate_end;
         end
@@ -579,8 +592,9 @@ package clm_tb_sb_pkg;
              c,
              expected_row
              ));
-      end else if (cycle - line.coarse_end[p] > zone_latency_max) begin
-        zone_latency_max = cycle - line.coarse_end[p];
+      end else begin
+        line.zone_latency[p] = cycle - line.coarse_end[p];
+        if (line.zone_latency[p] > zone_latency_max) zone_latency_max = line.zone_latency[p];
       end
 
       for (int z = 0; z < ZONES; z++) begin
@@ -650,6 +664,7 @@ package clm_tb_sb_pkg;
       p = row * NUM_CH + c;
       fine_line[c] = line;
       fine_row[c] = row;
+      if (line.pixel_fine_end[p] >= 0) line.fine_latency[p] = cycle - line.pixel_fine_end[p];
       for (int z = 0; z < ZONES; z++)
       for (int i = 0; i < ZONE_BINS; i++) fine_read_seen[c][z][i] = 0;
       if (info.parity !== 1'(line.parity) || info.flash !== 1'(line.cfg.flash) ||
@@ -806,11 +821,12 @@ package clm_tb_sb_pkg;
         lines_done++;
         lines_since_reset++;
         line_end_cycle = cycle;
+        if (line.fine_end >= 0) line.record_latency = cycle - line.fine_end;
         if (ready_always) begin
           if (line.fine_end < 0)
             fail($sformatf("line %0d: last beat before its last shot", line.index));
-          else if (cycle - line.fine_end > record_latency_max)
-            record_latency_max = cycle - line.fine_end;
+          else if (line.record_latency > record_latency_max)
+            record_latency_max = line.record_latency;
         end
       end
       beat_index = line_end ? 0 : beat_index + 1;

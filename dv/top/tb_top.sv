@@ -457,8 +457,13 @@ module tb_top;
     if (cycle > watchdog)
       $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
 
+  // Latency figures that a test must give
+  bit zone_latency_wanted = 0;
+  bit record_latency_wanted = 0;
+
   // Memory, tests and checks of the histogram readout and the statistics
   `include "tb_top_dma.svh"
+  `include "tb_top_spatial_timing.svh"
   `include "tb_top_stat.svh"
   `include "tb_top_cover.svh"
   `include "tb_top_flash.svh"
@@ -899,9 +904,16 @@ clm_cover_flash u_cover_flash (
   endtask
 
   task automatic test_zone_latency();
+    zone_latency_wanted = 1;
     cfg_random_channels();
     cfg.coinc_n = 1;
     cfg.holdoff = 8;
+    // Single-SPAD peaks need a neighbour flag of one SPAD, and time zeros
+    // that keep every neighbour usable
+    if (cfg.sp_mode > 0) begin
+      cfg.sp_n = 1;
+      sp_close_t0();
+    end
     // Equal peaks every third coarse bin
     scene_clear();
     for (int c = 0; c < NUM_CH; c++)
@@ -918,12 +930,23 @@ clm_cover_flash u_cover_flash (
     configure(cfg);
     apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
     wait_idle();
+    if (cfg.sp_mode > 0) sp_delay_pass();
   endtask
 
   task automatic test_record_latency();
+    record_latency_wanted = 1;
     cfg_random_channels();
-    scene_returns(ZONES, 12.0, 2.5);
-    run_lines(3);
+    // Returns at the same gate bins in every channel, so that the
+    // neighbours confirm them and every zone is ranged
+    if (cfg.sp_mode > 0) begin
+      sp_close_t0();
+      sp_scene_returns(ZONES, 12.0, 2.5);
+      run_lines(3);
+      sp_check_echoes(3);
+    end else begin
+      scene_returns(ZONES, 12.0, 2.5);
+      run_lines(3);
+    end
   endtask
 
   task automatic test_backpressure();
@@ -1573,6 +1596,18 @@ clm_cover_flash u_cover_flash (
     end \
   end
 
+  // A test run again with spatial coincidence on
+  `define CLM_TB_TEST_SP(NAME, TASK, MODE) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_claimed = 1'b1; \
+      cfg.sp_mode = MODE; \
+      TASK(); \
+      test_over = 1'b1; \
+    end \
+  end
+
   `CLM_TB_TEST("top_line", test_line)
   `CLM_TB_TEST("top_window_straddle", test_window_straddle)
   `CLM_TB_TEST("top_t0_prev", test_t0_prev)
@@ -1587,6 +1622,11 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST("top_period_bytes", test_period_bytes)
   `CLM_TB_TEST("top_zone_latency", test_zone_latency)
   `CLM_TB_TEST("top_record_latency", test_record_latency)
+  `CLM_TB_TEST_SP("top_zone_latency_sp1", test_zone_latency, 1)
+  `CLM_TB_TEST_SP("top_zone_latency_sp2", test_zone_latency, 2)
+  `CLM_TB_TEST_SP("top_record_latency_sp1", test_record_latency, 1)
+  `CLM_TB_TEST_SP("top_record_latency_sp2", test_record_latency, 2)
+  `CLM_TB_TEST("top_spatial_skew", test_spatial_skew)
   `CLM_TB_TEST("top_backpressure", test_backpressure)
   `CLM_TB_TEST("top_dense", test_dense)
   `CLM_TB_TEST("top_counters", test_counters)
@@ -1604,6 +1644,8 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST("top_dma_reset", test_dma_reset)
   `CLM_TB_TEST("top_dma_random", test_dma_random)
   `CLM_TB_TEST("top_dma_err_overrun", test_dma_err_overrun)
+  `CLM_TB_TEST_SP("top_dma_err_overrun_sp1", test_dma_err_overrun, 1)
+  `CLM_TB_TEST_SP("top_dma_err_overrun_sp2", test_dma_err_overrun, 2)
   `CLM_TB_TEST("top_dma_lost_many", test_dma_lost_many)
   `CLM_TB_TEST("top_dma_arm_complete", test_dma_arm_complete)
   `CLM_TB_TEST("top_dma_reset_burst", test_dma_reset_burst)
@@ -1618,6 +1660,8 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST("top_flash_line", test_flash_line)
   `CLM_TB_TEST("top_flash_dense", test_flash_dense)
   `CLM_TB_TEST("top_flash_latency", test_flash_latency)
+  `CLM_TB_TEST_SP("top_flash_latency_sp1", test_flash_latency, 1)
+  `CLM_TB_TEST_SP("top_flash_latency_sp2", test_flash_latency, 2)
   `CLM_TB_TEST("top_flash_backpressure", test_flash_backpressure)
   `CLM_TB_TEST("top_flash_row", test_flash_row)
   `CLM_TB_TEST("top_flash_dma", test_flash_dma)
@@ -1674,13 +1718,13 @@ clm_cover_flash u_cover_flash (
     if (sb.zone_latency_max >= 0) begin
       $display("MEASURE zone_latency %0d %0d", sb.zone_latency_max, ZONE_LIMIT);
       if (sb.zone_latency_max > ZONE_LIMIT) sb.fail("zone decision over its limit");
-    end else if (test_name == "top_zone_latency" || test_name == "top_flash_latency") begin
+    end else if (zone_latency_wanted) begin
       sb.fail("zone latency not measured");
     end
     if (sb.ready_always && sb.record_latency_max >= 0) begin
       $display("MEASURE record_latency %0d %0d", sb.record_latency_max, RECORD_LIMIT);
       if (sb.record_latency_max > RECORD_LIMIT) sb.fail("last record over its limit");
-    end else if (test_name == "top_record_latency" || test_name == "top_flash_latency") begin
+    end else if (record_latency_wanted) begin
       sb.fail("record latency not measured");
     end
     $display("shots %0d, zone loads %0d, fine buffers %0d, beats %0d, lines %0d, cycles %0d",

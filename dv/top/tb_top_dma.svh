@@ -118,6 +118,13 @@ function automatic longint dma_reclaim(int entry, int c);
   return (dma_first_pulse[entry+2] + dma_lines[entry+2].cfg.t0[c]) >> 3;
 endfunction
 
+// Cycles by which spatial coincidence delays the reclaiming line's gates
+// inside the block, from that line's own SP_MODE
+function automatic int dma_sp_delay(int entry);
+  if (entry < 0 || entry + 2 >= dma_lines.size()) return 0;
+  return dma_lines[entry+2].cfg.sp_mode > 0 ? SP_DELAY : 0;
+endfunction
+
 // Cycle in which the readout sees that reclaim, which orders it against an
 // error response
 localparam int DMA_RECLAIM_SEEN = 8;
@@ -125,7 +132,7 @@ localparam int DMA_RECLAIM_SEEN = 8;
 function automatic longint dma_reclaim_seen(int entry, int c);
   longint reclaim;
   reclaim = dma_reclaim(entry, c);
-  return reclaim < 0 ? -1 : reclaim + DMA_RECLAIM_SEEN;
+  return reclaim < 0 ? -1 : reclaim + DMA_RECLAIM_SEEN + dma_sp_delay(entry);
 endfunction
 
 // Region of a channel, or of a pixel p = row * NUM_CH + channel in flash mode
@@ -562,6 +569,9 @@ task automatic dma_check_overrun(string where, int entry, logic [31:0] status, l
     sb.fail($sformatf("%s: overrun of channel %0d with no reclaim", where, c));
     return;
   end
+  // The block overwrites the bank SP_DELAY cycles later with spatial
+  // coincidence on, and the stop moves with it
+  reclaim += dma_sp_delay(entry);
   foreach (u_mem.offer_cycles[i])
     if (u_mem.offer_cycles[i] > reclaim + DMA_STOP_SLACK)
       sb.fail($sformatf(
@@ -588,8 +598,8 @@ task automatic dma_check_overrun(string where, int entry, logic [31:0] status, l
             end_first,
             end_last
             ));
-  $display("%s: channel %0d lost, reclaimed in cycle %0d, %0d of %0d beats written", where, c,
-           reclaim, u_mem.beats_written[p], DMA_BEATS);
+  $display("%s: channel %0d lost, reclaimed in cycle %0d with a delay of %0d, %0d of %0d beats written",
+           where, c, reclaim, dma_sp_delay(entry), u_mem.beats_written[p], DMA_BEATS);
 endtask
 
 task automatic test_dma_overrun();
@@ -1265,7 +1275,8 @@ task automatic test_dma_err_overrun();
     int offset;
     longint reclaim;
     offset = offsets[pass];
-    where  = $sformatf("error response %0d cycles from the reclaim seen", offset);
+    where = $sformatf("SP_MODE %0d, error response %0d cycles from the reclaim seen", cfg.sp_mode,
+                      offset);
     cfg_random_channels();
     cfg.kc = 1;
     cfg.kf = 1;

@@ -227,6 +227,8 @@ endfunction
 // row 1 can have is 127. A second line without dither has T0 1023 and 0
 // on the same rows. The settle time is 0 and the period 960.
 task automatic test_flash_latency();
+  zone_latency_wanted   = 1;
+  record_latency_wanted = 1;
   for (int pass = 0; pass < 2; pass++) begin
     logic [15:0] target;
     int shot;
@@ -237,6 +239,9 @@ task automatic test_flash_latency();
     cfg.row_settle = 0;
     cfg.coinc_n = 1;
     cfg.holdoff = 8;
+    // Each row on one time zero, and single-SPAD peaks confirmed by a
+    // neighbour flag of one SPAD
+    if (cfg.sp_mode > 0) cfg.sp_n = 1;
     for (int c = 0; c < NUM_CH; c++) begin
       cfg.t0[c] = 1023;
       if (ROWS > 1) cfg.t0[NUM_CH+c] = 0;
