@@ -1622,11 +1622,6 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST("top_period_bytes", test_period_bytes)
   `CLM_TB_TEST("top_zone_latency", test_zone_latency)
   `CLM_TB_TEST("top_record_latency", test_record_latency)
-  `CLM_TB_TEST_SP("top_zone_latency_sp1", test_zone_latency, 1)
-  `CLM_TB_TEST_SP("top_zone_latency_sp2", test_zone_latency, 2)
-  `CLM_TB_TEST_SP("top_record_latency_sp1", test_record_latency, 1)
-  `CLM_TB_TEST_SP("top_record_latency_sp2", test_record_latency, 2)
-  `CLM_TB_TEST("top_spatial_skew", test_spatial_skew)
   `CLM_TB_TEST("top_backpressure", test_backpressure)
   `CLM_TB_TEST("top_dense", test_dense)
   `CLM_TB_TEST("top_counters", test_counters)
@@ -1644,8 +1639,6 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST("top_dma_reset", test_dma_reset)
   `CLM_TB_TEST("top_dma_random", test_dma_random)
   `CLM_TB_TEST("top_dma_err_overrun", test_dma_err_overrun)
-  `CLM_TB_TEST_SP("top_dma_err_overrun_sp1", test_dma_err_overrun, 1)
-  `CLM_TB_TEST_SP("top_dma_err_overrun_sp2", test_dma_err_overrun, 2)
   `CLM_TB_TEST("top_dma_lost_many", test_dma_lost_many)
   `CLM_TB_TEST("top_dma_arm_complete", test_dma_arm_complete)
   `CLM_TB_TEST("top_dma_reset_burst", test_dma_reset_burst)
@@ -1660,8 +1653,6 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST("top_flash_line", test_flash_line)
   `CLM_TB_TEST("top_flash_dense", test_flash_dense)
   `CLM_TB_TEST("top_flash_latency", test_flash_latency)
-  `CLM_TB_TEST_SP("top_flash_latency_sp1", test_flash_latency, 1)
-  `CLM_TB_TEST_SP("top_flash_latency_sp2", test_flash_latency, 2)
   `CLM_TB_TEST("top_flash_backpressure", test_flash_backpressure)
   `CLM_TB_TEST("top_flash_row", test_flash_row)
   `CLM_TB_TEST("top_flash_dma", test_flash_dma)
@@ -1736,4 +1727,17 @@ clm_cover_flash u_cover_flash (
     else $display("TEST FAILED: %0d errors in the monitors", errors);
     $finish;
   end
+
+  // Tests with spatial coincidence on. Processes take their random seeds in
+  // the order they are declared, so these come after every other process
+  // and leave the random draws of the other tests as they were.
+  `CLM_TB_TEST_SP("top_zone_latency_sp1", test_zone_latency, 1)
+  `CLM_TB_TEST_SP("top_zone_latency_sp2", test_zone_latency, 2)
+  `CLM_TB_TEST_SP("top_record_latency_sp1", test_record_latency, 1)
+  `CLM_TB_TEST_SP("top_record_latency_sp2", test_record_latency, 2)
+  `CLM_TB_TEST("top_spatial_skew", test_spatial_skew)
+  `CLM_TB_TEST_SP("top_dma_err_overrun_sp1", test_dma_err_overrun, 1)
+  `CLM_TB_TEST_SP("top_dma_err_overrun_sp2", test_dma_err_overrun, 2)
+  `CLM_TB_TEST_SP("top_flash_latency_sp1", test_flash_latency, 1)
+  `CLM_TB_TEST_SP("top_flash_latency_sp2", test_flash_latency, 2)
 endmodule
