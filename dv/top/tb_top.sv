@@ -457,6 +457,12 @@ module tb_top;
     if (cycle > watchdog)
       $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
 
+  // Delay of every gate with spatial coincidence on, and the largest time
+  // zero difference of a usable neighbour, kept apart from the package's
+  // constants so that a wrong constant cannot move the expectation
+  localparam int SPATIAL_DELAY = 9;
+  localparam int SPATIAL_SKEW = 32;
+
   // Latency figures that a test must give
   bit zone_latency_wanted = 0;
   bit record_latency_wanted = 0;

@@ -122,7 +122,7 @@ endfunction
 // inside the block, from that line's own SP_MODE
 function automatic int dma_sp_delay(int entry);
   if (entry < 0 || entry + 2 >= dma_lines.size()) return 0;
-  return dma_lines[entry+2].cfg.sp_mode > 0 ? SP_DELAY : 0;
+  return dma_lines[entry+2].cfg.sp_mode > 0 ? SPATIAL_DELAY : 0;
 endfunction
 
 // Cycle in which the readout sees that reclaim, which orders it against an

@@ -1,15 +1,11 @@
 // Timing of spatial coincidence: latency with it on, and neighbours skewed by their time zeros
 
-// The package's limits are unsigned, and time zero differences are not
-localparam int SKEW = int'(SKEW_MAX);
-localparam int DELAY = int'(SP_DELAY);
-
 // Every pixel of a row within SKEW_MAX of the others, so every neighbour is usable
 function automatic void sp_close_t0();
   for (int r = 0; r < ROWS; r++) begin
     int base;
-    base = $urandom_range(0, 1023 - SKEW);
-    for (int c = 0; c < NUM_CH; c++) cfg.t0[r*NUM_CH+c] = base + $urandom_range(0, SKEW);
+    base = $urandom_range(0, 1023 - SPATIAL_SKEW);
+    for (int c = 0; c < NUM_CH; c++) cfg.t0[r*NUM_CH+c] = base + $urandom_range(0, SPATIAL_SKEW);
   end
 endfunction
 
@@ -97,7 +93,7 @@ task automatic sp_delay_pass();
   $display(
       "delay pass, T0 %0d: last record %0d cycles after the gate end with SP_MODE 0, %0d with %0d",
       t0, lines[0].record_latency, lines[1].record_latency, mode);
-  if (lines[1].record_latency - lines[0].record_latency != DELAY)
+  if (lines[1].record_latency - lines[0].record_latency != SPATIAL_DELAY)
     sb.fail($sformatf(
             "last record %0d cycles after the gate end with SP_MODE 0 and %0d with SP_MODE %0d",
             lines[0].record_latency,
@@ -105,7 +101,7 @@ task automatic sp_delay_pass();
             mode
             ));
   for (int c = 0; c < NUM_CH; c++) begin
-    if (lines[1].zone_latency[c] - lines[0].zone_latency[c] != DELAY)
+    if (lines[1].zone_latency[c] - lines[0].zone_latency[c] != SPATIAL_DELAY)
       sb.fail($sformatf(
               "channel %0d: zone load %0d cycles after the gate end with SP_MODE 0 and %0d with SP_MODE %0d",
               c,
@@ -113,7 +109,7 @@ task automatic sp_delay_pass();
               lines[1].zone_latency[c],
               mode
               ));
-    if (lines[1].fine_latency[c] - lines[0].fine_latency[c] != DELAY)
+    if (lines[1].fine_latency[c] - lines[0].fine_latency[c] != SPATIAL_DELAY)
       sb.fail($sformatf(
               "channel %0d: fine buffer %0d cycles after the gate end with SP_MODE 0 and %0d with SP_MODE %0d",
               c,
@@ -152,7 +148,15 @@ endfunction
 
 // Time zero steps between neighbours: equal, one under, at and one past SKEW_MAX
 localparam int SP_STEPS = 7;
-localparam int SP_STEP[SP_STEPS] = '{0, SKEW - 1, -(SKEW - 1), SKEW, -SKEW, SKEW + 1, -(SKEW + 1)};
+localparam int SP_STEP[SP_STEPS] = '{
+    0,
+    SPATIAL_SKEW - 1,
+    -(SPATIAL_SKEW - 1),
+    SPATIAL_SKEW,
+    -SPATIAL_SKEW,
+    SPATIAL_SKEW + 1,
+    -(SPATIAL_SKEW + 1)
+};
 
 // A chain of time zeros whose steps take every value, each from both
 // sides, and a channel whose neighbours are both SKEW_MAX later and one
@@ -167,7 +171,7 @@ function automatic void sp_skew_t0(ref int steps[$]);
   foreach (SP_STEP[i]) steps.push_back(SP_STEP[i]);
   while (steps.size() < NUM_CH - 4) steps.push_back(SP_STEP[$urandom_range(0, SP_STEPS-1)]);
   steps.shuffle();
-  run = '{-SKEW, SKEW, -SKEW};
+  run = '{-SPATIAL_SKEW, SPATIAL_SKEW, -SPATIAL_SKEW};
   at  = $urandom_range(0, steps.size());
   foreach (run[i]) steps.insert(at + i, run[i]);
 
@@ -230,7 +234,7 @@ function automatic bit sp_probe_confirmed(int j, int groups, int offset, int c);
   for (int n = c - 1; n <= c + 1; n += 2) begin
     int q;
     if (n < 0 || n >= NUM_CH) continue;
-    if (cfg.t0[n] - cfg.t0[c] > SKEW || cfg.t0[c] - cfg.t0[n] > SKEW) continue;
+    if (cfg.t0[n] - cfg.t0[c] > SPATIAL_SKEW || cfg.t0[c] - cfg.t0[n] > SPATIAL_SKEW) continue;
     usable++;
     q = sp_probe_gate(j, groups, offset, n);
     if (q < 0 || q > GATE_BINS - 1) continue;
@@ -250,6 +254,8 @@ task automatic test_spatial_skew();
   settings = '{'{1, 8, SP_WIN_MAX}, '{2, WIN_MAX, SP_WIN_MAX}, '{1, WIN_MAX, 0}, '{2, 8, -1}};
   kc = 10;
   kf = 10;
+  if (SKEW_MAX != SPATIAL_SKEW || SP_DELAY != SPATIAL_DELAY)
+    sb.fail($sformatf("package SKEW_MAX %0d and SP_DELAY %0d", SKEW_MAX, SP_DELAY));
   if (NUM_CH < SP_STEPS + 4) begin
     sb.fail($sformatf("top_spatial_skew needs %0d channels for its steps", SP_STEPS + 4));
     return;
