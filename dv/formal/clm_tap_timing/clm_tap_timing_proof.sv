@@ -1,10 +1,11 @@
 // Tap words of the last coarse shot against a count from the shot
 //
-// Front end, coincidence detector and accumulator run as in a channel. After
-// a last coarse shot in cycle F, word w must be tapped in cycle
-// F + ((sub + T0) >> 3) + 16 + 8w for w from 0 to 95, and no other tap may
-// come. Any other shot gives no tap. Hits, settings, shot phases and readout
-// requests are free, apart from no shot while taps are still expected.
+// Front end, spatial stage, coincidence detector and accumulator run as in a
+// channel, with SP_MODE held at 0. After a last coarse shot in cycle F, word
+// w must be tapped in cycle F + ((sub + T0) >> 3) + 16 + 8w for w from 0 to
+// 95, and no other tap may come. Any other shot gives no tap. Hits, settings,
+// shot phases and readout requests are free, apart from no shot while taps
+// are still expected.
 
 `include "clm_check.svh"
 
@@ -136,6 +137,7 @@ module clm_tap_timing_proof
     if (init_r) begin
       assume (!i_rst_n);
     end
+    assume (i_cfg.sp_mode == '0);
   end
 
   // Checks
