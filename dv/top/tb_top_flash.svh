@@ -239,8 +239,8 @@ task automatic test_flash_latency();
     cfg.row_settle = 0;
     cfg.coinc_n = 1;
     cfg.holdoff = 8;
-    // Each row on one time zero, and single-SPAD peaks confirmed by a
-    // neighbour flag of one SPAD
+    // Rows 0 and 1 each on one time zero, so their single-SPAD peaks are
+    // confirmed by a neighbour flag of one SPAD
     if (cfg.sp_mode > 0) cfg.sp_n = 1;
     for (int c = 0; c < NUM_CH; c++) begin
       cfg.t0[c] = 1023;
