@@ -210,3 +210,80 @@ finding changed the plan.
      - ``top_flash_row`` (in flash mode and at both switches), the
        ``o_row`` check of every top-level test, ``top_flash_mid_gate``
        (reset in a flash gate)
+
+Findings of the spatial-coincidence review
+------------------------------------------
+
+Spatial coincidence was reviewed once before its RTL was written, against
+the requirements and the whole plan, by working concrete cases through
+ordinary operation, the limits, mode changes and the budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SC-1
+     - critical
+     - Sixteen channels, T0 all 0, SP_MODE 2, SP_N 2, channel 5 masked to
+       one SPAD. Channel 5 can never raise a flag, so channels 4 and 6,
+       which needed both neighbours, never accepted. Their histograms stayed
+       empty, every echo was invalid and two good pixels raised no-return
+       alarms.
+     - A neighbour is usable only when its T0 is within SKEW_MAX of ours and
+       it has at least SP_N enabled SPADs, worked out per pixel from the
+       active settings. A pixel needs min(SP_MODE, usable neighbours)
+       confirmations.
+     - ``top_spatial_mask`` (a masked and a partly masked neighbour, both
+       modes, line and flash mode), ``regs_apb`` (the usable bits)
+   * - SC-2
+     - major
+     - With the delay always in the event path, SP_MODE 0 moved the bank
+       reclaim 8 cycles later. An error response 10 cycles after the gate
+       opened then gave SLVERR where the block had given OVERRUN, and a
+       credit returned later shifted a held line by a whole period.
+     - The spatial stage is bypassed while the active SP_MODE is 0, so the
+       latency changes only at an apply. The interface specification gives
+       every timing that moves, for both settings.
+     - Every existing test with SP_MODE 0, and ``top_dma_err_overrun_sp1``,
+       ``top_zone_latency_sp1``, ``top_record_latency_sp1``,
+       ``top_flash_latency_sp1`` and their ``_sp2`` forms with spatial
+       coincidence on. The zone-latency forms also check that every load
+       and the last record move by exactly 9 cycles.
+   * - SC-3
+     - major
+     - N 2, W 32, holdoff 8, SP_MODE 1, SP_WIN 0. Channel c's SPADs fired
+       at 1000 and 1002 and the neighbour's coincidence came at 1020.
+       Position 1002 was refused and spent nothing, so c accepted at 1020,
+       18 bins late, in a bin where it saw no photon.
+     - An accept also needs a hit of the channel's own at its position. The
+       claim that the pileup correction stays exact was dropped, and the
+       design description gives the bias that the model measures.
+     - ``coinc_own_hit``, ``coinc_confirm``, ``top_spatial_own_hit``
+   * - SC-4
+     - major
+     - T0 0 on channel c and 32 on c + 1. The neighbour's beat j + 1 left its
+       front end 5 cycles after ours, and its flag needed about three more
+       stages, so a delay of 5 missed flags at the skew limit. An offset
+       worked out at the apply was wrong when the dither's low bits changed
+       it from shot to shot.
+     - SP_DELAY follows from the stage count (9). Each neighbour's flags are
+       kept for 16 beats with their beat index and looked up by the index of
+       our delayed beat. The last record at 24 channels and three zones is
+       then about 620 of 640 cycles.
+     - ``top_spatial_skew`` (T0 differences 0, ±31, ±32, ±33 over every
+       dither sub-phase), ``spatial_directed``, ``top_record_latency`` with
+       spatial coincidence on in the build of 24 channels and three zones
+       (``top_record_latency_sp1`` in ``ch24z3``)
+   * - SC-5
+     - minor
+     - The rule "a channel with no neighbour accepts as if off" could be
+       read as leaving the edge channels unfiltered, or as making channel 0
+       wait for a second neighbour at SP_MODE 2.
+     - Edge channels need their one neighbour in either mode. Only a pixel
+       with no usable neighbour is unfiltered.
+     - ``top_spatial_edge``

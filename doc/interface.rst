@@ -568,8 +568,8 @@ the capture ends. At the end ``BUSY`` falls, ``DONE`` is set and
 ``ERR`` shows how the capture ended, all in the same cycle, and the ``DMA``
 interrupt status bit reads 1 from the next cycle. A capture ends in the
 cycle after the handshake of its last write response. A capture that stops
-on an overrun ends within a few cycles of the later of the reclaim and its
-last write response. An ARM clears ``DONE``,
+on an overrun ends within a few cycles of the later of its last write
+response and the cycle in which the readout sees the reclaim (below). An ARM clears ``DONE``,
 ``ERR`` and ``DMA_ADDR``.
 
 ========= ======== ===============================================================
@@ -825,7 +825,7 @@ ARM with DMA_MASK of zero                         No transfer. DONE with ERR 0 r
 ARM in the cycle a channel's bank completes       The captured line is chosen by its last coarse shot, so the bank completing changes nothing.
 DMA_BASE or DMA_MASK written during a capture     The capture keeps the values taken at its arm.
 DMA_STATUS read in the cycle it changes           The read returns the value before the change.
-Error response and overrun in the same cycle      The error response decides ERR and DMA_ADDR. The readout sees the overrun 8 cycles after the reclaiming gate opens.
+Error response and overrun in the same cycle      The error response decides ERR and DMA_ADDR. The readout sees the overrun 8 cycles after the reclaiming gate opens, or 17 with SP_MODE above 0.
 Accumulator and readout on one coarse bank        The accumulator wins, and the readout waits for a free cycle.
 STAT_PERIOD written                               The period restarts. From the cycle after the access phase the line count and the period counts are zero, and a line written in that cycle counts in the new period. A line written in the access phase itself belongs to the old period, so it is dropped with it unless it completes it.
 Period end in the cycle of a snapshot read        The read returns the old snapshot.
