@@ -1,0 +1,1 @@
+dv/unit/clm_spatial/tb_clm_spatial.sv
