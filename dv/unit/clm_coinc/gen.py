@@ -43,9 +43,10 @@ def add_returns(rng, hits, count, width_lo, width_hi, prob):
         hits[:, start:start + width] |= rng.random((spads, width)) < prob
 
 
-def gate(hits, n, window, holdoff, gap=2, clear_before=0, clear_mid=-1):
+def gate(hits, n, window, holdoff, gap=2, clear_before=0, clear_mid=-1, confirm=None):
     return {
         "hits": hits,
+        "confirm": confirm,
         "n": n,
         "window": window,
         "holdoff": holdoff,
@@ -140,6 +141,130 @@ def random_mix(rng, spads, win_max):
     return gates
 
 
+def coinc_confirmed(hits, n, window, holdoff, confirm):
+    """Accepts of one gate with the own-hit and confirmation terms.
+
+    Only an accept moves the last accept and the spent boundary, so the
+    positions that have a hit and are confirmed are the only ones to visit.
+    """
+    index = np.arange(GATE_BINS)
+    latest = np.maximum.accumulate(np.where(hits, index, -1), axis=1)
+    accepts = []
+    last = None
+    spent = -1
+    for g in np.flatnonzero(hits.any(axis=0) & confirm):
+        if last is not None and g < last + holdoff:
+            continue
+        low = max(g - window + 1, spent + 1)
+        if np.count_nonzero(latest[:, g] >= low) >= n:
+            accepts.append(int(g))
+            last = g
+            spent = g + holdoff - 1
+    return accepts
+
+
+def confirm_pattern(rng, kind):
+    if kind == "all":
+        return np.ones(GATE_BINS, dtype=bool)
+    if kind == "none":
+        return np.zeros(GATE_BINS, dtype=bool)
+    if kind == "bins":
+        return rng.random(GATE_BINS) < float(rng.choice([0.1, 0.5, 0.9]))
+    if kind == "runs":
+        confirm = np.zeros(GATE_BINS, dtype=bool)
+        position = 0
+        state = bool(rng.integers(0, 2))
+        while position < GATE_BINS:
+            length = int(rng.integers(1, 40))
+            confirm[position:position + length] = state
+            position += length
+            state = not state
+        return confirm
+    # Neighbour flags widened by a reach of 0 to 8 bins, as the spatial stage gives them
+    reach = int(rng.integers(0, 9))
+    flags = rng.random(GATE_BINS) < float(rng.choice([0.002, 0.01, 0.05]))
+    confirm = flags.copy()
+    for shift in range(1, reach + 1):
+        confirm[shift:] |= flags[:-shift]
+        confirm[:-shift] |= flags[shift:]
+    return confirm
+
+
+def confirm_mix(rng, spads, win_max):
+    gates = []
+    kinds = ["reach", "bins", "runs", "reach", "none", "all", "reach", "runs", "bins", "reach", "all", "reach"]
+    for index, kind in enumerate(kinds):
+        if index % 3 == 0:
+            n = int(rng.integers(1, spads + 1))
+            window = int(rng.integers(2, win_max + 1))
+            holdoff = int(rng.integers(8, 33))
+        density = float(rng.choice([0.002, 0.02, 0.08, 0.25, 0.6]))
+        hits = random_hits(rng, spads, density)
+        if rng.random() < 0.7:
+            add_returns(rng, hits, int(rng.integers(1, 8)), 4, 80, 0.5)
+        gates.append(
+            gate(hits,
+                 n,
+                 window,
+                 holdoff,
+                 gap=int(rng.integers(0, 3)),
+                 clear_before=int(index == 5),
+                 confirm=confirm_pattern(rng, kind)))
+    # Full sunlight, where every position has a hit and only confirmation decides
+    hits = np.ones((spads, GATE_BINS), dtype=bool)
+    gates.append(gate(hits, int(rng.integers(1, spads + 1)), 2, 8, gap=0, confirm=confirm_pattern(rng, "bins")))
+    return gates
+
+
+def own_hit(rng, spads, win_max):
+    gates = []
+    # The worked example of the specification: two SPADs at 1000 and 1002,
+    # N 2, window 32 (the widest of the build), holdoff 8, confirmed from 1020 on
+    window = min(32, win_max)
+    hits = empty(spads)
+    hits[0, 1000] = True
+    hits[1 % spads, 1002] = True
+    confirm = np.zeros(GATE_BINS, dtype=bool)
+    confirm[1020:] = True
+    example = gate(hits, min(2, spads), window, 8, confirm=confirm)
+    example["expect"] = []
+    gates.append(example)
+
+    # The same hits and a third SPAD later in the window: the refused bins spent
+    # nothing, so the third hit meets both earlier ones
+    hits = empty(spads)
+    confirm = np.ones(GATE_BINS, dtype=bool)
+    for base in range(200, GATE_BINS - 200, 400):
+        late = int(rng.integers(3, window))
+        hits[0, base] = True
+        hits[1 % spads, base + 2] = True
+        hits[2 % spads, base + late] = True
+        confirm[base - 10:base + late] = False
+        confirm[base + late:base + late + 1] = True
+        confirm[base + late + 1:base + 200] = bool(rng.integers(0, 2))
+    gates.append(gate(hits, min(2, spads), window, int(rng.integers(8, 33)), gap=0, confirm=confirm))
+
+    # Confirmed positions without a hit after hits that made the count: no accept
+    # until a hit arrives, at every sub-phase
+    hits = empty(spads)
+    confirm = np.zeros(GATE_BINS, dtype=bool)
+    for k in range(SUB):
+        base = 300 + 600 * k
+        hits[0, base] = True
+        hits[1 % spads, base + 1] = True
+        confirm[base + 2:base + 2 + SUB + k] = True
+        hits[2 % spads, base + 2 + SUB + k] = True
+        confirm[base + 2 + SUB + k] = bool(k % 2)
+    gates.append(gate(hits, min(2, spads), min(win_max, 16), 8, gap=1, confirm=confirm))
+
+    # One confirmed bin a cycle, at each sub-phase in turn, in full sunlight
+    hits = np.ones((spads, GATE_BINS), dtype=bool)
+    confirm = np.zeros(GATE_BINS, dtype=bool)
+    confirm[np.arange(GATE_BINS // SUB) * SUB + np.arange(GATE_BINS // SUB) % SUB] = True
+    gates.append(gate(hits, spads, 2, 8, gap=0, confirm=confirm))
+    return gates
+
+
 TESTS = {
     "coinc_straddle": [straddle],
     "coinc_dr1": [dr1],
@@ -147,6 +272,8 @@ TESTS = {
     "coinc_extremes": [extremes],
     "coinc_sunlight": [sunlight],
     "coinc_random": [random_mix],
+    "coinc_confirm": [confirm_mix],
+    "coinc_own_hit": [own_hit],
 }
 
 
@@ -183,6 +310,17 @@ def main():
             open(os.path.join(args.out, "expect.txt"), "w") as expect:
         for g in gates:
             bins = clm_model.coinc(g["hits"], g["n"], g["window"], g["holdoff"])
+            confirm = g["confirm"]
+            if confirm is None:
+                confirm = np.ones(GATE_BINS, dtype=bool)
+            else:
+                confirmed = bins
+                bins = coinc_confirmed(g["hits"], g["n"], g["window"], g["holdoff"], confirm)
+                # With every bin confirmed the own-hit term changes nothing
+                if confirm.all() and bins != confirmed:
+                    sys.exit("gen.py: the own-hit term changes the accepts of a fully confirmed gate")
+            if "expect" in g and bins != g["expect"]:
+                sys.exit("gen.py: model gives accepts %s for the worked example" % bins)
             # Two cases have a known count, so a model slip stops the test here
             if args.test == "coinc_dr1" and g is gates[0] and len(bins) != 1:
                 sys.exit("gen.py: model gives %d accepts for a single hit with N=1" % len(bins))
@@ -199,7 +337,8 @@ def main():
             stim.write("gate %d %d %d %d %d %d\n" %
                        (g["n"], g["window"], g["holdoff"], g["gap"], g["clear_before"], g["clear_mid"]))
             for cycle in range(GATE_BINS // SUB):
-                stim.write("%0*x\n" % (digits, beat_word(g["hits"], cycle)))
+                word = int(sum(1 << k for k in range(SUB) if confirm[SUB * cycle + k]))
+                stim.write("%0*x %02x\n" % (digits, beat_word(g["hits"], cycle), word))
             expect.write("gate %d %d %d\n" %
                          (len(bins), singles if known else -1, accepts if known else -1))
             for b in bins:

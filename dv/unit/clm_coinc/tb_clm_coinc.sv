@@ -7,14 +7,15 @@ module tb_clm_coinc;
 
   typedef logic [SPADS-1:0][SUB-1:0] hits_t;
 
-  logic          clk = 1'b0;
-  logic          rst_n;
-  cfg_t          cfg;
-  gate_t         gate;
-  logic          cnt_clr;
-  event_t        event_s;
-  logic   [31:0] singles;
-  logic   [31:0] accepts;
+  logic             clk = 1'b0;
+  logic             rst_n;
+  cfg_t             cfg;
+  gate_t            gate;
+  logic   [SUB-1:0] confirm;
+  logic             cnt_clr;
+  event_t           event_s;
+  logic   [   31:0] singles;
+  logic   [   31:0] accepts;
 
   always #1 clk = ~clk;
 
@@ -23,6 +24,7 @@ module tb_clm_coinc;
       .i_rst_n  (rst_n),
       .i_cfg    (cfg),
       .i_gate   (gate),
+      .i_confirm(confirm),
       .i_cnt_clr(cnt_clr),
       .o_event  (event_s),
       .o_singles(singles),
@@ -68,6 +70,7 @@ module tb_clm_coinc;
     int    exp_accepts;
     int    bin;
     hits_t hits;
+    logic [SUB-1:0] confirms;
     gate_t beat;
     string tag;
 
@@ -83,6 +86,7 @@ module tb_clm_coinc;
     rst_n   = 1'b0;
     cfg     = '0;
     gate    = '0;
+    confirm = '1;
     cnt_clr = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -108,6 +112,7 @@ module tb_clm_coinc;
       if (int'(cfg.coinc_n) != n || int'(cfg.window) != window || int'(cfg.holdoff) != holdoff
           || clear_before != 0) begin
         gate    <= '0;
+        confirm <= SUB'($urandom);
         cnt_clr <= 1'b0;
         @(posedge clk);
         wait (gates_seen == gates_sent);
@@ -121,13 +126,14 @@ module tb_clm_coinc;
         @(posedge clk);
       end else if (gap > 0) begin
         gate    <= '0;
+        confirm <= SUB'($urandom);
         cnt_clr <= 1'b0;
         repeat (gap) @(posedge clk);
       end
 
       gates_sent++;
       for (int j = 0; j < GATE_CYCLES; j++) begin
-        if ($fscanf(stim_fd, "%h", hits) != 1) begin
+        if ($fscanf(stim_fd, "%h %h", hits, confirms) != 2) begin
           $fatal(1, "TEST FAILED: short gate in stim.txt");
         end
         beat        = '0;
@@ -138,11 +144,13 @@ module tb_clm_coinc;
         beat.hits   = hits;
         beat.phase  = phase_t'(gates_sent);
         gate    <= beat;
+        confirm <= confirms;
         cnt_clr <= (j == clear_mid);
         @(posedge clk);
       end
     end
     gate    <= '0;
+    confirm <= SUB'($urandom);
     cnt_clr <= 1'b0;
 
     wait (gates_seen == gates_sent);
