@@ -308,15 +308,16 @@ def random_mask(rng, build):
 
 def random_epochs(rng, build):
     epochs = []
-    for index in range(8):
-        sp_mode = int(rng.choice([0, 1, 2, 2])) if index else 0
+    # Every mode comes up, and SP_MODE 0 first, as after reset
+    modes = [0] + [int(m) for m in rng.permutation([0, 1, 1, 1, 2, 2, 2])]
+    for sp_mode in modes:
         flash = int(build.rows > 1 and rng.random() < 0.5)
         rows = build.rows
         t0 = [random_t0(rng) for _ in range(rows)]
         mask = [[random_mask(rng, build) for _ in range(CHANNELS)] for _ in range(rows)]
         window = int(rng.choice([2, int(rng.integers(2, build.win_max + 1)), build.win_max]))
         sp_n = int(rng.choice([1, 2, int(rng.integers(1, build.spads + 1)), build.spads]))
-        sp_win = int(rng.integers(0, SP_WIN_MAX + 1))
+        sp_win = int(rng.choice([0, SP_WIN_MAX, int(rng.integers(0, SP_WIN_MAX + 1))]))
         blank = int(rng.choice([0, 0, int(rng.integers(0, GATE_BINS))]))
         shots = []
         for _ in range(int(rng.integers(2, 6)) if flash == 0 else rows + int(rng.integers(1, 4))):
