@@ -99,19 +99,20 @@ the coverage runs. Each other build runs these tests in the simulator alone:
 * the tests of each unit testbench whose unit changes with the build's
   parameters, as in the next table
 
-========== ========================== ============================================================
-Unit       Parameters that change it  Note
-========== ========================== ============================================================
-clm_chist  ROWS                       ``clm_chist_full`` runs in the default build only
-clm_peak   ZONES, ROWS
-clm_fhist  ZONES, ROWS                ``fhist_release_collide`` has no rows1 build
-clm_fe     SPADS, ROWS
-clm_coinc  SPADS, WIN_MAX
-clm_out    NUM_CH, ZONES, ROWS
-clm_dma    NUM_CH, ROWS
-clm_seq    NUM_CH, ROWS               also ``mutant_seq_final``, in its own testbench
-clm_stat   NUM_CH, SPADS, ZONES, ROWS
-========== ========================== ============================================================
+=========== ========================== ============================================================
+Unit        Parameters that change it  Note
+=========== ========================== ============================================================
+clm_chist   ROWS                       ``clm_chist_full`` runs in the default build only
+clm_peak    ZONES, ROWS
+clm_fhist   ZONES, ROWS                ``fhist_release_collide`` has no rows1 build
+clm_fe      SPADS, ROWS
+clm_coinc   SPADS, WIN_MAX
+clm_spatial SPADS, WIN_MAX
+clm_out     NUM_CH, ZONES, ROWS
+clm_dma     NUM_CH, ROWS
+clm_seq     NUM_CH, ROWS               also ``mutant_seq_final``, in its own testbench
+clm_stat    NUM_CH, SPADS, ZONES, ROWS
+=========== ========================== ============================================================
 
 The ``ci-builds`` column of ``dv/tests.txt`` gives the builds that follow
 from this. The other top-level tests run outside the default build only in
@@ -159,6 +160,10 @@ coinc_wide                clm_coinc            Returns wider than the holdoff, n
 coinc_extremes            clm_coinc            N of 1 and of SPADS, every window and holdoff at its limits
 coinc_sunlight            clm_coinc            Every SPAD in every bin: an accept in every cycle at holdoff 8
 coinc_random              clm_coinc            Random hits at several densities, counters and their clear
+coinc_confirm             clm_coinc            Random confirmation patterns against the model with the own-hit and confirmation terms
+coinc_own_hit             clm_coinc            The worked example of the specification, a refused position that spends nothing, confirmed bins without a hit
+spatial_directed          clm_spatial          Neighbours 32 bins late and early at every sub-phase, flags at and one bin past the reach, both ends of a gate, flash rows 33 cycles apart, unusable neighbours, the edge channels, SP_MODE 0
+spatial_random            clm_spatial          Random settings, T0, masks, rows and hits in line and flash mode
 clm_chist_accum           clm_chist            Read-modify-write over several shots, lazy clear, both banks, tap, readout port
 clm_chist_full            clm_chist            255 coarse shots with an accept in every cycle
 clm_peak_directed         clm_peak             Both greedy-selection review cases, edge bins, close returns, empty and single-count histograms
@@ -173,6 +178,18 @@ mutant_seq_final          clm_seq              End of a counted run, added for a
 stat_unit                 clm_stat             Periods, snapshots, alarms and their clear against the statistics model, and a flash line at the worst rate whose singles and accepts pass the 26 and 19 bits of a line-mode line count in every channel
 stat_limits               clm_stat             A period of 65535 lines with every pixel dark and every echo saturated, alarm thresholds up to 65535, PERIODS through its wrap
 ========================= ==================== =====================================================
+
+The spatial stage testbench chains five stages as the top level does, so
+it has an edge channel on each side and three channels with two neighbours.
+Its generator places every gate by the shot timing of the specification, at
+``F + ((sub + T0) >> 3)`` for the channel's ``T0`` in the shot's row, and
+computes each channel's raw flags and each position's confirmation from the
+hits, the usable bits and the settings. The testbench checks the flags two
+cycles after each beat, the delayed beat and its confirmations in every cycle
+with ``SP_MODE`` above 0, and the undelayed beat with all positions confirmed
+with ``SP_MODE`` 0. Settings and usable bits change only with every stage
+empty. The detector's testbench drives the confirmation of each beat from its
+generator, all ones in the tests that predate spatial coincidence.
 
 With four SPADs a flash line of 510 shots a pixel with every SPAD firing
 holds 50,135,040 singles a channel, below 2^26. There ``stat_unit`` follows
@@ -1119,6 +1136,43 @@ clm_cover_flash.c_settle_hold            A slot held until o_row has shown the r
 clm_cover_flash.c_fm3_pattern            A row's last coarse shot on T0 0 after the previous      testbench
                                          row's at dither 255 and T0 1023 on the same channel
 ======================================== ======================================================== ===============
+
+The points of spatial coincidence are taken on the ports of ``clm_spatial``
+(``clm_cover_spatial``) and of the detector's confirmation input
+(``clm_cover_confirm``), so they hold for any implementation of the stage.
+The stage cannot see its channel number, so an edge channel is recognized by
+a neighbour input that has never carried a flag since reset. The usable
+pairs are cover properties rather than covergroup bins, because Verilator
+writes a covergroup's bins once for all instances of a module, with the counts
+of a single instance, while the properties of all instances add up. The
+points are counted from the top-level tests, and the table names the test
+expected to reach each one.
+
+========================================= ========================================================================================= ===================
+Point                                     What it shows                                                                             Expected from
+========================================= ========================================================================================= ===================
+cg_spatial.cp_mode                        A delayed beat at SP_MODE 0, 1 and 2                                                      top_spatial_random
+cg_spatial.cp_sp_win                      A beat with a usable neighbour at SP_WIN 0, 1 to 7 and 8                                  top_spatial_random
+clm_cover_spatial.c_one_usable_none       A beat at SP_MODE 1 with neither neighbour usable                                         top_spatial_mask
+clm_cover_spatial.c_one_usable_lo         The same with only channel c - 1 usable                                                   top_spatial_edge
+clm_cover_spatial.c_one_usable_hi         The same with only channel c + 1 usable                                                   top_spatial_edge
+clm_cover_spatial.c_one_usable_both       The same with both usable                                                                 top_spatial_line
+clm_cover_spatial.c_both_usable_none      A beat at SP_MODE 2 with neither neighbour usable                                         top_spatial_mask
+clm_cover_spatial.c_both_usable_lo        The same with only channel c - 1 usable                                                   top_spatial_skew
+clm_cover_spatial.c_both_usable_hi        The same with only channel c + 1 usable                                                   top_spatial_skew
+clm_cover_spatial.c_both_usable_both      The same with both usable                                                                 top_spatial_line
+clm_cover_spatial.c_flash_row_usable      A flash beat whose row has other usable bits than row 0                                   top_spatial_flash
+clm_cover_spatial.c_refused_hit           A position with a hit refused by the stage                                                top_spatial_line
+clm_cover_spatial.c_edge_reach_confirm    A position confirmed by a usable neighbour whose nearest flag is exactly SP_WIN bins away top_spatial_random
+clm_cover_spatial.c_edge_lo_confirm       Channel 0 confirming a position with a hit from its one neighbour                         top_spatial_edge
+clm_cover_spatial.c_edge_hi_confirm       The last channel doing the same                                                           top_spatial_edge
+clm_cover_spatial.c_nbr_late_4            A usable neighbour's flag of a beat four cycles after the stage's own                     top_spatial_skew
+clm_cover_spatial.c_nbr_early_4           A usable neighbour's flag of a beat four cycles before the stage's own                    top_spatial_skew
+cg_confirm.cp_sp_mode                     An accept at SP_MODE 0, 1 and 2                                                           top_spatial_random
+clm_cover_confirm.c_refused_hit           A beat into the detector with a refused position that has a hit                           top_spatial_line
+clm_cover_confirm.c_accept_beside_refused An accept of a beat in which another position with a hit was refused                      top_spatial_own_hit
+clm_cover_confirm.c_beat_all_refused      A beat with hits and every position refused                                               top_spatial_line
+========================================= ========================================================================================= ===================
 
 Planted faults
 --------------

@@ -112,7 +112,7 @@ module tb_clm_spatial;
     gate_t                                         beat;
     cfg_t                                          settings;
     logic  [(($bits(cfg_t) + 31) / 32) * 32 - 1:0] noise;
-    int                                            epochs = 0;
+    int                                            epochs;
 
     if (!$value$plusargs("dir=%s", dir)) begin
       $fatal(1, "TEST FAILED: no +dir");
@@ -122,6 +122,7 @@ module tb_clm_spatial;
       $fatal(1, "TEST FAILED: stim.txt missing in %s", dir);
     end
 
+    epochs      = 0;
     rst_n       = 1'b0;
     cfg         = '0;
     usable      = '0;
