@@ -155,7 +155,7 @@ def random_hits(rng, build, density, returns, spread):
 
 
 def single_flag(build, hits, channel, q):
-    """Hits that give a raw flag at bin q alone with SP_N 2 and WINDOW 2."""
+    """Hits that raise the raw flag at bin q with SP_N 2 and WINDOW 2, and at no other bin past 1."""
     if q == 0:
         hits[channel, 0, 0] = True
         hits[channel, 1 % build.spads, 0] = True
@@ -193,8 +193,8 @@ def reach_cases(rng, build):
         shots = []
         for _ in range(2):
             hits = no_hits(build)
-            # The middle channel's neighbours flag alone, so its confirmation
-            # runs exactly from q - sp_win to q + sp_win
+            # Lone flags, so a confirmation runs exactly from q - sp_win to
+            # q + sp_win, on two channels of every three
             for q in (0, 1, sp_win, sp_win + 1, 300, 301 + 2 * sp_win, 2000, 2002 + 2 * sp_win + 1, 3000,
                       GATE_BINS - 2 - sp_win, GATE_BINS - 1 - sp_win, GATE_BINS - 2, GATE_BINS - 1):
                 for c in range(CHANNELS):
@@ -202,7 +202,7 @@ def reach_cases(rng, build):
                         single_flag(build, hits, c, q)
             for c in range(CHANNELS):
                 for s in range(build.spads):
-                    hits[c, s, rng.integers(0, GATE_BINS, 30)] = True
+                    hits[c, s, rng.integers(0, GATE_BINS, 4)] = True
             shots.append(shot(int(rng.integers(0, 256)), hits))
         for sp_mode in (1, 2):
             epochs.append(
