@@ -1142,9 +1142,11 @@ The points of spatial coincidence are taken on the ports of ``clm_spatial``
 (``clm_cover_confirm``), so they hold for any implementation of the stage.
 The stage cannot see its channel number, so an edge channel is recognized by
 a neighbour input that has never carried a flag since reset. The usable
-pairs are cover properties rather than covergroup bins, because Verilator
-writes a covergroup's bins once for all instances of a module, with the counts
-of a single instance, while the properties of all instances add up. The
+pairs are cover properties rather than covergroup bins. In a covergroup
+bound into the five stages of the unit testbench, Verilator counted a sample
+for every instance but took the sampled value from one instance only, so no
+pair other than channel 0's was ever counted. The properties of all
+instances add up correctly. The
 points are counted from the top-level tests, and the table names the test
 expected to reach each one.
 
