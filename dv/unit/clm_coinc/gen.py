@@ -319,6 +319,10 @@ def main():
                 # With every bin confirmed the own-hit term changes nothing
                 if confirm.all() and bins != confirmed:
                     sys.exit("gen.py: the own-hit term changes the accepts of a fully confirmed gate")
+                # The reference model's fast form must agree position for position
+                eligible = g["hits"].any(axis=0) & confirm
+                if bins != clm_model.coinc(g["hits"], g["n"], g["window"], g["holdoff"], eligible=eligible):
+                    sys.exit("gen.py: the reference model's accepts differ from the position-by-position form")
             if "expect" in g and bins != g["expect"]:
                 sys.exit("gen.py: model gives accepts %s for the worked example" % bins)
             # Two cases have a known count, so a model slip stops the test here
