@@ -1,5 +1,6 @@
-// Front end, coincidence detector and accumulator wired as in a channel, with
-// the control registers of each stage brought out
+// Front end, spatial stage, coincidence detector and accumulator wired as in
+// a channel, with the control registers of each stage brought out. The
+// spatial stage has no neighbours, which makes no difference with SP_MODE 0.
 module clm_tap_chain
   import clm_pkg::*;
 (
@@ -35,6 +36,8 @@ module clm_tap_chain
 );
 
   gate_t                  gate;
+  gate_t                  spatial_gate;
+  logic   [      SUB-1:0] confirm;
   event_t                 event_s;
   logic   [         31:0] singles;
   logic   [         31:0] accepts;
@@ -57,11 +60,25 @@ module clm_tap_chain
       .o_idle  ()
   );
 
+  clm_spatial u_spatial (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_cfg    (i_cfg),
+      .i_usable ('0),
+      .i_gate   (gate),
+      .o_flag   (),
+      .i_flag_lo('0),
+      .i_flag_hi('0),
+      .o_gate   (spatial_gate),
+      .o_confirm(confirm)
+  );
+
   clm_coinc u_coinc (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_cfg        (i_cfg),
-      .i_gate       (gate),
+      .i_gate       (spatial_gate),
+      .i_confirm    (confirm),
       .i_cnt_clr    (i_cnt_clr),
       .o_event      (event_s),
       .o_singles    (singles),
