@@ -115,3 +115,25 @@ bind clm_stat clm_cover_stat u_cover (
     .i_alarm_clr_noret(i_alarm_clr_noret),
     .i_alarm_clr_sat  (i_alarm_clr_sat)
 );
+
+bind clm_spatial clm_cover_spatial u_cover (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_cfg     (i_cfg),
+    .i_usable  (i_usable),
+    .i_gate    (i_gate),
+    .i_flag    (o_flag),
+    .i_flag_lo (i_flag_lo),
+    .i_flag_hi (i_flag_hi),
+    .i_gate_out(o_gate),
+    .i_confirm (o_confirm)
+);
+
+bind clm_coinc clm_cover_confirm u_cover_confirm (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_cfg    (i_cfg),
+    .i_gate   (i_gate),
+    .i_confirm(i_confirm),
+    .i_event  (o_event)
+);

@@ -1,5 +1,7 @@
 dv/cover/clm_cover_fe.sv
 dv/cover/clm_cover_coinc.sv
+dv/cover/clm_cover_spatial.sv
+dv/cover/clm_cover_confirm.sv
 dv/cover/clm_cover_peak.sv
 dv/cover/clm_cover_peak_sel.sv
 dv/cover/clm_cover_lane.sv
