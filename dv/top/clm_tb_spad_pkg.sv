@@ -141,13 +141,65 @@ package clm_tb_spad_pkg;
   class clm_tb_spad_model;
     clm_tb_scene scene[PIXELS];
 
+    // Hits of each draw kept in order, so that a line can be driven again
+    // with other settings and exactly the same hits
+    bit tape_record = 0;
+    bit tape_replay = 0;
+    int tape_hits[$];
+    int tape_count[$];
+    int tape_next = 0;
+    int tape_hit_next = 0;
+    int tape_overrun = 0;
+
     function new();
       foreach (scene[p]) scene[p] = new();
     endfunction
 
+    function void tape_start();
+      tape_hits.delete();
+      tape_count.delete();
+      tape_record = 1;
+      tape_replay = 0;
+    endfunction
+
+    function void tape_rewind();
+      tape_record = 0;
+      tape_replay = 1;
+      tape_next = 0;
+      tape_hit_next = 0;
+    endfunction
+
+    function void tape_stop();
+      tape_record = 0;
+      tape_replay = 0;
+    endfunction
+
+    // Every draw of the tape was replayed
+    function bit tape_done();
+      return tape_next == tape_count.size() && tape_overrun == 0;
+    endfunction
+
+    function void draw(int pixel, int t0, bit coarse, ref int hits[$]);
+      int first;
+      if (tape_replay) begin
+        if (tape_next < tape_count.size()) begin
+          repeat (tape_count[tape_next]) hits.push_back(tape_hits[tape_hit_next++]);
+          tape_next++;
+          return;
+        end
+        tape_overrun++;
+      end
+      first = hits.size();
+      draw_fresh(pixel, t0, coarse, hits);
+      if (tape_record) begin
+        tape_count.push_back(hits.size() - first);
+        for (int i = first; i < hits.size(); i++) tape_hits.push_back(hits[i]);
+      end
+    endfunction
+
     // Hits of one pixel in one shot, offsets after the laser pulse. The
     // hits carry the channel only, because the row select picks the row.
-    function void draw(int pixel, int t0, bit coarse, ref int hits[$]);
+    function void draw_fresh(int pixel, int t0, bit coarse, ref int hits[$]);
       clm_tb_scene sc;
       int chan;
       int first;
@@ -237,6 +289,27 @@ package clm_tb_spad_pkg;
           hits.push_back(pack_hit(chan, s, t));
           free_at = t + (sc.dead_bins > 1 ? sc.dead_bins : 1);
         end
+      end
+    endfunction
+
+    // A target seen by channels first to first + width - 1 of one row at
+    // the same gate bin, so at the same range once each pixel's T0 is taken
+    // off. Channels outside the array are left out.
+    function void add_target(clm_tb_cfg cfg, int row, int first, int width, real gate, real sigma,
+                             real photons);
+      for (int c = first; c < first + width; c++) begin
+        int p;
+        if (c < 0 || c >= NUM_CH) continue;
+        p = row * NUM_CH + c;
+        scene[p].add_return(real'(cfg.t0[p]) + gate, sigma, photons);
+      end
+    endfunction
+
+    // The same ambient on every pixel
+    function void set_ambient(real ambient, int dead_bins);
+      foreach (scene[p]) begin
+        scene[p].ambient   = ambient;
+        scene[p].dead_bins = dead_bins;
       end
     endfunction
 

@@ -463,6 +463,7 @@ module tb_top;
   `include "tb_top_cover.svh"
   `include "tb_top_flash.svh"
   `include "tb_top_corner.svh"
+  `include "tb_top_spatial.svh"
 
 clm_cover_flash u_cover_flash (
       .i_clk           (clk),
@@ -1265,8 +1266,18 @@ clm_cover_flash u_cover_flash (
   endtask
 
   // Staged writes of the global settings, raw, after the channel settings
+  // SPATIAL's undefined bits read zero before the apply
+  function automatic logic [31:0] spatial_fields(logic [31:0] value);
+    /* verilator no_inline_task */
+    return value & (32'(SP_MODE_W'('1)) | (32'(5'h1F) << clm_tb_reg(
+        "SPATIAL_N_SHIFT", 0
+    )) | (32'(SP_WIN_W'('1)) << clm_tb_reg(
+        "SPATIAL_WIN_SHIFT", 0
+    )));
+  endfunction
+
   task automatic stage_raw(int line, int period, int dither, int coinc, int blank, int peak,
-                           int count);
+                           int count, logic [31:0] spatial);
     stage(cfg);
     apb.write(clm_tb_reg("LINE", 0), line);
     apb.write(clm_tb_reg("PERIOD", 0), period);
@@ -1275,12 +1286,14 @@ clm_cover_flash u_cover_flash (
     apb.write(clm_tb_reg("COINC", 0), coinc);
     apb.write(clm_tb_reg("BLANK", 0), blank);
     apb.write(clm_tb_reg("PEAK", 0), peak);
+    apb.write(clm_tb_reg("SPATIAL", 0), spatial);
     apb.check(clm_tb_reg("LINE", 0), line);
     apb.check(clm_tb_reg("PERIOD", 0), period);
     apb.check(clm_tb_reg("DITHER", 0), dither);
     apb.check(clm_tb_reg("COINC", 0), coinc);
     apb.check(clm_tb_reg("BLANK", 0), blank);
     apb.check(clm_tb_reg("PEAK", 0), peak);
+    apb.check(clm_tb_reg("SPATIAL", 0), spatial_fields(spatial));
     apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
   endtask
 
@@ -1295,6 +1308,7 @@ clm_cover_flash u_cover_flash (
     apb.check(clm_tb_reg("COINC", 0), cfg.coinc_n | (cfg.window << 8) | (cfg.holdoff << 16));
     apb.check(clm_tb_reg("BLANK", 0), cfg.blank);
     apb.check(clm_tb_reg("PEAK", 0), cfg.boxcar | (cfg.cfar_k << 8) | (cfg.min_sep << 16));
+    apb.check(clm_tb_reg("SPATIAL", 0), spatial_word(cfg));
     check_status("after the apply", 0, 0);
     u_laser.apply(cfg.period, cfg.seed, cfg.dither_en, cfg.kc, cfg.kf);
     sb.make_line(cfg, spad);
@@ -1308,9 +1322,10 @@ clm_cover_flash u_cover_flash (
     dither_en = clm_tb_reg("DITHER_EN", 0);
     cfg_random_channels();
 
-    // Low side: KC 0, KF 0, P 100, SEED 0, N 0, WINDOW 1, HOLDOFF 3, BOXCAR 0, MIN_SEP 2
+    // Low side: KC 0, KF 0, P 100, SEED 0, N 0, WINDOW 1, HOLDOFF 3, BOXCAR 0,
+    // MIN_SEP 2, SP_N 0, and every undefined bit of SPATIAL set
     scene_returns(1, 10.0, 2.5, 2.0e-3);
-    stage_raw(0, 100, dither_en, 1 << 8 | 3 << 16, 20, 'h30 << 8 | 2 << 16, 1);
+    stage_raw(0, 100, dither_en, 1 << 8 | 3 << 16, 20, 'h30 << 8 | 2 << 16, 1, ~spatial_fields('1));
     cfg.kc = 1;
     cfg.kf = 1;
     cfg.period = 960;
@@ -1323,12 +1338,16 @@ clm_cover_flash u_cover_flash (
     cfg.boxcar = 1;
     cfg.cfar_k = 'h30;
     cfg.min_sep = 8;
+    cfg.sp_mode = 0;
+    cfg.sp_n = 1;
+    cfg.sp_win = 0;
     run_clamped();
 
-    // High side on solid hits: N 31, WINDOW 63, HOLDOFF 40, BOXCAR 7
+    // High side on solid hits: N 31, WINDOW 63, HOLDOFF 40, BOXCAR 7, and
+    // every bit of SPATIAL set (SP_MODE 3, SP_N 31, SP_WIN 15)
     scene_clear();
     for (int c = 0; c < NUM_CH; c++) spad.scene[c].solid = 1;
-    stage_raw(2 | 2 << 8, 960, 'h1234, 31 | 63 << 8 | 40 << 16, 0, 7 | 'h30 << 8 | 16 << 16, 1);
+    stage_raw(2 | 2 << 8, 960, 'h1234, 31 | 63 << 8 | 40 << 16, 0, 7 | 'h30 << 8 | 16 << 16, 1, '1);
     cfg.kc = 2;
     cfg.kf = 2;
     cfg.seed = 'h1234;
@@ -1339,15 +1358,21 @@ clm_cover_flash u_cover_flash (
     cfg.blank = 0;
     cfg.boxcar = 4;
     cfg.min_sep = 16;
+    cfg.sp_mode = 2;
+    cfg.sp_n = SPADS;
+    cfg.sp_win = SP_WIN_MAX;
     run_clamped();
 
-    // BLANK past the gate on bright ambient
+    // BLANK past the gate on bright ambient, and SPATIAL just past its
+    // maxima (SP_MODE 3, SP_N SPADS + 1, SP_WIN 9)
     scene_clear();
     for (int c = 0; c < NUM_CH; c++) begin
       spad.scene[c].ambient   = 0.25;
       spad.scene[c].dead_bins = 2;
     end
-    stage_raw(1 | 1 << 8, 960, 'h0042, 1 | 8 << 8 | 8 << 16, 'h1FFF, 2 | 'h30 << 8 | 16 << 16, 1);
+    stage_raw(1 | 1 << 8, 960, 'h0042, 1 | 8 << 8 | 8 << 16, 'h1FFF, 2 | 'h30 << 8 | 16 << 16, 1,
+              3 | (SPADS + 1) << clm_tb_reg("SPATIAL_N_SHIFT", 0) | (SP_WIN_MAX + 1) << clm_tb_reg(
+              "SPATIAL_WIN_SHIFT", 0));
     cfg.kc = 1;
     cfg.kf = 1;
     cfg.seed = 'h42;
@@ -1356,6 +1381,9 @@ clm_cover_flash u_cover_flash (
     cfg.holdoff = 8;
     cfg.blank = GATE_BINS - 1;
     cfg.boxcar = 2;
+    cfg.sp_mode = 2;
+    cfg.sp_n = SPADS;
+    cfg.sp_win = SP_WIN_MAX;
     run_clamped();
     if (sb.singles_total[0] == 0) sb.fail("no hit passed in the last gate bin");
   endtask
@@ -1627,6 +1655,12 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST("top_flash_run_control", test_flash_run_control)
   `CLM_TB_TEST("top_flash_credit_hold", test_flash_credit_hold)
   `CLM_TB_TEST("top_flash_settle_line", test_flash_settle_line)
+  `CLM_TB_TEST("top_spatial_line", test_spatial_line)
+  `CLM_TB_TEST("top_spatial_mask", test_spatial_mask)
+  `CLM_TB_TEST("top_spatial_own_hit", test_spatial_own_hit)
+  `CLM_TB_TEST("top_spatial_edge", test_spatial_edge)
+  `CLM_TB_TEST("top_spatial_flash", test_spatial_flash)
+  `CLM_TB_TEST("top_spatial_random", test_spatial_random)
 
   initial begin
     int seed;
