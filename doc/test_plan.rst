@@ -204,7 +204,7 @@ top_irq_status          IRQ_STATUS, IRQ_ENABLE, o_irq and STATUS, cycle by cycle
 top_line_count          A counted run stops after its lines and clears EN
 top_disable_mid_line    EN cleared in mid-line finishes the line
 top_update_busy         An update written during a run is applied at the drained line boundary
-top_clamp_apply         Out-of-range settings are clamped at the apply
+top_clamp_apply         Out-of-range settings, SPATIAL's among them, are clamped at the apply
 top_random              A whole random configuration, scene and sink per seed, with updates in mid-run
 top_w1c_collide         IRQ_STATUS cleared in the cycle in which LINE, DONE, DMA and STAT
                         each recur: the bit stays set and o_irq stays high
@@ -528,6 +528,66 @@ The dither pattern of the review's FM-3 case, 255 on one row and 0 on the
 next, cannot be drawn: after a dither of 255 the LFSR's next low byte is 127
 or 255. ``top_flash_latency`` takes 127, the nearest one can get, and its
 second pass has no dither at all.
+
+Spatial coincidence
+-------------------
+
+The spatial tests drive targets that light several neighbouring channels
+at one range (one gate bin after each pixel's own T0) next to targets that
+light one channel alone, and compare every record, zone set and histogram
+with the model. The testbench works out from the specification which
+neighbours of each pixel are usable and how many confirmations the pixel
+needs, and each test checks its own outcome from that: a lit pixel with
+enough lit neighbours keeps a valid echo, and a pixel without the
+confirmations it needs has no accept at all where nothing else fires. The
+ACCEPTS counts are read from the block. To run the same hits with spatial
+coincidence off and then on, the SPAD model can record every hit of a line
+and replay it for the next line.
+
+======================= =========================================================================
+Test                    What it shows
+======================= =========================================================================
+top_spatial_line        Line mode with the row tiled by targets of one channel and of two to
+                        five channels at their own ranges, T0 of neighbours within 32 bins.
+                        Dark at SP_MODE 2 and SP_WIN 0: every pixel without the confirmations
+                        it needs has ACCEPTS 0, every lit pixel with them a valid echo. Faint
+                        ambient at SP_MODE 1 and SP_WIN 8 with random N and SP_N. Moderate and
+                        strong ambient, each scene's hits run with SP_MODE 0 and again with
+                        spatial coincidence on: the single-channel targets lose accepts, and a
+                        pixel without a usable neighbour (every pixel of ``ch1``) keeps exactly
+                        its ACCEPTS and records
+top_spatial_mask        T0 all 0 and a target over the whole row. A channel masked to one SPAD,
+                        one with SP_N - 1 SPADs and one with SP_N SPADs, at SP_MODE 1 and 2 in
+                        line and flash mode (masks on the last row) and at SP_N 2 and 3. The
+                        neighbours of the two unusable channels keep their valid echoes and
+                        their accepts. Needs 14 channels or more
+top_spatial_own_hit     The specification's example with exact hits (N 2, WINDOW 32, HOLDOFF 8,
+                        SP_MODE 1, SP_WIN 0, SPADs at 1000 and 1002, the neighbour's flag from
+                        1020): no accept, ACCEPTS 0 and the model's coarse bins empty, against
+                        one accept a shot with SP_MODE 0. Then the ends of the reach at SP_WIN 8:
+                        a flag from bin 1010 or one ending at 994 confirms bin 1002, a flag from
+                        1011 or one ending at 993 does not
+top_spatial_edge        Targets on the edge channels alone and on each edge with its one
+                        neighbour, in both modes and without ambient, then a neighbour just past
+                        the skew limit on one edge and just within it on the other. An edge
+                        channel with a usable neighbour has no accept while that neighbour is
+                        dark, and an echo once it is lit or unusable. In mode 2 the lit pair's
+                        inner channel, whose other neighbour is dark, has no accept
+top_spatial_flash       Flash mode at SP_MODE 1 and 2, each row with its own T0 walk (with jumps
+                        past the skew limit) and masks (some below SP_N), a target over three to
+                        five pixels of each row. The last row has no ambient, and a pixel of it
+                        lit alone at the first row's target range on the same channels, with
+                        usable neighbours, has no accept near that range
+top_spatial_random      Two or three runs of random settings and scenes with single- and
+                        multi-channel targets, each run changing SP_MODE at an apply in mid-run
+                        (0 to on, on to 0, then at random), in line and flash mode, with random
+                        SP_N, SP_WIN, T0 walks and sink timing
+======================= =========================================================================
+
+``top_clamp_apply`` also writes SPATIAL out of range: SP_N 0 with every
+undefined bit set, then every bit set, then SP_MODE 3, SP_N ``SPADS + 1``
+and SP_WIN 9. The undefined bits read zero before the apply and the fields
+read clamped after it.
 
 Targets
 -------
