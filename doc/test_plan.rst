@@ -584,6 +584,12 @@ top_spatial_random      Two or three runs of random settings and scenes with sin
                         SP_N, SP_WIN, T0 walks and sink timing
 ======================= =========================================================================
 
+CI runs every spatial test in the default build, ``top_spatial_line``,
+``top_spatial_edge`` and ``top_spatial_random`` in ``ch1``, where no pixel
+has a neighbour, and ``top_spatial_flash`` and ``top_spatial_random`` in
+``rows1``. ``top_spatial_mask`` needs 14 channels and ``top_spatial_own_hit``
+a neighbour, so neither is listed for ``ch1``, and the first not for ``ch4``.
+
 ``top_clamp_apply`` also writes SPATIAL out of range: SP_N 0 with every
 undefined bit set, then every bit set, then SP_MODE 3, SP_N ``SPADS + 1``
 and SP_WIN 9. The undefined bits read zero before the apply and the fields
