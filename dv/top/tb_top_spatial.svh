@@ -77,7 +77,8 @@ function automatic void spatial_tile(clm_tb_cfg c, int row, real sigma, real pho
   int count;
   int widths [$];
   bit single;
-  single = $urandom_range(0, 1);
+  // A narrow array starts with a single so that it has one
+  single = NUM_CH < 8 ? 1 : $urandom_range(0, 1);
   chan   = 0;
   while (chan < NUM_CH) begin
     int width;
