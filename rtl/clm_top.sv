@@ -138,6 +138,7 @@ module clm_top
   logic        [       NUM_CH-1:0][     WORD_W-1:0]            dma_data;
   logic        [       NUM_CH-1:0][            1:0]            bank_readable;
   logic        [       NUM_CH-1:0][            1:0]            bank_lost;
+  sp_flag_t    [       NUM_CH-1:0]                             sp_flag;
 
   // Readout and statistics
   dma_cfg_t                                                    dma_cfg;
@@ -233,11 +234,33 @@ module clm_top
   // The row may change only while every front end is idle
   assign gates_idle = &chan_idle;
 
+  // With one channel no slice reads the flags
+  if (NUM_CH == 1) begin : g_no_neighbour
+    logic unused_sp_flag;
+    assign unused_sp_flag = ^sp_flag;
+  end
+
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_chan
-    ch_cfg_t [ROWS-1:0] chan_pix_cfg;
+    ch_cfg_t  [ROWS-1:0]      chan_pix_cfg;
+    logic     [ROWS-1:0][1:0] chan_sp_usable;
+    sp_flag_t                 sp_flag_lo;
+    sp_flag_t                 sp_flag_hi;
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      assign chan_pix_cfg[row] = pix_cfg[row][ch];
+      assign chan_pix_cfg[row]   = pix_cfg[row][ch];
+      assign chan_sp_usable[row] = sp_usable[row][ch];
+    end
+
+    // Neighbour flags, none beyond the edge channels
+    if (ch > 0) begin : g_lo
+      assign sp_flag_lo = sp_flag[ch-1];
+    end else begin : g_lo_edge
+      assign sp_flag_lo = '0;
+    end
+    if (ch < NUM_CH - 1) begin : g_hi
+      assign sp_flag_hi = sp_flag[ch+1];
+    end else begin : g_hi_edge
+      assign sp_flag_hi = '0;
     end
 
     clm_chan u_chan (
@@ -247,6 +270,10 @@ module clm_top
         .i_cfg          (cfg),
         .i_pix_cfg      (chan_pix_cfg),
         .i_hit          (i_spad_hit[ch]),
+        .i_sp_usable    (chan_sp_usable),
+        .i_sp_flag_lo   (sp_flag_lo),
+        .i_sp_flag_hi   (sp_flag_hi),
+        .o_sp_flag      (sp_flag[ch]),
         .i_cnt_clr      (cnt_clr),
         .o_singles      (singles[ch]),
         .o_accepts      (accepts[ch]),
