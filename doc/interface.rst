@@ -308,8 +308,8 @@ neighbour (every pixel of a one-channel build) has ``m = 0``.
 
 Confirmation. Position *g* of channel *c* is confirmed when at least *m* of
 its usable neighbours each have ``F[n][q]`` set for some *q* with
-``g - SP_WIN <= q <= g + SP_WIN``. With ``m = 0`` every position is
-confirmed.
+``g - SP_WIN <= q <= g + SP_WIN``. A bin *q* outside 0 to 6143 has no flag.
+With ``m = 0`` every position is confirmed.
 
 For example, with ``N = 2``, ``W = 32``, ``holdoff`` 8, ``SP_MODE = 1`` and
 ``SP_WIN = 0``, let two SPADs of channel *c* fire at bins 1000 and 1002 and
