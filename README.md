@@ -7,7 +7,10 @@ returns, and builds a fine histogram around each of them. Two shared ranging
 lanes correct the fine histograms for pileup and find each echo's range to
 1/256 of a fine bin. The records leave in channel order on an AXI4-Stream
 port. In flash mode the same channels read a receiver array of `ROWS` rows,
-one row per shot, and a line gives the records of every pixel of the array. A readout unit copies the coarse histograms of a chosen line to memory
+one row per shot, and a line gives the records of every pixel of the array.
+With spatial coincidence on, a channel accepts a coincidence only where its
+neighbouring channels saw one near the same gate time, which removes most
+ambient accepts before they reach the histograms. A readout unit copies the coarse histograms of a chosen line to memory
 through an AXI4 write master, a statistics unit keeps per-channel counts over
 periods of lines, and the block is set up through APB4 registers. It is
 written in SystemVerilog for 384 MHz on ASAP7.
@@ -23,21 +26,23 @@ no change of logic (Known issues). Each figure under Measured results names
 the make target that measured it and says which RTL it was taken on.
 
 ```
-                 +---------------------- clm_chan (x NUM_CH) -----------------------+
-  i_spad_hit --->| clm_fe -> clm_coinc -+-> clm_chist -> clm_peak --(zone bases)--+  |
-                 |                      |       |                                 v  |
-                 |                      +-------|---------------------------> clm_fhist
-                 +------------------------------|--------------------------------|---+
-                        ^ shots                 | idle banks                     | bins
-  o_laser_fire <--- clm_seq <-- credits --+     v                                v
-                        ^                 |  clm_dma ---> AXI4 master   clm_rng (two lanes)
-                        |                 |                                      |
-  APB4 <--------> clm_regs <--- clm_stat <---(counts, ambient, echo results)-----+
-                                          |                                      v
-                                          +----------------------------------- clm_out
-                                                                                 |
-                                                                                 v
-                                                                            AXI4-Stream
+                          flags to and from the neighbouring slices
+                                    ^      |
+                 +------------------|------v------ clm_chan (x NUM_CH) ---------------------------+
+  i_spad_hit --->| clm_fe -> clm_spatial -> clm_coinc -+-> clm_chist -> clm_peak --(zone bases)--+  |
+                 |                                     |       |                                 v  |
+                 |                                     +-------|---------------------------> clm_fhist
+                 +---------------------------------------------|--------------------------------|---+
+                        ^ shots                                | idle banks                     | bins
+  o_laser_fire <--- clm_seq <-- credits --+                    v                                v
+                        ^                 |                 clm_dma ---> AXI4 master   clm_rng (two lanes)
+                        |                 |                                                     |
+  APB4 <--------> clm_regs <--- clm_stat <---(counts, ambient, echo results)--------------------+
+                                          |                                                     v
+                                          +-------------------------------------------------- clm_out
+                                                                                                |
+                                                                                                v
+                                                                                           AXI4-Stream
 ```
 
 ## Features
@@ -53,6 +58,7 @@ the make target that measured it and says which RTL it was taken on.
 - Staged settings applied at drained line boundaries, clamped at the apply
 - Histogram readout of a chosen line's coarse histograms to memory: 128-bit AXI4 INCR bursts of up to 16 beats that never cross 4 KB, up to 8 outstanding, two channels' banks read a cycle, error and overrun status, never stalling ranging
 - Statistics per channel over periods of lines: singles, accepts, lines with no valid echo and saturated echoes, snapshots, the latest ambient, and alarms at per-channel thresholds
+- Spatial coincidence (`SP_MODE` 1 or 2): an accept needs a raw coincidence flag of one or both usable neighbouring channels within `SP_WIN` fine bins and a hit of the channel's own, neighbours with a time zero more than 32 fine bins away or fewer than `SP_N` enabled SPADs are not counted, and every event moves 9 cycles later. With `SP_MODE` 0 the stage is bypassed and the block is what it was without it
 - Flash mode: `ROWS` receiver rows (up to four, so 64 pixels in the default build) read through the same channels with shots interleaved row by row, a row select output `o_row` held still while any gate is open and settled before each shot, per-pixel SPAD mask, time zero and calibration, a coarse bank region and a fine buffer per row, records in pixel order with the row in each beat, one readout region per pixel, and statistics that count every row
 
 The ports, registers, record format and every rule the block follows are in
@@ -78,8 +84,13 @@ shared source list `rtl/clm_rtl.f`.
 | zones1  | 16     | 16    | 32      | 1     | 4    |
 | zones3  | 16     | 16    | 32      | 3     | 4    |
 | rows1   | 16     | 16    | 32      | 2     | 1    |
+| ch24z3  | 24     | 16    | 32      | 3     | 4    |
 
-The `rows1` build has no flash mode and none of its storage.
+The `rows1` build has no flash mode and none of its storage. The `ch24z3`
+build is the largest legal number of channels times zones (72), where the
+last record of a line comes closest to its bound. In `dv/tests.txt` the
+builds value `all` names the first ten builds, and `ch24z3` is listed by
+name.
 
 Other builds are possible within the ranges of the interface specification
 (Build parameters): 1 to 32 channels, 1 to 16 SPADs, a window of 2 to 32
