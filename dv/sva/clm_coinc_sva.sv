@@ -46,6 +46,25 @@ module clm_coinc_sva
     clear_r   <= !i_rst_n || i_cnt_clr;
   end
 
+  // Confirmation and own hits of each position, aligned with its event
+  logic [LATENCY-1:0][SUB-1:0] confirm_line_r;
+  logic [LATENCY-1:0][SUB-1:0] own_line_r;
+  logic [    SUB-1:0]          own;
+
+  always_comb begin
+    for (int p = 0; p < SUB; p++) begin
+      own[p] = 1'b0;
+      for (int s = 0; s < SPADS; s++) begin
+        own[p] = own[p] | (i_gate.valid && i_gate.hits[s][p]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    confirm_line_r <= {confirm_line_r[LATENCY-2:0], i_confirm};
+    own_line_r     <= {own_line_r[LATENCY-2:0], own};
+  end
+
   // Checks
   a_events_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event == model_event)
@@ -55,6 +74,13 @@ module clm_coinc_sva
   a_one_accept_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !model_double)
   else $error("clm_coinc: the model accepts twice in one gate cycle");
+
+  a_accept_qualified :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event.hit |-> confirm_line_r[LATENCY-1][i_event.sub] && own_line_r[LATENCY-1][i_event.sub])
+  else
+    $error("clm_coinc: accept at bin %0d of gate cycle %0d without its confirmation or own hit",
+           $sampled(i_event.sub), $sampled(i_event.coarse));
 
   a_accept_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,8 +6,11 @@
 // at or before the spent boundary can never count again. Its events are
 // delayed by the detector latency and must match the detector exactly. The
 // window, N and holdoff are free but constant, and every input bit is free
-// apart from the shape of the gate stream. The spatial confirmation is held
-// at all ones, as with SP_MODE 0.
+// apart from the shape of the gate stream. SP_MODE is free but constant.
+// With SP_MODE 0 the confirmation is all ones, as the spatial stage gives
+// it, and the model has no own-hit or confirmation term, so the match also
+// shows that the detector's own-hit term changes nothing there. Above 0 the
+// confirmation of each position is free and the model applies both terms.
 module clm_coinc_proof
   import clm_pkg::*;
 (
@@ -22,6 +25,8 @@ module clm_coinc_proof
     input logic   [         5:0]          i_window,
     input logic   [         4:0]          i_coinc_n,
     input logic   [         5:0]          i_holdoff,
+    input logic   [ SP_MODE_W-1:0]        i_sp_mode,
+    input logic   [       SUB-1:0]        i_confirm,
     input logic                           i_cnt_clr
 );
 
@@ -30,6 +35,7 @@ module clm_coinc_proof
   // Detector
   cfg_t cfg;
   gate_t gate;
+  logic [SUB-1:0] confirm;
   event_t dut_event;
   logic [31:0] singles;
   logic [31:0] accepts;
@@ -39,6 +45,7 @@ module clm_coinc_proof
     cfg.window  = i_window;
     cfg.coinc_n = i_coinc_n;
     cfg.holdoff = i_holdoff;
+    cfg.sp_mode = i_sp_mode;
     gate        = '0;
     gate.valid  = i_valid;
     gate.first  = i_first;
@@ -46,6 +53,7 @@ module clm_coinc_proof
     gate.coarse = i_coarse;
     gate.hits   = i_hits;
     gate.phase  = i_phase;
+    confirm     = (i_sp_mode == '0) ? '1 : i_confirm;
   end
 
   clm_coinc u_dut (
@@ -53,7 +61,7 @@ module clm_coinc_proof
       .i_rst_n  (i_rst_n),
       .i_cfg    (cfg),
       .i_gate   (gate),
-      .i_confirm('1),
+      .i_confirm(confirm),
       .i_cnt_clr(i_cnt_clr),
       .o_event  (dut_event),
       .o_singles(singles),
@@ -65,12 +73,14 @@ module clm_coinc_proof
   logic [5:0] window_r;
   logic [4:0] coinc_n_r;
   logic [5:0] holdoff_r;
+  logic [SP_MODE_W-1:0] sp_mode_r;
 
   always_ff @(posedge i_clk) begin
     init_r    <= 1'b0;
     window_r  <= i_window;
     coinc_n_r <= i_coinc_n;
     holdoff_r <= i_holdoff;
+    sp_mode_r <= i_sp_mode;
   end
 
   always_comb begin
@@ -80,10 +90,12 @@ module clm_coinc_proof
       assume (i_window == window_r);
       assume (i_coinc_n == coinc_n_r);
       assume (i_holdoff == holdoff_r);
+      assume (i_sp_mode == sp_mode_r);
     end
     assume (i_window >= 6'd2 && i_window <= 6'(WIN_MAX));
     assume (i_coinc_n >= 5'd1 && i_coinc_n <= 5'(SPADS));
     assume (i_holdoff >= 6'(HOLDOFF_MIN) && i_holdoff <= 6'(HOLDOFF_MAX));
+    assume (i_sp_mode <= SP_MODE_W'(2));
   end
 
   // Gate stream shape, any length, gaps only between gates
@@ -120,7 +132,7 @@ module clm_coinc_proof
       .i_rst_n  (i_rst_n),
       .i_cfg    (cfg),
       .i_gate   (gate),
-      .i_confirm('1),
+      .i_confirm(confirm),
       .o_fresh  (fresh_in),
       .o_blocked(blocked_in),
       .o_double (model_double),
@@ -148,6 +160,11 @@ module clm_coinc_proof
   hits_t                          hits_d1_r;
   hits_t                          hits_d2_r;
   hits_t                          hits_d3_r;
+  logic  [        SUB-1:0]        confirm_d1_r;
+  logic  [        SUB-1:0]        confirm_d2_r;
+  logic  [        SUB-1:0]        confirm_d3_r;
+  logic  [        SUB-1:0]        own_d2;
+  logic  [        SUB-1:0]        own_d3;
   logic  [      5:0]              blocked_d1_r;
   logic  [      5:0]              blocked_d2_r;
   logic  [SPADS-1:0][WIN_MAX-1:0] fresh_d1_r;
@@ -165,10 +182,24 @@ module clm_coinc_proof
       hits_d2_r <= hits_d1_r;
       hits_d3_r <= hits_d2_r;
     end
+    confirm_d1_r <= confirm;
+    confirm_d2_r <= confirm_d1_r;
+    confirm_d3_r <= confirm_d2_r;
     blocked_d1_r <= blocked_in;
     blocked_d2_r <= blocked_d1_r;
     fresh_d1_r   <= fresh_in;
     fresh_d2_r   <= fresh_d1_r;
+  end
+
+  always_comb begin
+    for (int p = 0; p < SUB; p++) begin
+      own_d2[p] = 1'b0;
+      own_d3[p] = 1'b0;
+      for (int s = 0; s < SPADS; s++) begin
+        own_d2[p] = own_d2[p] | hits_d2_r[s][p];
+        own_d3[p] = own_d3[p] | hits_d3_r[s][p];
+      end
+    end
   end
 
   // The detector boundary, relative to its stage 2 beat, gives the blocked
@@ -204,6 +235,10 @@ module clm_coinc_proof
       assert (u_dut.beat2_r.phase == expect_line[1].phase);
       assert (u_dut.beat2_r.hits == hits_d2_r);
       assert (u_dut.hist_r[0] == (u_dut.beat1_r.first ? '0 : hits_d2_r));
+      assert (u_dut.confirm1_r == confirm_d1_r);
+      if (u_dut.beat2_r.valid) begin
+        assert (u_dut.qualify_r == (own_d2 & confirm_d2_r));
+      end
       if (u_dut.beat2_r.valid) begin
         assert (blocked_d2_r == blocked_expect);
         assert (fresh_d2_r == fresh_expect);
@@ -219,6 +254,11 @@ module clm_coinc_proof
     if (!init_r && i_rst_n) begin
       assert (dut_event == expect_line[LATENCY-1]);
       assert (!model_double);
+    end
+
+    // No accept at a position without its confirmation or a hit of its own
+    if (!init_r && i_rst_n && dut_event.hit) begin
+      assert (confirm_d3_r[dut_event.sub] && own_d3[dut_event.sub]);
     end
     if (counted_r && i_rst_n) begin
       if (clear_r) begin
