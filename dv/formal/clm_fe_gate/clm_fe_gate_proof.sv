@@ -77,6 +77,7 @@ module clm_fe_gate_proof
   ) u_track (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
+      .i_late  (1'b0),
       .i_shot  (i_shot),
       .i_pix_cfg(i_pix_cfg),
       .o_busy  (busy),

@@ -1,6 +1,7 @@
 // Front end, spatial stage, coincidence detector and accumulator wired as in
 // a channel, with the control registers of each stage brought out. The
-// spatial stage has no neighbours, which makes no difference with SP_MODE 0.
+// spatial stage has no neighbours, which changes its confirmations but
+// never its timing.
 module clm_tap_chain
   import clm_pkg::*;
 (
@@ -23,6 +24,7 @@ module clm_tap_chain
     output logic    [   COARSE_W-1:0]          o_fe_coarse,
     output phase_t                             o_fe_phase,
     output gate_t                              o_gate,
+    output gate_t   [   SP_DELAY-1:0]          o_delay,
     output gate_t                              o_beat1,
     output gate_t                              o_beat2,
     output event_t                             o_event,
@@ -111,6 +113,7 @@ module clm_tap_chain
   assign o_fe_coarse  = u_fe.coarse_r;
   assign o_fe_phase   = u_fe.phase_r;
   assign o_gate       = gate;
+  assign o_delay      = u_spatial.delay_r;
   assign o_beat1      = u_coinc.beat1_r;
   assign o_beat2      = u_coinc.beat2_r;
   assign o_event      = event_s;

@@ -1,11 +1,13 @@
 // Tap words of the last coarse shot against a count from the shot
 //
 // Front end, spatial stage, coincidence detector and accumulator run as in a
-// channel, with SP_MODE held at 0. After a last coarse shot in cycle F, word
-// w must be tapped in cycle F + ((sub + T0) >> 3) + 16 + 8w for w from 0 to
-// 95, and no other tap may come. Any other shot gives no tap. Hits, settings,
-// shot phases and readout requests are free, apart from no shot while taps
-// are still expected.
+// channel. After a last coarse shot in cycle F, word w must be tapped in
+// cycle F + ((sub + T0) >> 3) + 16 + 8w for w from 0 to 95 with SP_MODE 0,
+// and exactly SP_DELAY cycles later with SP_MODE above 0, and no other tap
+// may come. Any other shot gives no tap. Hits, settings, shot phases and
+// readout requests are free, apart from no shot until the last tap has come
+// and the spatial delay line has emptied, and SP_MODE held over that time,
+// as an apply leaves it.
 
 `include "clm_check.svh"
 
@@ -30,6 +32,19 @@ module clm_tap_timing_proof
   localparam int unsigned TAP_FIRST = 2 + (WORD_BINS - 1) + 6;
   localparam int unsigned TAP_LAST = TAP_FIRST + WORD_BINS * (CH_WORDS - 1);
 
+  // The spatial delay line empties SP_DELAY cycles after the gate end,
+  // which is after the last tap with SP_MODE 0, so the tracked shot ends
+  // only there. A change of SP_MODE then finds the whole chain empty.
+  localparam int unsigned DRAIN_LAST = 2 + (GATE_CYCLES - 1) + SP_DELAY;
+  localparam int unsigned TRACK_LAST = (DRAIN_LAST > TAP_LAST) ? DRAIN_LAST : TAP_LAST;
+
+  // Cycles the spatial stage adds to every stage after it
+  logic               late;
+  logic [COUNT_W-1:0] delay;
+
+  assign late  = (i_cfg.sp_mode != '0);
+  assign delay = late ? COUNT_W'(SP_DELAY) : '0;
+
   // Channel path up to the tap
   logic                   tap_valid;
   logic   [CH_ADDR_W-1:0] tap_addr;
@@ -40,6 +55,7 @@ module clm_tap_timing_proof
   logic   [ COARSE_W-1:0] fe_coarse;
   phase_t                 fe_phase;
   gate_t                  gate;
+  gate_t  [ SP_DELAY-1:0] delay_line;
   gate_t                  beat1;
   gate_t                  beat2;
   event_t                 event_s;
@@ -71,6 +87,7 @@ module clm_tap_timing_proof
       .o_fe_coarse (fe_coarse),
       .o_fe_phase  (fe_phase),
       .o_gate      (gate),
+      .o_delay     (delay_line),
       .o_beat1     (beat1),
       .o_beat2     (beat2),
       .o_event     (event_s),
@@ -113,10 +130,12 @@ module clm_tap_timing_proof
 
   clm_shot_track #(
       .COUNT_W(COUNT_W),
-      .LAST   (TAP_LAST)
+      .LAST   (TRACK_LAST),
+      .LATE   (TAP_LAST + SP_DELAY - TRACK_LAST)
   ) u_track (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
+      .i_late  (late),
       .i_shot  (i_shot),
       .i_pix_cfg(i_pix_cfg),
       .o_busy  (busy),
@@ -128,16 +147,25 @@ module clm_tap_timing_proof
   );
 
   assign tapped = phase.coarse && phase.last;
-  assign since_first = count - wait_cycles - COUNT_W'(TAP_FIRST);
-  assign tap_expect = busy && tapped && (count >= wait_cycles + COUNT_W'(TAP_FIRST))
-      && (count <= wait_cycles + COUNT_W'(TAP_LAST)) && (since_first[SUB_W-1:0] == '0);
+  assign since_first = count - wait_cycles - delay - COUNT_W'(TAP_FIRST);
+  assign tap_expect = busy && tapped && (count >= wait_cycles + delay + COUNT_W'(TAP_FIRST))
+      && (count <= wait_cycles + delay + COUNT_W'(TAP_LAST)) && (since_first[SUB_W-1:0] == '0);
   assign tap_word = CH_ADDR_W'(since_first >> SUB_W);
+
+  logic [SP_MODE_W-1:0] sp_mode_r;
+
+  always_ff @(posedge i_clk) begin
+    sp_mode_r <= i_cfg.sp_mode;
+  end
 
   always_comb begin
     if (init_r) begin
       assume (!i_rst_n);
     end
-    assume (i_cfg.sp_mode == '0);
+    assume (i_cfg.sp_mode <= SP_MODE_W'(2));
+    if (busy) begin
+      assume (i_cfg.sp_mode == sp_mode_r);
+    end
   end
 
   // Checks
@@ -152,27 +180,49 @@ module clm_tap_timing_proof
 
   // Invariants for the induction
   // Each stage holds gate beat j exactly k cycles after the front end output
-  // would have, and is empty otherwise.
-  localparam int unsigned STAGES = 5;
+  // would have, and is empty otherwise. The spatial delay line shifts in
+  // every mode, and the stages after it are delay cycles later.
+  localparam int unsigned STAGES = 5 + SP_DELAY;
 
   logic   [STAGES-1:0]               stage_valid;
   logic   [STAGES-1:0]               stage_first;
   logic   [STAGES-1:0]               stage_last;
   logic   [STAGES-1:0][COARSE_W-1:0] stage_coarse;
   phase_t [STAGES-1:0]               stage_phase;
+  logic   [STAGES-1:0][COUNT_W-1:0]  stage_lag;
 
   always_comb begin
-    stage_valid  = {acc_event.valid, event_s.valid, beat2.valid, beat1.valid, gate.valid};
-    stage_first  = {acc_event.first, event_s.first, beat2.first, beat1.first, gate.first};
-    stage_last   = {acc_event.last, event_s.last, beat2.last, beat1.last, gate.last};
-    stage_coarse = {acc_event.coarse, event_s.coarse, beat2.coarse, beat1.coarse, gate.coarse};
-    stage_phase  = {acc_event.phase, event_s.phase, beat2.phase, beat1.phase, gate.phase};
+    gate_t [STAGES-1:0] stage;
+
+    stage[0] = gate;
+    for (int i = 0; i < SP_DELAY; i++) begin
+      stage[1+i] = delay_line[i];
+      stage_lag[1+i] = COUNT_W'(1 + i);
+    end
+    stage[SP_DELAY+1] = beat1;
+    stage[SP_DELAY+2] = beat2;
+    stage[SP_DELAY+3] = '{valid: event_s.valid, first: event_s.first, last: event_s.last,
+                          coarse: event_s.coarse, phase: event_s.phase, default: '0};
+    stage[SP_DELAY+4] = '{valid: acc_event.valid, first: acc_event.first, last: acc_event.last,
+                          coarse: acc_event.coarse, phase: acc_event.phase, default: '0};
+    stage_lag[0] = '0;
+    for (int k = 1; k < 5; k++) begin
+      stage_lag[SP_DELAY+k] = delay + COUNT_W'(k);
+    end
+
+    for (int k = 0; k < STAGES; k++) begin
+      stage_valid[k]  = stage[k].valid;
+      stage_first[k]  = stage[k].first;
+      stage_last[k]   = stage[k].last;
+      stage_coarse[k] = stage[k].coarse;
+      stage_phase[k]  = stage[k].phase;
+    end
   end
 
   function automatic logic in_gate(logic [COUNT_W-1:0] count, logic [COUNT_W-1:0] wait_cycles,
-                                   int unsigned k);
-    return (count >= wait_cycles + COUNT_W'(2 + k))
-        && (count <= wait_cycles + COUNT_W'(2 + k + GATE_CYCLES - 1));
+                                   logic [COUNT_W-1:0] lag);
+    return (count >= wait_cycles + COUNT_W'(2) + lag)
+        && (count <= wait_cycles + COUNT_W'(2 + GATE_CYCLES - 1) + lag);
   endfunction
 
   always_comb begin
@@ -195,8 +245,8 @@ module clm_tap_timing_proof
       end
       for (int k = 0; k < STAGES; k++) begin
         logic [COUNT_W-1:0] beat;
-        beat = count - wait_cycles - COUNT_W'(2 + k);
-        if (busy && in_gate(count, wait_cycles, k)) begin
+        beat = count - wait_cycles - COUNT_W'(2) - stage_lag[k];
+        if (busy && in_gate(count, wait_cycles, stage_lag[k])) begin
           `CLM_CHECK(stage_valid[k]);
           `CLM_CHECK(stage_coarse[k] == COARSE_W'(beat));
           `CLM_CHECK(stage_first[k] == (beat == '0));
@@ -212,15 +262,15 @@ module clm_tap_timing_proof
       end
       begin
         logic [COUNT_W-1:0] beat;
-        beat = count - wait_cycles - COUNT_W'(2 + STAGES);
-        `CLM_CHECK(sum_valid == (busy && in_gate(count, wait_cycles, STAGES
+        beat = count - wait_cycles - COUNT_W'(2 + 5) - delay;
+        `CLM_CHECK(sum_valid == (busy && in_gate(count, wait_cycles, delay + COUNT_W'(5)
                    ) && phase.coarse && (beat[SUB_W-1:0] == '1)));
         if (sum_valid) begin
           `CLM_CHECK(sum_addr == CH_ADDR_W'(beat >> SUB_W));
           `CLM_CHECK(sum_last == phase.last);
         end
-        beat = count - wait_cycles - COUNT_W'(3 + STAGES);
-        `CLM_CHECK(wr_valid == (busy && in_gate(count, wait_cycles, STAGES + 1
+        beat = count - wait_cycles - COUNT_W'(3 + 5) - delay;
+        `CLM_CHECK(wr_valid == (busy && in_gate(count, wait_cycles, delay + COUNT_W'(6)
                    ) && phase.coarse && (beat[SUB_W-1:0] == '1)));
         if (wr_valid) begin
           `CLM_CHECK(wr_addr == CH_ADDR_W'(beat >> SUB_W));

@@ -6,10 +6,12 @@ module clm_shot_track
   import clm_pkg::*;
 #(
     parameter int unsigned COUNT_W = 11,
-    parameter int unsigned LAST    = 0
+    parameter int unsigned LAST    = 0,
+    parameter int unsigned LATE    = 0
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_late,
     input  shot_t                 i_shot,
     input  ch_cfg_t [   ROWS-1:0] i_pix_cfg,
     output logic                  o_busy,
@@ -31,16 +33,19 @@ module clm_shot_track
   assign offset = OFFSET_W'(i_shot.sub) + OFFSET_W'(pix.t0);
 
   // The count starts at 0 in the cycle after the shot and stops at
-  // wait + LAST, where wait is the cycle part of the offset.
+  // wait + LAST, where wait is the cycle part of the offset, or LATE cycles
+  // later while i_late is set.
   logic                 busy_r;
   logic   [COUNT_W-1:0] count_r;
   logic   [COUNT_W-1:0] wait_r;
   logic   [  SUB_W-1:0] shift_r;
   phase_t               phase_r;
   logic   [  SPADS-1:0] mask_r;
+  logic   [COUNT_W-1:0] last;
   logic                 done;
 
-  assign done = busy_r && (count_r == wait_r + COUNT_W'(LAST));
+  assign last = COUNT_W'(LAST) + (i_late ? COUNT_W'(LATE) : '0);
+  assign done = busy_r && (count_r == wait_r + last);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -81,7 +86,7 @@ module clm_shot_track
   always_comb begin
     if (i_rst_n && busy_r) begin
       `CLM_CHECK(wait_r <= COUNT_W'(WAIT_MAX));
-      `CLM_CHECK(count_r <= wait_r + COUNT_W'(LAST));
+      `CLM_CHECK(count_r <= wait_r + last);
     end
   end
 
