@@ -79,8 +79,15 @@ module clm_coinc_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_event.hit |-> confirm_line_r[LATENCY-1][i_event.sub] && own_line_r[LATENCY-1][i_event.sub])
   else
-    $error("clm_coinc: accept at bin %0d of gate cycle %0d without its confirmation or own hit",
-           $sampled(i_event.sub), $sampled(i_event.coarse));
+    $error(
+        "clm_coinc: accept at bin %0d of gate cycle %0d without its confirmation or own hit",
+        $sampled(
+            i_event.sub
+        ),
+        $sampled(
+            i_event.coarse
+        )
+    );
 
   a_accept_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

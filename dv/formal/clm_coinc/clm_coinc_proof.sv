@@ -14,20 +14,20 @@
 module clm_coinc_proof
   import clm_pkg::*;
 (
-    input logic                           i_clk,
-    input logic                           i_rst_n,
-    input logic                           i_valid,
-    input logic                           i_first,
-    input logic                           i_last,
-    input logic   [COARSE_W-1:0]          i_coarse,
-    input logic   [   SPADS-1:0][SUB-1:0] i_hits,
-    input phase_t                         i_phase,
-    input logic   [         5:0]          i_window,
-    input logic   [         4:0]          i_coinc_n,
-    input logic   [         5:0]          i_holdoff,
-    input logic   [ SP_MODE_W-1:0]        i_sp_mode,
-    input logic   [       SUB-1:0]        i_confirm,
-    input logic                           i_cnt_clr
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input logic                            i_valid,
+    input logic                            i_first,
+    input logic                            i_last,
+    input logic   [ COARSE_W-1:0]          i_coarse,
+    input logic   [    SPADS-1:0][SUB-1:0] i_hits,
+    input phase_t                          i_phase,
+    input logic   [          5:0]          i_window,
+    input logic   [          4:0]          i_coinc_n,
+    input logic   [          5:0]          i_holdoff,
+    input logic   [SP_MODE_W-1:0]          i_sp_mode,
+    input logic   [      SUB-1:0]          i_confirm,
+    input logic                            i_cnt_clr
 );
 
   localparam int unsigned LATENCY = 3;
@@ -69,10 +69,10 @@ module clm_coinc_proof
   );
 
   // Reset in the first step, settings constant after it
-  logic       init_r = 1'b1;
-  logic [5:0] window_r;
-  logic [4:0] coinc_n_r;
-  logic [5:0] holdoff_r;
+  logic                 init_r = 1'b1;
+  logic [          5:0] window_r;
+  logic [          4:0] coinc_n_r;
+  logic [          5:0] holdoff_r;
   logic [SP_MODE_W-1:0] sp_mode_r;
 
   always_ff @(posedge i_clk) begin
@@ -160,11 +160,11 @@ module clm_coinc_proof
   hits_t                          hits_d1_r;
   hits_t                          hits_d2_r;
   hits_t                          hits_d3_r;
-  logic  [        SUB-1:0]        confirm_d1_r;
-  logic  [        SUB-1:0]        confirm_d2_r;
-  logic  [        SUB-1:0]        confirm_d3_r;
-  logic  [        SUB-1:0]        own_d2;
-  logic  [        SUB-1:0]        own_d3;
+  logic  [  SUB-1:0]              confirm_d1_r;
+  logic  [  SUB-1:0]              confirm_d2_r;
+  logic  [  SUB-1:0]              confirm_d3_r;
+  logic  [  SUB-1:0]              own_d2;
+  logic  [  SUB-1:0]              own_d3;
   logic  [      5:0]              blocked_d1_r;
   logic  [      5:0]              blocked_d2_r;
   logic  [SPADS-1:0][WIN_MAX-1:0] fresh_d1_r;

@@ -189,7 +189,7 @@ module clm_tap_timing_proof
   logic   [STAGES-1:0]               stage_last;
   logic   [STAGES-1:0][COARSE_W-1:0] stage_coarse;
   phase_t [STAGES-1:0]               stage_phase;
-  logic   [STAGES-1:0][COUNT_W-1:0]  stage_lag;
+  logic   [STAGES-1:0][ COUNT_W-1:0] stage_lag;
 
   always_comb begin
     gate_t [STAGES-1:0] stage;
@@ -201,10 +201,22 @@ module clm_tap_timing_proof
     end
     stage[SP_DELAY+1] = beat1;
     stage[SP_DELAY+2] = beat2;
-    stage[SP_DELAY+3] = '{valid: event_s.valid, first: event_s.first, last: event_s.last,
-                          coarse: event_s.coarse, phase: event_s.phase, default: '0};
-    stage[SP_DELAY+4] = '{valid: acc_event.valid, first: acc_event.first, last: acc_event.last,
-                          coarse: acc_event.coarse, phase: acc_event.phase, default: '0};
+    stage[SP_DELAY+3] = '{
+        valid: event_s.valid,
+        first: event_s.first,
+        last: event_s.last,
+        coarse: event_s.coarse,
+        phase: event_s.phase,
+        default: '0
+    };
+    stage[SP_DELAY+4] = '{
+        valid: acc_event.valid,
+        first: acc_event.first,
+        last: acc_event.last,
+        coarse: acc_event.coarse,
+        phase: acc_event.phase,
+        default: '0
+    };
     stage_lag[0] = '0;
     for (int k = 1; k < 5; k++) begin
       stage_lag[SP_DELAY+k] = delay + COUNT_W'(k);
