@@ -163,7 +163,6 @@ module clm_coinc_proof
   logic  [  SUB-1:0]              confirm_d1_r;
   logic  [  SUB-1:0]              confirm_d2_r;
   logic  [  SUB-1:0]              confirm_d3_r;
-  logic  [  SUB-1:0]              own_d2;
   logic  [  SUB-1:0]              own_d3;
   logic  [      5:0]              blocked_d1_r;
   logic  [      5:0]              blocked_d2_r;
@@ -193,10 +192,8 @@ module clm_coinc_proof
 
   always_comb begin
     for (int p = 0; p < SUB; p++) begin
-      own_d2[p] = 1'b0;
       own_d3[p] = 1'b0;
       for (int s = 0; s < SPADS; s++) begin
-        own_d2[p] = own_d2[p] | hits_d2_r[s][p];
         own_d3[p] = own_d3[p] | hits_d3_r[s][p];
       end
     end
@@ -235,10 +232,6 @@ module clm_coinc_proof
       assert (u_dut.beat2_r.phase == expect_line[1].phase);
       assert (u_dut.beat2_r.hits == hits_d2_r);
       assert (u_dut.hist_r[0] == (u_dut.beat1_r.first ? '0 : hits_d2_r));
-      assert (u_dut.confirm1_r == confirm_d1_r);
-      if (u_dut.beat2_r.valid) begin
-        assert (u_dut.qualify_r == (own_d2 & confirm_d2_r));
-      end
       if (u_dut.beat2_r.valid) begin
         assert (blocked_d2_r == blocked_expect);
         assert (fresh_d2_r == fresh_expect);

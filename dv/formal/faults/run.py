@@ -91,6 +91,8 @@ def plant(dest, row):
     if dest.exists():
         shutil.rmtree(dest)
     shutil.copytree(ROOT / "rtl", dest / "rtl")
+    # Some proofs read their reference models from dv/sva
+    shutil.copytree(ROOT / "dv" / "sva", dest / "dv" / "sva")
     for folder in (Path(row["job"]).parent, Path("common")):
         shutil.copytree(FORMAL / folder, dest / "dv" / "formal" / folder)
     shutil.copy(ONE_SHOT, dest / "dv" / "formal" / Path(row["job"]).parent)
@@ -163,6 +165,7 @@ def run_row(row, timeout, work_root):
         note = f"step {steps[-1]}, {note}"
     # Keep the log, status and trace, and drop the rest of the work folder
     shutil.rmtree(dest / "rtl", ignore_errors=True)
+    shutil.rmtree(dest / "dv" / "sva", ignore_errors=True)
     for model in work.glob("model"):
         shutil.rmtree(model, ignore_errors=True)
     return row, status, note, elapsed
