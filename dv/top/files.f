@@ -14,5 +14,6 @@ dv/sva/clm_peak_sva.sv
 dv/sva/clm_coinc_model.sv
 dv/sva/clm_coinc_sva.sv
 dv/sva/clm_chan_sva.sv
+dv/sva/clm_spatial_sva.sv
 dv/sva/clm_out_order_model.sv
 dv/sva/clm_out_sva.sv
