@@ -96,22 +96,26 @@ the coverage runs. Each other build runs these tests in the simulator alone:
   ``top_flash_latency``, ``top_flash_dense``, ``top_flash_backpressure`` and
   ``top_flash_random``), and ``top_dma_bandwidth`` in ``ch32``
 * ``rng_lane_ranging`` and ``regs_apb``
+* in ``ch24z3``, the build of 24 channels and three zones, only
+  ``top_record_latency`` and ``top_record_latency_sp1``, since that build is
+  there to measure the record bound at its largest ``NUM_CH * ZONES``
 * the tests of each unit testbench whose unit changes with the build's
   parameters, as in the next table
 
-========== ========================== ============================================================
-Unit       Parameters that change it  Note
-========== ========================== ============================================================
-clm_chist  ROWS                       ``clm_chist_full`` runs in the default build only
-clm_peak   ZONES, ROWS
-clm_fhist  ZONES, ROWS                ``fhist_release_collide`` has no rows1 build
-clm_fe     SPADS, ROWS
-clm_coinc  SPADS, WIN_MAX
-clm_out    NUM_CH, ZONES, ROWS
-clm_dma    NUM_CH, ROWS
-clm_seq    NUM_CH, ROWS               also ``mutant_seq_final``, in its own testbench
-clm_stat   NUM_CH, SPADS, ZONES, ROWS
-========== ========================== ============================================================
+=========== ========================== ============================================================
+Unit        Parameters that change it  Note
+=========== ========================== ============================================================
+clm_chist   ROWS                       ``clm_chist_full`` runs in the default build only
+clm_peak    ZONES, ROWS
+clm_fhist   ZONES, ROWS                ``fhist_release_collide`` has no rows1 build
+clm_fe      SPADS, ROWS
+clm_coinc   SPADS, WIN_MAX
+clm_spatial SPADS, WIN_MAX
+clm_out     NUM_CH, ZONES, ROWS
+clm_dma     NUM_CH, ROWS
+clm_seq     NUM_CH, ROWS               also ``mutant_seq_final``, in its own testbench
+clm_stat    NUM_CH, SPADS, ZONES, ROWS
+=========== ========================== ============================================================
 
 The ``ci-builds`` column of ``dv/tests.txt`` gives the builds that follow
 from this. The other top-level tests run outside the default build only in
@@ -159,6 +163,10 @@ coinc_wide                clm_coinc            Returns wider than the holdoff, n
 coinc_extremes            clm_coinc            N of 1 and of SPADS, every window and holdoff at its limits
 coinc_sunlight            clm_coinc            Every SPAD in every bin: an accept in every cycle at holdoff 8
 coinc_random              clm_coinc            Random hits at several densities, counters and their clear
+coinc_confirm             clm_coinc            Random confirmation patterns against the model with the own-hit and confirmation terms
+coinc_own_hit             clm_coinc            The worked example of the specification, a refused position that spends nothing, confirmed bins without a hit
+spatial_directed          clm_spatial          Neighbours 32 bins late and early at every sub-phase, flags at and one bin past the reach, both ends of a gate, flash rows 33 cycles apart, unusable neighbours, the edge channels, SP_MODE 0
+spatial_random            clm_spatial          Random settings, T0, masks, rows and hits in line and flash mode
 clm_chist_accum           clm_chist            Read-modify-write over several shots, lazy clear, both banks, tap, readout port
 clm_chist_full            clm_chist            255 coarse shots with an accept in every cycle
 clm_peak_directed         clm_peak             Both greedy-selection review cases, edge bins, close returns, empty and single-count histograms
@@ -173,6 +181,18 @@ mutant_seq_final          clm_seq              End of a counted run, added for a
 stat_unit                 clm_stat             Periods, snapshots, alarms and their clear against the statistics model, and a flash line at the worst rate whose singles and accepts pass the 26 and 19 bits of a line-mode line count in every channel
 stat_limits               clm_stat             A period of 65535 lines with every pixel dark and every echo saturated, alarm thresholds up to 65535, PERIODS through its wrap
 ========================= ==================== =====================================================
+
+The spatial stage testbench chains five stages as the top level does, so
+it has an edge channel on each side and three channels with two neighbours.
+Its generator places every gate by the shot timing of the specification, at
+``F + ((sub + T0) >> 3)`` for the channel's ``T0`` in the shot's row, and
+computes each channel's raw flags and each position's confirmation from the
+hits, the usable bits and the settings. The testbench checks the flags two
+cycles after each beat, the delayed beat and its confirmations in every cycle
+with ``SP_MODE`` above 0, and the undelayed beat with all positions confirmed
+with ``SP_MODE`` 0. Settings and usable bits change only with every stage
+empty. The detector's testbench drives the confirmation of each beat from its
+generator, all ones in the tests that predate spatial coincidence.
 
 With four SPADs a flash line of 510 shots a pixel with every SPAD firing
 holds 50,135,040 singles a channel, below 2^26. There ``stat_unit`` follows
@@ -204,7 +224,7 @@ top_irq_status          IRQ_STATUS, IRQ_ENABLE, o_irq and STATUS, cycle by cycle
 top_line_count          A counted run stops after its lines and clears EN
 top_disable_mid_line    EN cleared in mid-line finishes the line
 top_update_busy         An update written during a run is applied at the drained line boundary
-top_clamp_apply         Out-of-range settings are clamped at the apply
+top_clamp_apply         Out-of-range settings, SPATIAL's among them, are clamped at the apply
 top_random              A whole random configuration, scene and sink per seed, with updates in mid-run
 top_w1c_collide         IRQ_STATUS cleared in the cycle in which LINE, DONE, DMA and STAT
                         each recur: the bit stays set and o_irq stays high
@@ -212,6 +232,43 @@ top_write_in_apply      A staged write in the cycle of an apply at a line bounda
                         active copy keeps the clamped old value, staging takes the written
                         byte and the clamped value in the others
 top_cnt_clr_accept      CNT_CLR inside a gate with accepts in every cycle of every channel
+======================= ===============================================================
+
+The latency tests also run with spatial coincidence on, under the names
+below, and ``top_spatial_skew`` checks the neighbour timing that the delay
+of 9 cycles has to cover. A neighbour's T0 may differ from the channel's by
+up to 32 fine bins, so its gate beats run up to four cycles from the
+channel's own, and the dither decides from shot to shot how the two gates
+fall against the cycle boundaries.
+
+======================= ===============================================================
+Test                    What it shows
+======================= ===============================================================
+top_zone_latency_sp1    ``top_zone_latency`` with ``SP_MODE`` 1, ``SP_N`` 1 and every T0
+                        within 32 fine bins of the others, so every neighbour is usable.
+                        Then one line with ``SP_MODE`` 0 and the same line with
+                        ``SP_MODE`` 1, on one T0, without dither and with the same hits in
+                        every channel: each zone load and fine buffer and the last record
+                        must come exactly 9 cycles later
+top_zone_latency_sp2    The same with ``SP_MODE`` 2
+top_record_latency_sp1  ``top_record_latency`` with ``SP_MODE`` 1, every T0 within 32 fine
+                        bins and the returns at the same gate bins in every channel. At
+                        least three quarters of the echoes must be valid, so that the
+                        figure is that of a fully ranged line
+top_record_latency_sp2  The same with ``SP_MODE`` 2
+top_spatial_skew        Four lines (``SP_MODE`` 1 and 2, ``WINDOW`` 8 and 32, ``SP_WIN`` 8,
+                        0 and drawn) with neighbour T0 steps of 0, 31, 32 and 33 fine bins
+                        each way in one chain, a channel whose neighbours are both 32 bins
+                        later and one whose neighbours are both 32 bins earlier. The seed
+                        is chosen from the dither sequence so that the coarse and the fine
+                        shots of each line take all eight sub-phases, and the test fails if
+                        one is missing. Each channel has two-SPAD probes on the first and
+                        the last gate bin and in between, the odd channels shifted against
+                        the even ones to each side of the confirmation reach, and a return
+                        that every channel sees. Records, zone sets, fine bins, taps and a
+                        capture of every coarse histogram are compared with the model, and
+                        at least 90 % of the probes must come out of the model confirmed or
+                        rejected as the testbench built them
 ======================= ===============================================================
 
 Histogram readout
@@ -283,6 +340,9 @@ top_dma_err_overrun  Every channel on one T0, so that all banks are reclaimed in
                      cycle and one cycle after. The error decides ERR
                      and DMA_ADDR in the first two cases and OVERRUN in the third (in builds of
                      three or more channels, as the block may hold one or two whole channels).
+                     ``top_dma_err_overrun_sp1`` and ``_sp2`` run it with ``SP_MODE`` 1 and 2,
+                     where the readout sees the reclaim 17 cycles after the gate opens, so the
+                     error response falls 16, 17 and 18 cycles after it.
 top_dma_lost_many    Every channel on one T0 and a memory stalled from the ARM until the banks are
                      reclaimed, with every channel and then three or more channels masked. OVERRUN,
                      DMA_ADDR the base of a masked channel lost in that cycle, no burst after the
@@ -466,6 +526,9 @@ top_flash_latency       Zone and record latency in flash mode at P = 960 and ``R
                         Row 0's last coarse shot has dither 255 and T0 1023, row 1's T0 0, so row
                         1's taps come soon after row 0's gate and row 0's zone load must come
                         first. A second pass runs without dither
+top_flash_latency_sp1   The same with ``SP_MODE`` 1 and ``SP_N`` 1, so that the single-SPAD
+                        peaks of each row, which has one T0, confirm each other
+top_flash_latency_sp2   The same with ``SP_MODE`` 2
 top_flash_backpressure  Ready at 50 %, then a sink stalled across a switch from line to flash
                         mode and back with records queued: exactly two lines of the active mode
                         start while it is stalled, the apply waits for the FIFO to empty, every
@@ -529,6 +592,72 @@ next, cannot be drawn: after a dither of 255 the LFSR's next low byte is 127
 or 255. ``top_flash_latency`` takes 127, the nearest one can get, and its
 second pass has no dither at all.
 
+Spatial coincidence
+-------------------
+
+The spatial tests drive targets that light several neighbouring channels
+at one range (one gate bin after each pixel's own T0) next to targets that
+light one channel alone, and compare every record, zone set and histogram
+with the model. The testbench works out from the specification which
+neighbours of each pixel are usable and how many confirmations the pixel
+needs, and each test checks its own outcome from that: a lit pixel with
+enough lit neighbours keeps a valid echo, and a pixel without the
+confirmations it needs has no accept at all where nothing else fires. The
+ACCEPTS counts are read from the block. To run the same hits with spatial
+coincidence off and then on, the SPAD model can record every hit of a line
+and replay it for the next line.
+
+======================= =========================================================================
+Test                    What it shows
+======================= =========================================================================
+top_spatial_line        Line mode with the row tiled by targets of one channel and of two to
+                        five channels at their own ranges, T0 of neighbours within 32 bins.
+                        Dark at SP_MODE 2 and SP_WIN 0: every pixel without the confirmations
+                        it needs has ACCEPTS 0, every lit pixel with them a valid echo. Faint
+                        ambient at SP_MODE 1 and SP_WIN 8 with random N and SP_N. Moderate and
+                        strong ambient, each scene's hits run with SP_MODE 0 and again with
+                        spatial coincidence on: the single-channel targets lose accepts, and a
+                        pixel without a usable neighbour (every pixel of ``ch1``) keeps exactly
+                        its ACCEPTS and records
+top_spatial_mask        T0 all 0 and a target over the whole row. A channel masked to one SPAD,
+                        one with SP_N - 1 SPADs and one with SP_N SPADs, at SP_MODE 1 and 2 in
+                        line and flash mode (masks on the last row) and at SP_N 2 and 3. The
+                        neighbours of the two unusable channels keep their valid echoes and
+                        their accepts. Needs 14 channels or more
+top_spatial_own_hit     The specification's example with exact hits (N 2, WINDOW 32, HOLDOFF 8,
+                        SP_MODE 1, SP_WIN 0, SPADs at 1000 and 1002, the neighbour's flag from
+                        1020): no accept, ACCEPTS 0 and the model's coarse bins empty, against
+                        one accept a shot with SP_MODE 0. Then the ends of the reach at SP_WIN 8:
+                        a flag from bin 1010 or one ending at 994 confirms bin 1002, a flag from
+                        1011 or one ending at 993 does not
+top_spatial_edge        Targets on the edge channels alone and on each edge with its one
+                        neighbour, in both modes and without ambient, then a neighbour just past
+                        the skew limit on one edge and just within it on the other. An edge
+                        channel with a usable neighbour has no accept while that neighbour is
+                        dark, and an echo once it is lit or unusable. In mode 2 the lit pair's
+                        inner channel, whose other neighbour is dark, has no accept
+top_spatial_flash       Flash mode at SP_MODE 1 and 2, each row with its own T0 walk (with jumps
+                        past the skew limit) and masks (some below SP_N), a target over three to
+                        five pixels of each row. The last row has no ambient, and a pixel of it
+                        lit alone at the first row's target range on the same channels, with
+                        usable neighbours, has no accept near that range
+top_spatial_random      Two or three runs of random settings and scenes with single- and
+                        multi-channel targets, each run changing SP_MODE at an apply in mid-run
+                        (0 to on, on to 0, then at random), in line and flash mode, with random
+                        SP_N, SP_WIN, T0 walks and sink timing
+======================= =========================================================================
+
+CI runs every spatial test in the default build, ``top_spatial_line``,
+``top_spatial_edge`` and ``top_spatial_random`` in ``ch1``, where no pixel
+has a neighbour, and ``top_spatial_flash`` and ``top_spatial_random`` in
+``rows1``. ``top_spatial_mask`` needs 14 channels and ``top_spatial_own_hit``
+a neighbour, so neither is listed for ``ch1``, and the first not for ``ch4``.
+
+``top_clamp_apply`` also writes SPATIAL out of range: SP_N 0 with every
+undefined bit set, then every bit set, then SP_MODE 3, SP_N ``SPADS + 1``
+and SP_WIN 9. The undefined bits read zero before the apply and the fields
+read clamped after it.
+
 Targets
 -------
 
@@ -553,7 +682,25 @@ Last record within 640 cycles of the last fine    top_flash_latency       all
 gate end, in flash mode
 No record lost at 50 % ready and across mode      top_flash_backpressure  all
 changes, laser held after two lines of the mode
+Zone decision within 160 cycles of the gate end   top_zone_latency_sp1,   default
+with ``SP_MODE`` 1 and 2, and 9 cycles later than _sp2
+with ``SP_MODE`` 0
+Last record within 640 cycles of the gate end     top_record_latency_sp1  default,
+with ``SP_MODE`` 1                                                        ch24z3
+Last record within 640 cycles of the gate end     top_record_latency_sp2  default
+with ``SP_MODE`` 2
+Zone decision and last record in flash mode       top_flash_latency_sp1,  default
+within their bounds with ``SP_MODE`` 1 and 2      _sp2
+Readout sees a reclaim 8 cycles after the gate    top_dma_err_overrun,    default
+opens, or 17 with ``SP_MODE`` above 0             _sp1, _sp2
 ================================================= ======================= ==========
+
+In ``ch24z3`` the last record left 607 cycles after the last fine gate with
+``SP_MODE`` 0 and 620 cycles with ``SP_MODE`` 1, against the bound of 640
+(``make test TESTS='top_record_latency top_record_latency_sp1'
+BUILDS=ch24z3 SIMS=sim``, seed 0). With ``SP_MODE`` 0 the four latency and
+readout tests of the default build gave the same log, line for line, as
+before the spatial stage was added.
 
 Proofs
 ------
@@ -1119,6 +1266,45 @@ clm_cover_flash.c_settle_hold            A slot held until o_row has shown the r
 clm_cover_flash.c_fm3_pattern            A row's last coarse shot on T0 0 after the previous      testbench
                                          row's at dither 255 and T0 1023 on the same channel
 ======================================== ======================================================== ===============
+
+The points of spatial coincidence are taken on the ports of ``clm_spatial``
+(``clm_cover_spatial``) and of the detector's confirmation input
+(``clm_cover_confirm``), so they hold for any implementation of the stage.
+The stage cannot see its channel number, so an edge channel is recognized by
+a neighbour input that has never carried a flag since reset. The usable
+pairs are cover properties rather than covergroup bins. In a covergroup
+bound into the five stages of the unit testbench, Verilator counted a sample
+for every instance but took the sampled value from one instance only, so no
+pair other than channel 0's was ever counted. The properties of all
+instances add up correctly. The
+points are counted from the top-level tests, and the table names the test
+expected to reach each one.
+
+========================================= ========================================================================================= ===================
+Point                                     What it shows                                                                             Expected from
+========================================= ========================================================================================= ===================
+cg_spatial.cp_mode                        A delayed beat at SP_MODE 0, 1 and 2                                                      top_spatial_random
+cg_spatial.cp_sp_win                      A beat with a usable neighbour at SP_WIN 0, 1 to 7 and 8                                  top_spatial_random
+clm_cover_spatial.c_one_usable_none       A beat at SP_MODE 1 with neither neighbour usable                                         top_spatial_mask
+clm_cover_spatial.c_one_usable_lo         The same with only channel c - 1 usable                                                   top_spatial_edge
+clm_cover_spatial.c_one_usable_hi         The same with only channel c + 1 usable                                                   top_spatial_edge
+clm_cover_spatial.c_one_usable_both       The same with both usable                                                                 top_spatial_line
+clm_cover_spatial.c_both_usable_none      A beat at SP_MODE 2 with neither neighbour usable                                         top_spatial_mask
+clm_cover_spatial.c_both_usable_lo        The same with only channel c - 1 usable                                                   top_spatial_skew
+clm_cover_spatial.c_both_usable_hi        The same with only channel c + 1 usable                                                   top_spatial_skew
+clm_cover_spatial.c_both_usable_both      The same with both usable                                                                 top_spatial_line
+clm_cover_spatial.c_flash_row_usable      A flash beat whose row has other usable bits than row 0                                   top_spatial_flash
+clm_cover_spatial.c_refused_hit           A position with a hit refused by the stage                                                top_spatial_line
+clm_cover_spatial.c_edge_reach_confirm    A position confirmed by a usable neighbour whose nearest flag is exactly SP_WIN bins away top_spatial_random
+clm_cover_spatial.c_edge_lo_confirm       Channel 0 confirming a position with a hit from its one neighbour                         top_spatial_edge
+clm_cover_spatial.c_edge_hi_confirm       The last channel doing the same                                                           top_spatial_edge
+clm_cover_spatial.c_nbr_late_4            A usable neighbour's flag of a beat four cycles after the stage's own                     top_spatial_skew
+clm_cover_spatial.c_nbr_early_4           A usable neighbour's flag of a beat four cycles before the stage's own                    top_spatial_skew
+cg_confirm.cp_sp_mode                     An accept at SP_MODE 0, 1 and 2                                                           top_spatial_random
+clm_cover_confirm.c_refused_hit           A beat into the detector with a refused position that has a hit                           top_spatial_line
+clm_cover_confirm.c_accept_beside_refused An accept of a beat in which another position with a hit was refused                      top_spatial_own_hit
+clm_cover_confirm.c_beat_all_refused      A beat with hits and every position refused                                               top_spatial_line
+========================================= ========================================================================================= ===================
 
 Planted faults
 --------------

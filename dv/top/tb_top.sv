@@ -457,12 +457,24 @@ module tb_top;
     if (cycle > watchdog)
       $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
 
+  // Delay of every gate with spatial coincidence on, and the largest time
+  // zero difference of a usable neighbour, kept apart from the package's
+  // constants so that a wrong constant cannot move the expectation
+  localparam int SPATIAL_DELAY = 9;
+  localparam int SPATIAL_SKEW = 32;
+
+  // Latency figures that a test must give
+  bit zone_latency_wanted = 0;
+  bit record_latency_wanted = 0;
+
   // Memory, tests and checks of the histogram readout and the statistics
   `include "tb_top_dma.svh"
+  `include "tb_top_spatial_timing.svh"
   `include "tb_top_stat.svh"
   `include "tb_top_cover.svh"
   `include "tb_top_flash.svh"
   `include "tb_top_corner.svh"
+  `include "tb_top_spatial.svh"
 
 clm_cover_flash u_cover_flash (
       .i_clk           (clk),
@@ -899,9 +911,16 @@ clm_cover_flash u_cover_flash (
   endtask
 
   task automatic test_zone_latency();
+    zone_latency_wanted = 1;
     cfg_random_channels();
     cfg.coinc_n = 1;
     cfg.holdoff = 8;
+    // Single-SPAD peaks need a neighbour flag of one SPAD, and time zeros
+    // that keep every neighbour usable
+    if (cfg.sp_mode > 0) begin
+      cfg.sp_n = 1;
+      sp_close_t0();
+    end
     // Equal peaks every third coarse bin
     scene_clear();
     for (int c = 0; c < NUM_CH; c++)
@@ -918,12 +937,23 @@ clm_cover_flash u_cover_flash (
     configure(cfg);
     apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
     wait_idle();
+    if (cfg.sp_mode > 0) sp_delay_pass();
   endtask
 
   task automatic test_record_latency();
+    record_latency_wanted = 1;
     cfg_random_channels();
-    scene_returns(ZONES, 12.0, 2.5);
-    run_lines(3);
+    // Returns at the same gate bins in every channel, so that the
+    // neighbours confirm them and every zone is ranged
+    if (cfg.sp_mode > 0) begin
+      sp_close_t0();
+      sp_scene_returns(ZONES, 12.0, 2.5);
+      run_lines(3);
+      sp_check_echoes(3);
+    end else begin
+      scene_returns(ZONES, 12.0, 2.5);
+      run_lines(3);
+    end
   endtask
 
   task automatic test_backpressure();
@@ -1265,8 +1295,18 @@ clm_cover_flash u_cover_flash (
   endtask
 
   // Staged writes of the global settings, raw, after the channel settings
+  // SPATIAL's undefined bits read zero before the apply
+  function automatic logic [31:0] spatial_fields(logic [31:0] value);
+    /* verilator no_inline_task */
+    return value & (32'(SP_MODE_W'('1)) | (32'(5'h1F) << clm_tb_reg(
+        "SPATIAL_N_SHIFT", 0
+    )) | (32'(SP_WIN_W'('1)) << clm_tb_reg(
+        "SPATIAL_WIN_SHIFT", 0
+    )));
+  endfunction
+
   task automatic stage_raw(int line, int period, int dither, int coinc, int blank, int peak,
-                           int count);
+                           int count, logic [31:0] spatial);
     stage(cfg);
     apb.write(clm_tb_reg("LINE", 0), line);
     apb.write(clm_tb_reg("PERIOD", 0), period);
@@ -1275,12 +1315,14 @@ clm_cover_flash u_cover_flash (
     apb.write(clm_tb_reg("COINC", 0), coinc);
     apb.write(clm_tb_reg("BLANK", 0), blank);
     apb.write(clm_tb_reg("PEAK", 0), peak);
+    apb.write(clm_tb_reg("SPATIAL", 0), spatial);
     apb.check(clm_tb_reg("LINE", 0), line);
     apb.check(clm_tb_reg("PERIOD", 0), period);
     apb.check(clm_tb_reg("DITHER", 0), dither);
     apb.check(clm_tb_reg("COINC", 0), coinc);
     apb.check(clm_tb_reg("BLANK", 0), blank);
     apb.check(clm_tb_reg("PEAK", 0), peak);
+    apb.check(clm_tb_reg("SPATIAL", 0), spatial_fields(spatial));
     apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
   endtask
 
@@ -1295,6 +1337,7 @@ clm_cover_flash u_cover_flash (
     apb.check(clm_tb_reg("COINC", 0), cfg.coinc_n | (cfg.window << 8) | (cfg.holdoff << 16));
     apb.check(clm_tb_reg("BLANK", 0), cfg.blank);
     apb.check(clm_tb_reg("PEAK", 0), cfg.boxcar | (cfg.cfar_k << 8) | (cfg.min_sep << 16));
+    apb.check(clm_tb_reg("SPATIAL", 0), spatial_word(cfg));
     check_status("after the apply", 0, 0);
     u_laser.apply(cfg.period, cfg.seed, cfg.dither_en, cfg.kc, cfg.kf);
     sb.make_line(cfg, spad);
@@ -1308,9 +1351,10 @@ clm_cover_flash u_cover_flash (
     dither_en = clm_tb_reg("DITHER_EN", 0);
     cfg_random_channels();
 
-    // Low side: KC 0, KF 0, P 100, SEED 0, N 0, WINDOW 1, HOLDOFF 3, BOXCAR 0, MIN_SEP 2
+    // Low side: KC 0, KF 0, P 100, SEED 0, N 0, WINDOW 1, HOLDOFF 3, BOXCAR 0,
+    // MIN_SEP 2, SP_N 0, and every undefined bit of SPATIAL set
     scene_returns(1, 10.0, 2.5, 2.0e-3);
-    stage_raw(0, 100, dither_en, 1 << 8 | 3 << 16, 20, 'h30 << 8 | 2 << 16, 1);
+    stage_raw(0, 100, dither_en, 1 << 8 | 3 << 16, 20, 'h30 << 8 | 2 << 16, 1, ~spatial_fields('1));
     cfg.kc = 1;
     cfg.kf = 1;
     cfg.period = 960;
@@ -1323,12 +1367,16 @@ clm_cover_flash u_cover_flash (
     cfg.boxcar = 1;
     cfg.cfar_k = 'h30;
     cfg.min_sep = 8;
+    cfg.sp_mode = 0;
+    cfg.sp_n = 1;
+    cfg.sp_win = 0;
     run_clamped();
 
-    // High side on solid hits: N 31, WINDOW 63, HOLDOFF 40, BOXCAR 7
+    // High side on solid hits: N 31, WINDOW 63, HOLDOFF 40, BOXCAR 7, and
+    // every bit of SPATIAL set (SP_MODE 3, SP_N 31, SP_WIN 15)
     scene_clear();
     for (int c = 0; c < NUM_CH; c++) spad.scene[c].solid = 1;
-    stage_raw(2 | 2 << 8, 960, 'h1234, 31 | 63 << 8 | 40 << 16, 0, 7 | 'h30 << 8 | 16 << 16, 1);
+    stage_raw(2 | 2 << 8, 960, 'h1234, 31 | 63 << 8 | 40 << 16, 0, 7 | 'h30 << 8 | 16 << 16, 1, '1);
     cfg.kc = 2;
     cfg.kf = 2;
     cfg.seed = 'h1234;
@@ -1339,15 +1387,21 @@ clm_cover_flash u_cover_flash (
     cfg.blank = 0;
     cfg.boxcar = 4;
     cfg.min_sep = 16;
+    cfg.sp_mode = 2;
+    cfg.sp_n = SPADS;
+    cfg.sp_win = SP_WIN_MAX;
     run_clamped();
 
-    // BLANK past the gate on bright ambient
+    // BLANK past the gate on bright ambient, and SPATIAL just past its
+    // maxima (SP_MODE 3, SP_N SPADS + 1, SP_WIN 9)
     scene_clear();
     for (int c = 0; c < NUM_CH; c++) begin
       spad.scene[c].ambient   = 0.25;
       spad.scene[c].dead_bins = 2;
     end
-    stage_raw(1 | 1 << 8, 960, 'h0042, 1 | 8 << 8 | 8 << 16, 'h1FFF, 2 | 'h30 << 8 | 16 << 16, 1);
+    stage_raw(1 | 1 << 8, 960, 'h0042, 1 | 8 << 8 | 8 << 16, 'h1FFF, 2 | 'h30 << 8 | 16 << 16, 1,
+              3 | (SPADS + 1) << clm_tb_reg("SPATIAL_N_SHIFT", 0) | (SP_WIN_MAX + 1) << clm_tb_reg(
+              "SPATIAL_WIN_SHIFT", 0));
     cfg.kc = 1;
     cfg.kf = 1;
     cfg.seed = 'h42;
@@ -1356,6 +1410,9 @@ clm_cover_flash u_cover_flash (
     cfg.holdoff = 8;
     cfg.blank = GATE_BINS - 1;
     cfg.boxcar = 2;
+    cfg.sp_mode = 2;
+    cfg.sp_n = SPADS;
+    cfg.sp_win = SP_WIN_MAX;
     run_clamped();
     if (sb.singles_total[0] == 0) sb.fail("no hit passed in the last gate bin");
   endtask
@@ -1573,6 +1630,18 @@ clm_cover_flash u_cover_flash (
     end \
   end
 
+  // A test run again with spatial coincidence on
+  `define CLM_TB_TEST_SP(NAME, TASK, MODE) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_claimed = 1'b1; \
+      cfg.sp_mode = MODE; \
+      TASK(); \
+      test_over = 1'b1; \
+    end \
+  end
+
   `CLM_TB_TEST("top_line", test_line)
   `CLM_TB_TEST("top_window_straddle", test_window_straddle)
   `CLM_TB_TEST("top_t0_prev", test_t0_prev)
@@ -1627,6 +1696,12 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST("top_flash_run_control", test_flash_run_control)
   `CLM_TB_TEST("top_flash_credit_hold", test_flash_credit_hold)
   `CLM_TB_TEST("top_flash_settle_line", test_flash_settle_line)
+  `CLM_TB_TEST("top_spatial_line", test_spatial_line)
+  `CLM_TB_TEST("top_spatial_mask", test_spatial_mask)
+  `CLM_TB_TEST("top_spatial_own_hit", test_spatial_own_hit)
+  `CLM_TB_TEST("top_spatial_edge", test_spatial_edge)
+  `CLM_TB_TEST("top_spatial_flash", test_spatial_flash)
+  `CLM_TB_TEST("top_spatial_random", test_spatial_random)
 
   initial begin
     int seed;
@@ -1674,13 +1749,13 @@ clm_cover_flash u_cover_flash (
     if (sb.zone_latency_max >= 0) begin
       $display("MEASURE zone_latency %0d %0d", sb.zone_latency_max, ZONE_LIMIT);
       if (sb.zone_latency_max > ZONE_LIMIT) sb.fail("zone decision over its limit");
-    end else if (test_name == "top_zone_latency" || test_name == "top_flash_latency") begin
+    end else if (zone_latency_wanted) begin
       sb.fail("zone latency not measured");
     end
     if (sb.ready_always && sb.record_latency_max >= 0) begin
       $display("MEASURE record_latency %0d %0d", sb.record_latency_max, RECORD_LIMIT);
       if (sb.record_latency_max > RECORD_LIMIT) sb.fail("last record over its limit");
-    end else if (test_name == "top_record_latency" || test_name == "top_flash_latency") begin
+    end else if (record_latency_wanted) begin
       sb.fail("record latency not measured");
     end
     $display("shots %0d, zone loads %0d, fine buffers %0d, beats %0d, lines %0d, cycles %0d",
@@ -1692,4 +1767,17 @@ clm_cover_flash u_cover_flash (
     else $display("TEST FAILED: %0d errors in the monitors", errors);
     $finish;
   end
+
+  // Tests with spatial coincidence on. Processes take their random seeds in
+  // the order they are declared, so these come after every other process
+  // and leave the random draws of the other tests as they were.
+  `CLM_TB_TEST_SP("top_zone_latency_sp1", test_zone_latency, 1)
+  `CLM_TB_TEST_SP("top_zone_latency_sp2", test_zone_latency, 2)
+  `CLM_TB_TEST_SP("top_record_latency_sp1", test_record_latency, 1)
+  `CLM_TB_TEST_SP("top_record_latency_sp2", test_record_latency, 2)
+  `CLM_TB_TEST("top_spatial_skew", test_spatial_skew)
+  `CLM_TB_TEST_SP("top_dma_err_overrun_sp1", test_dma_err_overrun, 1)
+  `CLM_TB_TEST_SP("top_dma_err_overrun_sp2", test_dma_err_overrun, 2)
+  `CLM_TB_TEST_SP("top_flash_latency_sp1", test_flash_latency, 1)
+  `CLM_TB_TEST_SP("top_flash_latency_sp2", test_flash_latency, 2)
 endmodule
