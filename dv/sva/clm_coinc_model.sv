@@ -9,6 +9,7 @@ module clm_coinc_model
     input  cfg_t                              i_cfg,
     input  gate_t                             i_gate,
     input  logic   [    SUB-1:0]              i_confirm,
+    input  logic                              i_spatial,
     output logic   [  SPADS-1:0][WIN_MAX-1:0] o_fresh,
     output logic   [        5:0]              o_blocked,
     output logic                              o_double,
@@ -36,10 +37,10 @@ module clm_coinc_model
 
   // Walk of the eight bins
   // A blocked position and an accept both empty the window, so a hit at or
-  // before the spent boundary never counts again. With SP_MODE above 0 a
+  // before the spent boundary never counts again. With i_spatial set a
   // position also needs a hit of its own and its confirmation, and one that
-  // lacks either leaves the window as it is. With SP_MODE 0 the rule is the
-  // plain N-of-M count, without either term.
+  // lacks either leaves the window as it is. Without it the rule is the
+  // plain N-of-M count, as with SP_MODE 0.
   fresh_t             fresh_nxt;
   logic   [      5:0] blocked_nxt;
   logic               hit;
@@ -50,14 +51,12 @@ module clm_coinc_model
     logic   [5:0] blocked;
     int           count;
     logic         own;
-    logic         spatial;
 
     fresh    = o_fresh;
     blocked  = o_blocked;
     hit      = 1'b0;
     sub      = '0;
     o_double = 1'b0;
-    spatial  = (i_cfg.sp_mode != '0);
 
     for (int p = 0; p < SUB; p++) begin
       count = 0;
@@ -71,7 +70,7 @@ module clm_coinc_model
       if (blocked != '0) begin
         blocked = blocked - 1'b1;
         fresh   = '0;
-      end else if ((count >= int'(i_cfg.coinc_n)) && (!spatial || (own && i_confirm[p]))) begin
+      end else if ((count >= int'(i_cfg.coinc_n)) && (!i_spatial || (own && i_confirm[p]))) begin
         if (hit) begin
           o_double = 1'b1;
         end else begin

@@ -133,6 +133,7 @@ module clm_coinc_proof
       .i_cfg    (cfg),
       .i_gate   (gate),
       .i_confirm(confirm),
+      .i_spatial(i_sp_mode != '0),
       .o_fresh  (fresh_in),
       .o_blocked(blocked_in),
       .o_double (model_double),
