@@ -268,11 +268,12 @@ tests that measure them, at one seed per test.
 | Flash mode: sink ready at random 50 %, and mode changes with records queued | no record lost, laser held | no record lost, every record once and in order, in the same builds | `make test` (`top_flash_backpressure`) |
 | Flash mode: `o_row` against every gate | never changes in a gate, settled ROW_SETTLE cycles before each gate of its shot, 0 after the last flash line | held in every test run, in the same builds | `make test` (every top-level test, `top_flash_row`) |
 | Flash mode: records bit-exact to the fixed-point model, one model call per row | every record | every record of the flash tests run | `make test` |
-| Coincidence detector against the one-position-per-step model | proof | proved by k-induction, depth 6 | `make formal` |
+| Coincidence detector against the one-position-per-step model, with a free confirmation of each position and the own-hit and confirmation terms when SP_MODE is above 0 and the plain N-of-M rule with SP_MODE 0, and no accept at a position without its confirmation or a hit of its own (four SPADs, window up to 8) | proof | proved by k-induction, depth 4 | `make formal` (`clm_coinc`) |
 | Stream held stable under backpressure, closed after a port reset (record packer, 2 channels, line mode with room for four rows) | proof | proved (property-directed reachability) | `make formal` |
 | Beat order with row 0, TLAST and payload of the record packer, line mode | proof | bounded check to depth 12 only, about one line | `make formal` |
 | Front-end gate beats in time, in order and with the aligned, masked and blanked hits, after any shot of any row, with T0 and the mask of that row's pixel, the gate closed after its 768th beat, and the idle flag | proof | proved by k-induction, depth 4, with lemmas that tie the gate counter and the gate end to the count from the shot. Its induction step, run alone as a bounded check (`step 4`), passes, and fails on a gate one beat short (f21) | `make formal`, `make formal-faults` |
-| Tap word w of the last coarse shot in cycle n0 + 16 + 8w and no other tap (front end, detector and accumulator together), shots of any row | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers and the front end's gate end. Its induction step, run alone as a bounded check (`step 4`), passes, and fails on a gate one beat short (f25) | `make formal`, `make formal-faults` |
+| Tap word w of the last coarse shot in cycle n0 + 16 + 8w with SP_MODE 0 and SP_DELAY (9) cycles later with SP_MODE 1 or 2, and no other tap (front end, spatial stage, detector and accumulator together), shots of any row, SP_MODE free between shots | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers, the spatial delay line and the front end's gate end. Its induction step, run alone as a bounded check (`step 4`), passes, and fails on a gate one beat short (f25) | `make formal`, `make formal-faults` |
+| Spatial stage: raw flags of each beat from its own hits two cycles after the beat, beats passed through with every position confirmed with SP_MODE 0 and exactly SP_DELAY cycles later above 0 (four SPADs, window up to 8). The confirmation from the neighbours' flags is checked in simulation only | proof | proved by k-induction, depth 9 | `make formal` (`clm_spatial`) |
 | One increment per accept in the coarse accumulator, across bank swaps, line mode with four row regions a bank | proof | proved by k-induction, depth 12, one tracked bin of row 0's region, one-word RAM model | `make formal` |
 | One increment per accept in every fine bin of each zone that holds it, across buffer swaps, line mode with four row buffers | proof | proved by k-induction, depth 3, one tracked bin, with a lemma on the queue of completed buffers | `make formal` |
 | Flash mode: one increment per accept in the row's own region of the coarse bank, none in another row's, across bank swaps, flash and line-mode lines in the sequencer's order | proof | proved by k-induction, depth 12, one tracked bin of any row's region, one-word RAM model | `make formal` (`clm_chist_flash`) |
