@@ -41,31 +41,37 @@ module clm_spatial_sva
   end
 
   // Raw flag of each bin q, SP_N SPADs with a hit in bins q - W + 1 to q
+  // Each SPAD's hits of this beat and the earlier ones sit in one line, oldest
+  // bin lowest. The flags are worked out only while spatial coincidence is
+  // on, because no slice reads them otherwise and this check is the costliest
+  // part of a top-level run.
+  localparam int unsigned LINE_W = (PAST + 1) * SUB;
+
   logic [SUB-1:0] flag;
 
   always_comb begin
-    for (int p = 0; p < SUB; p++) begin
-      int count;
-      count = 0;
+    flag = '0;
+    if (i_gate.valid && (i_cfg.sp_mode != '0)) begin
+      logic [SPADS-1:0][LINE_W-1:0] line;
+      logic [LINE_W-1:0] window_mask;
+
+      window_mask = (LINE_W'(1) << i_cfg.window) - 1'b1;
       for (int s = 0; s < SPADS; s++) begin
-        logic any;
-        any = 1'b0;
-        for (int d = 0; d < WIN_MAX; d++) begin
-          int bin;
-          int beat;
-          bin  = p - d;
-          beat = (bin < 0) ? (SUB - 1 - bin) / SUB : 0;
-          if (d < int'(i_cfg.window)) begin
-            if (beat == 0) begin
-              any = any | i_gate.hits[s][bin];
-            end else if (!i_gate.first && (beat <= PAST)) begin
-              any = any | past_r[beat-1][s][bin+beat*SUB];
-            end
+        line[s] = LINE_W'(i_gate.hits[s]) << (PAST * SUB);
+        if (!i_gate.first) begin
+          for (int b = 0; b < PAST; b++) begin
+            line[s] = line[s] | (LINE_W'(past_r[b][s]) << ((PAST - 1 - b) * SUB));
           end
         end
-        count = count + int'(any);
       end
-      flag[p] = i_gate.valid && (count >= int'(i_cfg.sp_n));
+      for (int p = 0; p < SUB; p++) begin
+        int count;
+        count = 0;
+        for (int s = 0; s < SPADS; s++) begin
+          count = count + int'(|((line[s] >> (PAST * SUB + p + 1 - int'(i_cfg.window))) & window_mask));
+        end
+        flag[p] = (count >= int'(i_cfg.sp_n));
+      end
     end
   end
 
@@ -158,7 +164,7 @@ module clm_spatial_sva
   // Checks
   a_flag_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_flag.valid |-> i_flag.flag == flag_line_r[FLAG_LAG-1])
+      (i_cfg.sp_mode != '0) && i_flag.valid |-> i_flag.flag == flag_line_r[FLAG_LAG-1])
   else
     $error(
         "clm_spatial: raw flags %b of gate cycle %0d differ from the hits, %b expected",
