@@ -14,14 +14,16 @@ module clm_coinc_sva
 
   localparam int unsigned LATENCY = 3;
 
-  // Models
-  // The detector applies the own-hit and confirmation terms in every mode,
-  // and so does the first model. The second has neither term, as the rule
-  // reads with SP_MODE 0, and is compared in gates whose confirmations were
-  // all ones from the first beat on, as the spatial stage gives them then.
+  // Model
+  // The detector applies the own-hit and confirmation terms in every mode.
+  // The model leaves both out where the rule reads as with SP_MODE 0, that is
+  // with SP_MODE 0 and every confirmation set, as the spatial stage gives
+  // them then, so the match there is against the plain N-of-M rule.
   logic   model_double;
+  logic   model_spatial;
   event_t model_event;
-  event_t plain_event;
+
+  assign model_spatial = (i_cfg.sp_mode != '0) || (i_confirm != '1);
 
   clm_coinc_model #(
       .LATENCY(LATENCY)
@@ -31,48 +33,13 @@ module clm_coinc_sva
       .i_cfg    (i_cfg),
       .i_gate   (i_gate),
       .i_confirm(i_confirm),
-      .i_spatial(1'b1),
+      .i_spatial(model_spatial),
       .o_fresh  (),
       .o_blocked(),
       .o_double (model_double),
       .o_line   (),
       .o_event  (model_event)
   );
-
-  clm_coinc_model #(
-      .LATENCY(LATENCY)
-  ) u_plain (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_cfg    (i_cfg),
-      .i_gate   (i_gate),
-      .i_confirm(i_confirm),
-      .i_spatial(1'b0),
-      .o_fresh  (),
-      .o_blocked(),
-      .o_double (),
-      .o_line   (),
-      .o_event  (plain_event)
-  );
-
-  logic               plain;
-  logic               plain_r;
-  logic [LATENCY-1:0] plain_line_r;
-
-  assign plain = i_gate.valid && (i_cfg.sp_mode == '0) && (i_confirm == '1)
-      && (i_gate.first || plain_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      plain_r      <= 1'b0;
-      plain_line_r <= '0;
-    end else begin
-      if (i_gate.valid) begin
-        plain_r <= plain;
-      end
-      plain_line_r <= {plain_line_r[LATENCY-2:0], plain};
-    end
-  end
 
   // Accept counter of the previous cycle
   logic [31:0] accepts_r;
@@ -111,17 +78,6 @@ module clm_coinc_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event == model_event)
   else
     $error("clm_coinc: event of gate cycle %0d differs from the model", $sampled(i_event.coarse));
-
-  a_events_plain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      plain_line_r[LATENCY-1] |-> i_event == plain_event)
-  else
-    $error(
-        "clm_coinc: event of gate cycle %0d differs from the N-of-M rule with SP_MODE 0",
-        $sampled(
-            i_event.coarse
-        )
-    );
 
   a_one_accept_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !model_double)
