@@ -44,6 +44,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold repair
+# Hold paths are repaired to 20 ps above zero (ps, the platform's time
+# unit), on top of the SDC's hold uncertainty. Repaired to zero, the routed
+# layout kept only a few ps at BC, because the repair works on estimated
+# parasitics and the routed wires differ.
+export HOLD_SLACK_MARGIN = 20
+
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
