@@ -16,14 +16,28 @@ module clm_coinc_sva
 
   // Model
   // The detector applies the own-hit and confirmation terms in every mode.
-  // The model leaves both out where the rule reads as with SP_MODE 0, that is
-  // with SP_MODE 0 and every confirmation set, as the spatial stage gives
-  // them then, so the match there is against the plain N-of-M rule.
+  // The model leaves both out in a gate that reads as with SP_MODE 0, that
+  // is with SP_MODE 0 and every confirmation set from the first beat on, as
+  // the spatial stage gives them then. There the match is against the plain
+  // N-of-M rule. Once a position of the gate has been refused, an unblocked
+  // position can count N fresh SPADs without a hit of its own, so the terms
+  // stay on for the rest of that gate.
   logic   model_double;
   logic   model_spatial;
+  logic   plain;
+  logic   plain_r;
   event_t model_event;
 
-  assign model_spatial = (i_cfg.sp_mode != '0) || (i_confirm != '1);
+  assign plain = (i_cfg.sp_mode == '0) && (i_confirm == '1) && (i_gate.first || plain_r);
+  assign model_spatial = !plain;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      plain_r <= 1'b0;
+    end else if (i_gate.valid) begin
+      plain_r <= plain;
+    end
+  end
 
   clm_coinc_model #(
       .LATENCY(LATENCY)
