@@ -218,9 +218,14 @@ histogram banks are `fakeram7_128x64` macros, one per row region, and the
 burst buffer of the readout, the one FIFO over 4,096 bits at four channels,
 is two `fakeregfile_128x64` macros side by side. Setup and hold are timed
 at the slow (WC) and the fast (BC) corner. The figures below are those
-of the flash-mode RTL, whose banks have one region per row (32 RAM macros at
-four channels). Its layout took 15 minutes on two cores after 2 minutes of
-synthesis, on an otherwise quiet machine.
+of the RTL with spatial coincidence, whose banks have one region per row (32
+RAM macros at four channels). Its layout took 14 minutes on four cores,
+about 2 of them synthesis, on a machine shared with other work. The hold
+repair keeps a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`),
+because the layout before it met hold at the fast corner by 3.7 ps only.
+The repair works on estimated wires and the flow repairs no hold after
+detailed routing, so the routed slack comes out below the margin (+14.8 ps)
+but above zero.
 
 The script `syn/check_layout.py` then reads the flow's reports and passes
 the layout only if every net is routed, the router reports no DRC
@@ -243,27 +248,33 @@ abstract, outside the make targets, and the router's check found no
 violation there either.
 
 We lay out the block whole at four channels, the size the requirements ask
-for. At 302k cells it is far past the 40,000 at which a block may be taken
+for. At 339k cells it is far past the 40,000 at which a block may be taken
 unit by unit or at a reduced size, but `make pnr` takes it whole in 5 to 25
 minutes on three cores, depending on the machine's other load, so there was
 no need to split it. The 16-channel default build is synthesized and timed
 only (`make synth-full`). `make pnr` runs outside the per-landing CI,
-because of its run time and its 3.5 GB of memory. The port delays of the
+because of its run time and its 5.4 GB of memory. The port delays of the
 SDC are our assumption of the integration, and the file gives the reasons.
 
 ## Measured results
 
 Every figure was printed by a test or a tool run. The test and proof
-figures were taken on the current RTL, flash mode included, unless the row
-says otherwise. The rows of synthesis, layout, equivalence and the netlist
-tests were taken on the current RTL, with the fine histogram's one-hot bin
-select, unless the row says otherwise. The latency figures are the largest over the
+figures were taken on the current RTL, spatial coincidence included, unless
+the row says otherwise. The rows of synthesis, layout, equivalence and the
+netlist tests were taken on the RTL of commit 389a34e, which is the current
+RTL. The latency figures are the largest over the
 tests that measure them, at one seed per test.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
 | Zone decision after the last coarse gate's end | 160 cycles | 28 to 30 cycles in every build | `make test` (`top_zone_latency` and others) |
-| Last record after the last fine gate's end, sink ready | 640 cycles | default 293, ch1 68, ch4 102, ch32 548, spads4 293, spads12 292, win8 294, zones1 164, zones3 422 | `make test` (`top_record_latency` and others) |
+| Last record after the last fine gate's end, sink ready | 640 cycles | default 293, ch1 68, ch4 102, ch32 548, spads4 293, spads12 292, win8 294, zones1 164, zones3 422, ch24z3 607 | `make test` (`top_record_latency` and others) |
+| Spatial coincidence on: zone decision after the last coarse gate's end | 160 cycles | default 38 with SP_MODE 1 and 2, ch24z3 39 | `make test` (`top_zone_latency_sp1`, `top_zone_latency_sp2`, `top_record_latency_sp1`) |
+| Spatial coincidence on: last record after the last fine gate's end, sink ready | 640 cycles | default 299 (SP_MODE 1) and 300 (SP_MODE 2), ch24z3 620 with SP_MODE 1 against 607 with 0 | `make test` (`top_record_latency_sp1`, `top_record_latency_sp2`, ch24z3 and default) |
+| Spatial coincidence on: every zone load, fine buffer and last record of the same line against SP_MODE 0 | exactly 9 cycles later | 9 cycles later, default and ch1 | `make test` (`top_zone_latency_sp1`, `top_zone_latency_sp2`) |
+| SP_MODE 0: the block as it was before spatial coincidence | every port bit for bit and cycle for cycle | the logs of `top_zone_latency`, `top_record_latency`, `top_flash_latency` and `top_dma_err_overrun` equal line for line to those of the RTL before the spatial stage, figures and cycle counts included, and every earlier test passes unchanged | `make test` |
+| Spatial coincidence on: accepts of a single-channel target under ambient, same hits replayed | fewer than with SP_MODE 0 | 818 with SP_MODE 0, 79 with 1 and 18 with 2 at moderate ambient, 10,702 against 183 under strong ambient, with the multi-channel targets still ranged | `make test` (`top_spatial_line`) |
+| Spatial coincidence on: shift of the double-precision range against SP_MODE 0, synthetic scene | reported | up to -0.12 fine bin with SP_MODE 1 and -0.40 with 2, at ambient 1e-4 to 3e-3 per bin (design description, Spatial coincidence stage) | `make model-bias` |
 | Sink ready at random 50 % | no record lost, laser held | no record lost, no shot fired without room, every build | `make test` (`top_backpressure`) |
 | Every channel accepting in every cycle of every gate | both histograms exact | exact in every build | `make test` (`top_dense`) |
 | Ranges within 1/16 fine bin of the double-precision model, 2,000 pixels | 99 % | 99.6 % to 99.9 % per build | `make test` (`rng_lane_ranging`) |
@@ -291,7 +302,7 @@ tests that measure them, at one seed per test.
 | Flash mode: one increment per accept in every fine bin of the row's own buffer, and each buffer handed to the lanes once, after its row's last fine gate | proof | proved by k-induction, depth 3, one tracked bin of any row, in two jobs | `make formal` (`clm_fhist_flash`, `clm_fhist_handover`) |
 | Zone set of each row loaded within 151 cycles of the row's last tap word (160 of the gate end) and before the next row's first tap word, with the row of its own pass, any tap data, passes at least 41 cycles apart | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser. On a machine loaded to about 40 jobs on eight cores ZONES 1 took 261 s, ZONES 2 267 s and ZONES 3 1,846 s (known issues) | `make formal` |
 | Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build of one row, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
-| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset | `make formal-faults` |
+| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset. Spatial faults f36 to f45 on the coincidence, tap-timing and spatial-stage proofs: all 3 baselines passed and all 10 faults failed with a trace from reset, f45 only in the first cycle after reset. On the spatial RTL the tap-timing faults f22 to f25 and f35 and the front-end faults f18 to f21 and f34 were run again and ended as before, and f26 and f27 escaped as listed | `make formal-faults` |
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
 | Planted faults | 30, at most two waived | 60 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 1 added by hand for a row whose line is gone), 56 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.8 % of lines (2446 of 2452), 99.3 % of branches (1273 of 1282), no exclusion | `make ci` (its Verilator runs of the default build) |
@@ -299,17 +310,17 @@ tests that measure them, at one seed per test.
 | Full regression: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | met: 25.7 minutes (1,539 s) and 134 CPU-minutes (8,059 s, user and system) at commit 0860e8c, on an idle machine but for a regression part of two Verilator runs started in its last four minutes at the lowest priority. Wall and CPU seconds by stage: tests 1,538 and 7,058, planted faults 246 and 267, proofs 262 and 582, lint 85 and 140, elab 7 and 6, model checks 3 and 4. 335 of 335 test runs, 16 proofs, 56 planted faults killed, 2 proved equivalent and 2 waived, 57 model checks, 99.8 % of lines, 99.3 % of branches, 99 of 99 cover bins | `.ci/run` (`make -j8 ci`) |
 | CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | met: 73.7 minutes (4,421 s) and 144 CPU-minutes (8,633 s, user and system) at commit cba35e8, on cores 2 and 3 (`taskset -c 2,3`) while the regression ran on the other six. Wall and CPU seconds by stage: tests 4,419 and 7,467, planted faults 302 and 260, proofs 754 and 748, lint 147 and 146, elab 9 and 9, model checks 3 and 3. A first run at commit 79b80af, before the speed-ups, took 72.3 minutes and 8,344 CPU-s on cores 0 and 1 | `.ci/run` (`make -j2 ci`) |
-| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +25 ps estimated with wires, +28.6 ps ideal clock (TNS 0), 976k cells, 193k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros | `make synth-full` |
-| Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,969 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full` |
-| Setup at the slow corner, 384 MHz, rows1 | no negative slack | met, +17 ps estimated, +43.7 ps ideal clock, 752k cells, 138k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros | `make synth-full SYNTH_FULL_BUILD=rows1` |
-| Hold at the fast corner after synthesis, rows1 | reported | -14.0 ps, TNS -1,117 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full SYNTH_FULL_BUILD=rows1` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +8 ps estimated, +101.2 ps ideal clock, 302k cells, 61k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros | `make pnr` (its synthesis step, also `make synth`) |
-| Hold at the fast corner after synthesis, ch4 | reported | -14.0 ps, TNS -468 ps (ideal clock, no wires, before the layout's hold repair) | `make pnr` (its synthesis step, also `make synth`) |
+| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +32 ps estimated with wires, +30.5 ps ideal clock (TNS 0), 1,123k cells, 229.5k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros (flash mode without spatial coincidence: +25 ps, 976k cells, 193k registers, the same macros). No path of the spatial stage is among the 200 worst endpoints | `make synth-full` |
+| Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,669 ps (ideal clock, no wires, before the layout's hold repair; before spatial coincidence -15.7 ps, TNS -2,969 ps) | `make synth-full` |
+| Setup at the slow corner, 384 MHz, rows1 | no negative slack | met, +55 ps estimated, +38.7 ps ideal clock, 897k cells, 174k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +17 ps, 752k cells, 138k registers) | `make synth-full SYNTH_FULL_BUILD=rows1` |
+| Hold at the fast corner after synthesis, rows1 | reported | -14.0 ps, TNS -1,515 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full SYNTH_FULL_BUILD=rows1` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +4 ps estimated, +187.5 ps ideal clock, 339k cells, 71k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +8 ps, 302k cells, 61k registers). The worst path is in the ranging lanes | `make pnr` (its synthesis step, also `make synth`) |
+| Hold at the fast corner after synthesis, ch4 | reported | -5.5 ps, TNS -461 ps (ideal clock, no wires, before the layout's hold repair) | `make pnr` (its synthesis step, also `make synth`) |
 | Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +59 ps estimated, +261.7 ps ideal clock, 57.7k cells | `make synth-run-clm_stat-ch32` |
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
-| Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 341,176 nets routed, no router DRC violation, setup +415.3 ps (WC) and +984.5 ps (BC), hold +40.5 ps (WC) and +3.7 ps (BC), each of the 880 ports with a minimum and a maximum delay, 34 macros at 42 % utilization on a 374.6 um square die | `make pnr` |
-| Routed netlist against the RTL, ch4 | proof | proved equivalent in 364 s, with the 34 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
-| Synthesized netlist, ch4 | `top_line` passes | passed `top_line` (16 record beats of two lines) and `top_flash_line` (64 record beats of two four-row flash lines), checked at the ports against the model from an unknown state | `make netlist-test` |
+| Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 390,934 nets routed, no router DRC violation, setup +426.0 ps (WC) and +980.4 ps (BC), hold +53.1 ps (WC) and +14.8 ps (BC) against zero, with the hold repair given a margin of 20 ps, each of the 880 ports with a minimum and a maximum delay, 34 macros at 43 % utilization on a 391.4 um square die, 14 minutes on four cores | `make pnr` |
+| Routed netlist against the RTL, ch4 | proof | proved equivalent in 394 s, with the 34 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
+| Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2) and `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2), checked at the ports against the model from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3 | `make netlist-reset` |
 
 `make ci` makes 335 test runs, every one of the 75 tests in both simulators
