@@ -459,24 +459,17 @@ time).
   elsewhere and routes with no violation with either abstract. A real
   register file that replaces the fake one must be checked for the same pin
   access.
-- Hold at the fast corner after the ch4 layout is met by 3.7 ps only, into
-  a data pin of a coarse-bank RAM, and the hold repair keeps no margin, so a
-  change of the clock tree or of the extraction can turn it negative. A
-  layout of the RTL before the one-hot bin select also passed, with +5.2 ps
-  there.
-- The layout, the equivalence proof of the routed netlist and the netlist
-  tests were run on the RTL before two lines changed: the record packer
-  now takes the head beat's echo from the beat's named field instead of a
-  bit slice, and the zone finder declares one check register with its
-  group. The zone finder elaborates to the same netlist as before, and the
-  record packer's netlists before and after were proved equivalent by
-  Yosys's equivalence passes, run by hand on both elaborations as the
-  planted-fault runner runs them (`equiv_simple -seq 2`, 17,605 cells in
-  the default build and 4,904 in ch4, none unproven). No make target runs
-  that check, and the layout was not run again.
+- Hold at the fast corner after the ch4 layout is met by 14.8 ps, below
+  the 20 ps margin that the hold repair was given, because the repair works
+  on estimated wires and the flow repairs no hold after detailed routing.
+  189 endpoints lie between 14.8 and 20 ps, 53 of them in the spatial
+  stage's delay line. A margin of about 25 ps would probably leave 20 ps
+  after routing, but it was not run. The fast-corner library has no A to Y
+  timing of the XOR2 and XNOR2 cells of size 1 and 2, so the timer skips
+  that arc of their 592 instances at the fast corner.
 - The layout is made at four channels only. The 16-channel default build
   is synthesized and timed but not laid out, and its hold after synthesis
-  is short by 15.7 ps (TNS -2,969 ps) with ideal clocks, which the
+  is short by 15.7 ps (TNS -2,669 ps) with ideal clocks, which the
   layout's hold repair would have to pad.
 - The estimated setup margins after synthesis are small in part because
   synthesis spends spare time on area, and they move between runs of nearly
@@ -677,3 +670,46 @@ time).
   and 2, outside CI, with the same list of known failures. That list names
   runs at seed 0, so a listed random test that passes at another seed is
   reported as XPASS and fails `make regress`.
+- Spatial coincidence is in RTL, tested at the top level, proved in part,
+  synthesized and laid out at four channels, but its planted faults are
+  still being drawn and run and the full regression has not run on it, so
+  no release is declared with it. The release RTL of 1.1 is commit 2fb8b73.
+- The confirmation of each position from the neighbours' flags is not
+  proved. A bounded check of it with skews up to four cycles stalled at its
+  first checked step for over two minutes with either engine and was left
+  out of CI. The rule is checked in every simulation by the assertions of
+  `dv/sva/clm_spatial_sva.sv`, and those raw-flag and confirmation checks
+  run only while `SP_MODE` is above 0, because no slice reads the flags
+  otherwise and they cost more than the rest of the testbench's checks.
+  The coincidence and spatial-stage proofs run at four SPADs and a window
+  of at most 8. The tap-timing proof ties the neighbour inputs to 0.
+- `SP_DELAY` (9) is exactly enough for a usable neighbour whose gate runs
+  four cycles after ours, with no spare cycle. An assertion in
+  `clm_spatial` fails when a usable neighbour's flags miss the lookup, and
+  it fired in a copy whose skew was made five cycles. It only watches a
+  side that has sent a flag in the last 16 cycles.
+- With spatial coincidence on, the last record at 24 channels and three
+  zones leaves 620 cycles after the last fine gate, 20 cycles inside its
+  bound.
+- The exact 9-cycle move of the events was measured in one case (one T0, no
+  dither, the same hits). That `SINGLES` counts move by 9 cycles is not
+  checked.
+- The echo checks of the spatial top-level tests ("a lit pixel with enough
+  usable neighbours keeps a valid echo") are statistical. They passed at
+  every seed tried, about 100 runs, but a rare seed could fail them.
+- The usable-neighbour bits follow an apply in its second cycle, so the
+  first cycle after an apply still shows the old ones. No gate can open
+  that early.
+- `clm_regs` has grown to 851 lines with the SPATIAL register and the
+  usable-neighbour bits, past the 600 lines of logic at which a module is
+  split. It has not been split yet.
+- The delay line of the spatial stage carries whole gate beats with their
+  128 hit bits, more than half of the stage's 2,500 flops a slice. A line
+  that delayed only what the detector reads after its first stage could be
+  smaller, but it would change the detector.
+- Verilator counts a covergroup of a module bound into several instances
+  from its first instance only, so the spatial stage's usable-pair points
+  are cover properties, which add up over the instances. The covergroups of
+  the other units (`cg_coinc`, `cg_fe`, `cg_peak`, `cg_lane`) may count only
+  channel 0 in Verilator, and the test plan's note that every instance adds
+  to the same points holds only for the cover properties.
