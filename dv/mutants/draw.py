@@ -86,6 +86,31 @@ LATER_DRAWS = {
             "rtl/clm_ram_1r1w.sv": {"g_sel": "zones3", "g_mux": "zones3"},
         },
     },
+    # Only lines that spatial coincidence added or rewrote. The top level
+    # runs the spatial tests that reach its edge channels. The usable bits of
+    # a single channel exist only in ch1.
+    "spatial": {
+        "seed": "spatial",
+        "first": 64,
+        "since": "6f34642",
+        "revised": True,
+        "counts": {
+            "rtl/clm_spatial.sv": (6, 5),
+            "rtl/clm_regs.sv": (2, 4),
+            "rtl/clm_coinc.sv": (1, 1),
+            "rtl/clm_top.sv": (1, 0),
+        },
+        "tests": {
+            "rtl/clm_spatial.sv": "spatial_directed,spatial_random",
+            "rtl/clm_coinc.sv": "coinc_straddle,coinc_dr1,coinc_wide,"
+            "coinc_extremes,coinc_sunlight,coinc_random,coinc_confirm,"
+            "coinc_own_hit",
+            "rtl/clm_top.sv": "top_spatial_edge,top_spatial_skew",
+        },
+        "blocks": {
+            "rtl/clm_regs.sv": {"g_sp_single": "ch1"},
+        },
+    },
 }
 
 HEADER = """\
