@@ -32,12 +32,17 @@ EQUIVALENT = {
     "m31": "both arms give the floor when the boundary sits one step above it",
     "m61": "the calibration table has no padding with eight channels and "
            "four rows a lane",
+    "m81": "a position on the spent boundary has no fresh SPAD, and N is at "
+           "least 1",
 }
 
 # Equivalent rows whose proof is quick enough to repeat on every run: the
-# strategy and the top it elaborates. Such a row is settled only if the proof
-# passes again on the tree being run.
-REPROVE = {"m61": ("same", "clm_rng")}
+# strategy, the top it elaborates and any wrapper it reads. Such a row is
+# settled only if the proof passes again on the tree being run.
+REPROVE = {
+    "m61": ("same", "clm_rng"),
+    "m81": ("equiv", "clm_coinc_legal", "dv/mutants/proofs/clm_coinc_legal.sv"),
+}
 
 # Tests written for survivors, run with the row's own tests
 ADDED_TESTS = {"m05": "mutant_seq_final", "m53": "fhist_release_collide"}
@@ -399,11 +404,80 @@ def prove_same(row, build, top, timeout, confirm=False):
                       f"{found.group(1)} equivalences proved ({work})")
 
 
+def prove_equiv(row, build, top, wrap, timeout, cut=""):
+    """Yosys's equivalence passes on the flattened design below top, original
+    against mutant, in one build. A wrapper can hold inputs of the unit in
+    the range that the rest of the design keeps them in, and it is read on
+    both sides. The modules named in cut are not elaborated, and their
+    instances are turned into ports of the top on both sides: their inputs
+    become outputs that the proof compares, and their outputs become inputs
+    that both sides share. Identical modules with equal inputs from reset on
+    give equal outputs, so this only leaves out logic that the mutant
+    cannot reach without changing a compared port."""
+    work, error = fresh_copy(row, WORK / "equiv" / f"{row['id']}_{build}")
+    if error:
+        return "not applied", error
+    unit = Path(row["unit"]).name
+    others = [
+        str(ROOT / name) for name in (ROOT / "rtl/clm_rtl.f").read_text().split()
+        if name != row["unit"]
+    ]
+    if wrap:
+        others.append(str((ROOT / wrap).resolve()))
+    defines = " ".join("-D " + d for d in build_defines(build))
+    modules = cut.replace(",", " ").split()
+    boxes = " ".join(f"--blackboxed-module {m}" for m in modules)
+    cells = " ".join(f"t:{m}" for m in modules)
+    evert = (f"select -assert-min 1 {cells}\nexpose -evert {cells}\n"
+             f"select -assert-none {cells}\nopt_clean\n") if modules else ""
+    for side, src in (("gold", ROOT / row["unit"]),
+                      ("gate", work / "tree" / row["unit"])):
+        folder = work / side
+        folder.mkdir()
+        shutil.copy2(src, folder / unit)
+        (folder / "elaborate.ys").write_text(
+            f"read_slang --ignore-assertions --unroll-limit=100000 -D SYNTHESIS "
+            f"{defines} {boxes} {' '.join(others)} {unit} --top {top}\n"
+            f"hierarchy -top {top}\n"
+            f"select -assert-min 1 a:src={unit}:*\n"
+            "proc\nflatten\nopt_clean\nmemory_map\nopt_clean\n"
+            f"{evert}rename {top} {side}\nwrite_rtlil ../{side}.il\n")
+
+    deadline = time.time() + timeout
+    for side in ("gold", "gate"):
+        folder = work / side
+        code = run_yosys(folder, "elaborate.ys", "yosys.log", deadline)
+        if code is None:
+            return "undecided", f"time-out after {timeout} s ({folder})"
+        if code != 0 or not (work / f"{side}.il").exists():
+            return "not proved", f"{side} did not elaborate, exit {code} ({folder})"
+
+    # Two steps back reach the registers that feed the mutated line
+    (work / "equiv.ys").write_text(
+        "read_rtlil gold.il\nread_rtlil gate.il\n"
+        "equiv_make gold gate equiv\nhierarchy -top equiv\nequiv_struct\n"
+        "equiv_simple -seq 2\nequiv_induct -seq 2\nequiv_status -assert\n")
+    log = work / "equiv.log"
+    code = run_yosys(work, "equiv.ys", log.name, deadline)
+    if code is None:
+        return "undecided", f"equivalence passes timed out ({log})"
+    text = log.read_text(errors="replace")
+    found = re.search(r"Of those cells (\d+) are proven and (\d+) are unproven",
+                      text)
+    if code != 0 or not found or found.group(2) != "0" or \
+            "Equivalence successfully proven!" not in text:
+        return "not proved", f"equivalence passes failed ({log})"
+    return "proved", (f"{found.group(1)} equivalences of {top} proved "
+                      f"({work})")
+
+
 def prove(row, build, strategy, nomatch, timeout, params="", jobs=1,
-          top="clm_top", confirm=False):
+          top="clm_top", confirm=False, wrap="", cut=""):
     """Equivalence of the unit against its mutant, in one build."""
     if strategy == "same":
         return prove_same(row, build, top, timeout, confirm)
+    if strategy == "equiv":
+        return prove_equiv(row, build, top, wrap, timeout, cut)
     work, error = fresh_copy(row, WORK / "eqy" / f"{row['id']}_{build}")
     if error:
         return "not applied", error
@@ -486,10 +560,17 @@ def main():
     parser.add_argument("--check", action="store_true",
                         help="only report whether each row finds its text")
     parser.add_argument("--strategy", default="sat",
-                        choices=["sat", "sby", "same"],
-                        help="eqy with SAT or sby, or the same netlist")
+                        choices=["sat", "sby", "same", "equiv"],
+                        help="eqy with SAT or sby, the same netlist, or "
+                        "Yosys's equivalence passes")
     parser.add_argument("--top", default="clm_top",
-                        help="top that --strategy same elaborates")
+                        help="top that --strategy same or equiv elaborates")
+    parser.add_argument("--wrap", default="",
+                        help="wrapper read with the design for --strategy "
+                        "equiv")
+    parser.add_argument("--cut", default="",
+                        help="modules that --strategy equiv turns into ports "
+                        "of the top")
     parser.add_argument("--equiv", action="store_true",
                         help="also run the equivalence passes after "
                         "--strategy same")
@@ -556,7 +637,8 @@ def main():
         for row in rows:
             result, detail = prove(row, row["build"], opts.strategy,
                                    opts.nomatch, opts.timeout, opts.param,
-                                   opts.jobs, opts.top, opts.equiv)
+                                   opts.jobs, opts.top, opts.equiv,
+                                   opts.wrap, opts.cut)
             print(f"{row['id']:8} {result:11} {row['build']} {detail}")
             status |= result != "proved"
         print(f"run time {time.time() - start:.0f} s")
@@ -592,10 +674,11 @@ def main():
         for index, (row, status, detail, seconds) in enumerate(results):
             if status != "survived" or row["id"] not in REPROVE:
                 continue
-            strategy, top = REPROVE[row["id"]]
+            strategy, top, *wrap = REPROVE[row["id"]]
             begin = time.time()
             result, more = prove(row, row["build"], strategy, "",
-                                 opts.timeout, top=top)
+                                 opts.timeout, top=top,
+                                 wrap=wrap[0] if wrap else "")
             if result == "proved":
                 status = "equivalent"
             else:
