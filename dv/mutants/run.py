@@ -34,6 +34,8 @@ EQUIVALENT = {
            "four rows a lane",
     "m81": "a position on the spent boundary has no fresh SPAD, and N is at "
            "least 1",
+    "m83": "channel 0 never uses its lower neighbour, whose usable bit is a "
+           "constant zero",
 }
 
 # Equivalent rows whose proof is quick enough to repeat on every run: the
