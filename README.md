@@ -304,7 +304,7 @@ tests that measure them, at one seed per test.
 | Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build of one row, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
 | Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset. Spatial faults f36 to f45 on the coincidence, tap-timing and spatial-stage proofs: all 3 baselines passed and all 10 faults failed with a trace from reset, f45 only in the first cycle after reset. On the spatial RTL the tap-timing faults f22 to f25 and f35 and the front-end faults f18 to f21 and f34 were run again and ended as before, and f26 and f27 escaped as listed | `make formal-faults` |
 | Array reads that can pass the end, synthesis lint | none | none in any build | `make elab` |
-| Planted faults | 30, at most two waived | 60 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 1 added by hand for a row whose line is gone), 56 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Planted faults | 30, at most two waived | 80 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 20 by the spatial draw, 1 added by hand for a row whose line is gone), 74 killed, 4 proved equivalent, 2 waived. Of the spatial draw's 20 rows (10 control, 10 data), 18 were killed by their own unit tests, `m81` (the accept loop's bound compare) was proved equivalent on the detector under legal settings, and `m83` (channel 0's lower neighbour input tied to ones) on the top level, because the lower side of channel 0 is never usable | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.8 % of lines (2446 of 2452), 99.3 % of branches (1273 of 1282), no exclusion | `make ci` (its Verilator runs of the default build) |
 | Cover points of the test plan, top-level tests, default build | every point listed | 99 of 99 bins hit | `make ci` (its Verilator runs of the default build) |
 | Full regression: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
