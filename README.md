@@ -323,13 +323,15 @@ tests that measure them, at one seed per test.
 | Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2) and `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2), checked at the ports against the model from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3 | `make netlist-reset` |
 
-`make ci` makes 335 test runs, every one of the 75 tests in both simulators
-in the default build (150 runs) and 185 runs of the other nine builds in the
-simulator. It also runs the reference models' own checks, sixteen proofs and
-60 planted faults. Its coverage figures come from its Verilator runs of the
-top-level tests in the default build. `make test` makes 1,480 test runs (75
-tests, all but two in every build, in both simulators), and `make regress`
-makes 1,720, because the six random tests also run at seeds 1 and 2.
+`make ci` makes 392 test runs, every one of the 94 tests in both simulators
+in the default build (188 runs) and 204 runs of the other ten builds in the
+simulator. It also runs the reference models' own checks, seventeen proofs
+and 80 planted faults. Its coverage figures come from its Verilator runs of
+the top-level tests in the default build. `make test` makes 1,854 test runs
+(94 tests, most of them in every build, in both simulators), and
+`make regress` makes 2,214, because the nine random tests also run at seeds
+1 and 2. The full regression has not been run since spatial coincidence
+was added, so its row above is that of release 1.1.
 `top_stat_random` once failed in ch1 in the simulator, because no echo
 of its scenes was valid and unsaturated. Its scenes now place such an echo
 on purpose (test plan, Statistics).
