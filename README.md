@@ -728,3 +728,11 @@ time).
   and was left for a change of its own after the layout. `make elab` passes,
   because it fails on latches, loops and undriven or multiply driven nets,
   not on these warnings. The readout tests do not run in ch24z3.
+- Of the spatial draw of planted faults, `m68` and `m74` were caught only
+  by assertions of `clm_spatial` and `m75` only by an assertion of
+  `clm_regs`, not by a check of a testbench. `regs_apb` does not compare
+  the usable-neighbour bits in the first cycles after reset, where `m75`
+  sets an edge bit. The spatial rows run in the default build only (`m80`
+  in ch1), and the proof that settles `m83` takes about 25 minutes of one
+  core, so `make mutants` takes that row from its list of proved rows
+  instead of proving it again.
