@@ -308,11 +308,11 @@ tests that measure them, at one seed per test.
 | Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset. Spatial faults f36 to f45 on the coincidence, tap-timing and spatial-stage proofs: all 3 baselines passed and all 10 faults failed with a trace from reset, f45 only in the first cycle after reset. On the spatial RTL the tap-timing faults f22 to f25 and f35 and the front-end faults f18 to f21 and f34 were run again and ended as before, and f26 and f27 escaped as listed | `make formal-faults` |
 | Array reads that can pass the end, synthesis lint | none | none in the ten builds of one changed parameter. Three in `clm_dma` in ch24z3, the first build whose channel count is not a power of two (known issues) | `make elab` |
 | Planted faults | 30, at most two waived | 80 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 20 by the spatial draw, 1 added by hand for a row whose line is gone), 74 killed, 4 proved equivalent, 2 waived. Of the spatial draw's 20 rows (10 control, 10 data), 18 were killed by their own unit tests, `m81` (the accept loop's bound compare) was proved equivalent on the detector under legal settings, and `m83` (channel 0's lower neighbour input tied to ones) on the top level, because the lower side of channel 0 is never usable | `make mutants` |
-| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.8 % of lines (2446 of 2452), 99.3 % of branches (1273 of 1282), no exclusion | `make ci` (its Verilator runs of the default build) |
-| Cover points of the test plan, top-level tests, default build | every point listed | 99 of 99 bins hit | `make ci` (its Verilator runs of the default build) |
+| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.5 % of lines (2604 of 2618), 99.1 % of branches (1368 of 1380), no exclusion | `make ci` (its Verilator runs of the default build) |
+| Cover points of the test plan, top-level tests, default build | every point listed | 126 of 126 bins hit, the 27 of spatial coincidence among them | `make ci` (its Verilator runs of the default build) |
 | Full regression: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
-| CI on eight cores, clean clone, empty HOME | about 30 minutes | met: 25.7 minutes (1,539 s) and 134 CPU-minutes (8,059 s, user and system) at commit 0860e8c, on an idle machine but for a regression part of two Verilator runs started in its last four minutes at the lowest priority. Wall and CPU seconds by stage: tests 1,538 and 7,058, planted faults 246 and 267, proofs 262 and 582, lint 85 and 140, elab 7 and 6, model checks 3 and 4. 335 of 335 test runs, 16 proofs, 56 planted faults killed, 2 proved equivalent and 2 waived, 57 model checks, 99.8 % of lines, 99.3 % of branches, 99 of 99 cover bins | `.ci/run` (`make -j8 ci`) |
-| CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | met: 73.7 minutes (4,421 s) and 144 CPU-minutes (8,633 s, user and system) at commit cba35e8, on cores 2 and 3 (`taskset -c 2,3`) while the regression ran on the other six. Wall and CPU seconds by stage: tests 4,419 and 7,467, planted faults 302 and 260, proofs 754 and 748, lint 147 and 146, elab 9 and 9, model checks 3 and 3. A first run at commit 79b80af, before the speed-ups, took 72.3 minutes and 8,344 CPU-s on cores 0 and 1 | `.ci/run` (`make -j2 ci`) |
+| CI on eight cores, clean clone, empty HOME | about 30 minutes | met: 30.1 minutes (1,806 s) and 235 CPU-minutes (14,088 s, user and system) at commit a841a2c, with spatial coincidence, on a machine with no other work. Wall and CPU seconds by stage: tests 1,806 and 12,272, planted faults 558 and 713, proofs 287 and 745, lint 128 and 334, elab 12 and 14, model checks 7 and 8. 392 of 392 test runs, 17 proofs, 74 planted faults killed, 4 proved equivalent and 2 waived, 71 model checks, 99.5 % of lines, 99.1 % of branches, 126 of 126 cover bins. Before spatial coincidence, at commit 0860e8c: 25.7 minutes and 8,059 CPU-s | `.ci/run` (`make -j8 ci`) |
+| CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | not measured with spatial coincidence. Its 14,088 CPU-s on eight cores would take about 117 minutes on two, so the target is likely missed (known issues). Before spatial coincidence: met, 73.7 minutes (4,421 s) and 8,633 CPU-s at commit cba35e8, on cores 2 and 3 (`taskset -c 2,3`) while the regression ran on the other six | `.ci/run` (`make -j2 ci`) |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +32 ps estimated with wires, +30.5 ps ideal clock (TNS 0), 1,123k cells, 229.5k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros (flash mode without spatial coincidence: +25 ps, 976k cells, 193k registers, the same macros). No path of the spatial stage is among the 200 worst endpoints | `make synth-full` |
 | Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,669 ps (ideal clock, no wires, before the layout's hold repair; before spatial coincidence -15.7 ps, TNS -2,969 ps) | `make synth-full` |
 | Setup at the slow corner, 384 MHz, rows1 | no negative slack | met, +55 ps estimated, +38.7 ps ideal clock, 897k cells, 174k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +17 ps, 752k cells, 138k registers) | `make synth-full SYNTH_FULL_BUILD=rows1` |
@@ -736,3 +736,14 @@ time).
   in ch1), and the proof that settles `m83` takes about 25 minutes of one
   core, so `make mutants` takes that row from its list of proved rows
   instead of proving it again.
+- CI has not been run on two cores since spatial coincidence was added.
+  Its CPU time on eight cores grew from 8,059 s to 14,088 s, which would
+  take about 117 minutes on two cores, past the 100 minutes aimed at and
+  close to the two hours that a landing allows. The 19 new tests take
+  about 2,200 CPU-s of it, but the earlier tests take about 9,800 CPU-s
+  against about 7,000 before. The likely causes are the spatial stage
+  itself, whose flag path works out a window OR of every SPAD at every
+  position in every cycle with `SP_MODE` 0 as well (bit loops that cost
+  the simulators far more than the hardware), and the new checks bound in
+  every channel. Neither was measured alone. Shrinking them, or moving
+  runs out of the CI selection, comes before any new feature.
