@@ -16,14 +16,15 @@ periods of lines, and the block is set up through APB4 registers. It is
 written in SystemVerilog for 384 MHz on ASAP7.
 
 Release 1.0 was the line-mode block, with its layout at four channels
-passing every criterion and proved equal to its RTL. Release 1.1 adds flash
-mode. Its proofs, planted faults and cover points are in, the default build
-meets the clock after synthesis, its layout at four channels passes and is
-proved equal to its RTL, and the full regression passed on the release's
-RTL in every build and both simulators. Since the layout, one line of the
-record packer and one declaration of the zone finder were rewritten with
-no change of logic (Known issues). Each figure under Measured results names
-the make target that measured it and says which RTL it was taken on.
+passing every criterion and proved equal to its RTL. Release 1.1 added flash
+mode, with its proofs, planted faults, cover points, synthesis, layout and
+the full regression. Spatial coincidence has been added since. It is
+specified, tested at the top level and in its units, proved in part,
+planted with faults, synthesized, laid out at four channels and proved
+equal to its RTL there, but the full regression has not been run on it, so
+no release is declared with it yet (Known issues). Each figure under
+Measured results names the make target that measured it and says which RTL
+it was taken on.
 
 ```
                           flags to and from the neighbouring slices
