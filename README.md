@@ -676,10 +676,9 @@ time).
   and 2, outside CI, with the same list of known failures. That list names
   runs at seed 0, so a listed random test that passes at another seed is
   reported as XPASS and fails `make regress`.
-- Spatial coincidence is in RTL, tested at the top level, proved in part,
-  synthesized and laid out at four channels, but its planted faults are
-  still being drawn and run and the full regression has not run on it, so
-  no release is declared with it. The release RTL of 1.1 is commit 2fb8b73.
+- The full regression (`make regress`, 2,214 runs) has not been run with
+  spatial coincidence, so no release is declared with it. The release RTL
+  of 1.1 is commit 2fb8b73.
 - The confirmation of each position from the neighbours' flags is not
   proved. A bounded check of it with skews up to four cycles stalled at its
   first checked step for over two minutes with either engine and was left
