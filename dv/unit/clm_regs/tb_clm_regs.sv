@@ -762,44 +762,73 @@ module tb_clm_regs;
     end
   endtask
 
-  // From the active outputs of the DUT
+  // From the active outputs of the DUT in the cycle before
+  ch_cfg_t [ROWS-1:0][NUM_CH-1:0] pix_cfg_before;
+  logic [4:0] sp_n_before;
+
   function automatic bit [1:0] active_usable(int row, int ch);
     bit [1:0] result = '0;
     for (int side = 0; side < 2; side++) begin
       int nbr = neighbour(ch, side);
       if (nbr >= 0 && nbr < NUM_CH) begin
         result[side] = usable_rule(
-            longint'(pix_cfg[row][nbr].mask),
-            longint'(pix_cfg[row][nbr].t0),
-            longint'(pix_cfg[row][ch].t0),
-            longint'(cfg.sp_n)
+            longint'(pix_cfg_before[row][nbr].mask),
+            longint'(pix_cfg_before[row][nbr].t0),
+            longint'(pix_cfg_before[row][ch].t0),
+            longint'(sp_n_before)
         );
       end
     end
     return result;
   endfunction
 
-  // In every cycle after two with the same active settings, from the DUT's own
-  // active outputs, so the check also holds across resets and random writes
-  ch_cfg_t [ROWS-1:0][NUM_CH-1:0] pix_cfg_before;
-  logic [4:0] sp_n_before;
+  // Reset values of the usable pairs, written out: every pixel has T0 0 and
+  // every SPAD enabled against SP_N 2, so every neighbour that exists is usable
+  function automatic bit [1:0] reset_usable(int ch);
+    bit [1:0] result = '0;
+    for (int side = 0; side < 2; side++) begin
+      int nbr = neighbour(ch, side);
+      result[side] = nbr >= 0 && nbr < NUM_CH && SPADS >= 2;
+    end
+    return result;
+  endfunction
+
+  // In every cycle from the first clock edge that samples reset low. The
+  // bits are registered from the active settings, so they show the reset
+  // values while reset is sampled and follow the active outputs one cycle
+  // later, which is the second cycle after an apply.
+  logic reset_sampled = 1'b0;
+  logic reset_seen = 1'b0;
   int unsigned usable_cycles = 0;
+  int unsigned usable_reset_cycles = 0;
+  int unsigned usable_change_cycles = 0;
+  int unsigned usable_moves = 0;
+  logic [ROWS-1:0][NUM_CH-1:0][1:0] usable_before;
+
+  always @(posedge clk) begin
+    reset_sampled <= rst_n === 1'b0;
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
 
   always @(negedge clk) begin
-    if (rst_n === 1'b1 && pix_cfg === pix_cfg_before && cfg.sp_n === sp_n_before) begin
+    if (reset_seen) begin
+      bit [1:0] expected;
       usable_cycles++;
+      if (reset_sampled) usable_reset_cycles++;
+      else if (pix_cfg !== pix_cfg_before || cfg.sp_n !== sp_n_before) usable_change_cycles++;
+      if (!reset_sampled && sp_usable !== usable_before) usable_moves++;
       for (int row = 0; row < ROWS; row++) begin
         for (int ch = 0; ch < NUM_CH; ch++) begin
-          if (sp_usable[row][ch] !== active_usable(row, ch)) begin
+          expected = reset_sampled ? reset_usable(ch) : active_usable(row, ch);
+          if (sp_usable[row][ch] !== expected) begin
             fail($sformatf(
-                 "cycle %0d: o_sp_usable[%0d][%0d] %02b, active settings give %02b",
+                 "cycle %0d%s: o_sp_usable[%0d][%0d] %02b, expected %02b",
                  cycle,
+                 reset_sampled ? " in reset" : "",
                  row,
                  ch,
                  sp_usable[row][ch],
-                 active_usable(
-                     row, ch
-                 )
+                 expected
                  ));
           end
         end
@@ -807,6 +836,7 @@ module tb_clm_regs;
     end
     pix_cfg_before = pix_cfg;
     sp_n_before = cfg.sp_n;
+    usable_before = sp_usable;
   end
 
   // APB master. Signals change after the rising edge, results are taken at
@@ -2092,8 +2122,11 @@ module tb_clm_regs;
     test_flash();
 
     repeat (4) @(posedge clk);
-    $display("usable neighbours checked in %0d cycles", usable_cycles);
-    if (usable_cycles == 0) fail("usable neighbours never checked");
+    $display("usable neighbours checked in %0d cycles, %0d in reset, %0d after a change, %0d moves",
+             usable_cycles, usable_reset_cycles, usable_change_cycles, usable_moves);
+    if (usable_reset_cycles == 0) fail("usable neighbours never checked in reset");
+    if (usable_change_cycles == 0) fail("usable neighbours never checked after a change");
+    if (NUM_CH > 1 && usable_moves == 0) fail("usable neighbours never changed");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
