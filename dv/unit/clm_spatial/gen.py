@@ -250,6 +250,32 @@ def boundary_cases(rng, build):
     return epochs
 
 
+def first_beat_cases(rng, build):
+    """Lone neighbour flags at bin 7 and in the last bin of a gate, with the next first bins refused."""
+    epochs = []
+    # Channels 1 and 3 run 32 bins late and early of the others, and only they
+    # flag near the ends of a gate. Bin 7 reaches down to bin 7 - SP_WIN, so
+    # the first shot refuses the first bins. The second shot flags only in its
+    # last bin and the third nowhere near either end, so a confirmation of a
+    # first bin of the third shot could only come from the previous gate.
+    base = int(rng.integers(32, T0_MAX - 64))
+    t0 = [base, base + 32, base, base - 32, base]
+    for sp_mode, sp_win in ((1, 1), (2, 4)):
+        shots = []
+        for index, dither in enumerate((0, 255, 0)):
+            hits = no_hits(build)
+            for c in (1, 3):
+                if index == 0:
+                    single_flag(build, hits, c, 7)
+                elif index == 1:
+                    single_flag(build, hits, c, GATE_BINS - 1)
+            hits[:, :, 3000:3004] |= rng.random((CHANNELS, build.spads, 4)) < 0.5
+            shots.append(shot(dither, hits))
+        mask = same_rows(build, [all_mask(build)] * CHANNELS)
+        epochs.append(epoch(build, sp_mode, 2, sp_win, 2, 0, same_rows(build, t0), mask, shots))
+    return epochs
+
+
 def usable_cases(rng, build):
     """One neighbour unusable, both unusable, and the edge channels."""
     epochs = []
@@ -336,8 +362,12 @@ def random_epochs(rng, build):
 
 
 def directed(rng, build):
-    return (mode_off_case(rng, build) + skew_cases(rng, build) + reach_cases(rng, build) +
-            boundary_cases(rng, build) + usable_cases(rng, build) + mode_off_case(rng, build))
+    # The first-beat case runs first, so that a first bin confirmed from the
+    # wrong beat is reported here before the stage's lookup assertion, which
+    # also fires in the idle cycles after a gate
+    return (first_beat_cases(rng, build) + mode_off_case(rng, build) + skew_cases(rng, build) +
+            reach_cases(rng, build) + boundary_cases(rng, build) + usable_cases(rng, build) +
+            mode_off_case(rng, build))
 
 
 TESTS = {

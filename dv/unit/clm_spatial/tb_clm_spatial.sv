@@ -61,8 +61,10 @@ module tb_clm_spatial;
   longint cycle = 0;
   longint beats_checked = 0;
   longint flags_checked = 0;
+  longint idle_flags_checked = 0;
   longint refused_seen = 0;
   longint confirmed_seen = 0;
+  longint first_refused_seen = 0;
   logic   stim_done = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -214,12 +216,19 @@ module tb_clm_spatial;
     if (epochs == 0 || beats_checked == 0 || flags_checked == 0) begin
       fail("no beats in stim.txt");
     end
+    if (idle_flags_checked == 0) fail("no idle flag beat checked");
     if (refused_seen == 0 || confirmed_seen == 0) begin
       fail("the stimulus never both refused and confirmed a bin");
     end
-    $display(
-        "%0d epochs, %0d delayed beats and %0d flag beats checked, %0d bins refused, %0d confirmed",
-        epochs, beats_checked, flags_checked, refused_seen, confirmed_seen);
+    $display("%0d epochs, %0d delayed beats, %0d flag beats and %0d idle flag beats checked",
+             epochs, beats_checked, flags_checked, idle_flags_checked);
+    $display("%0d bins refused, %0d of them in a first beat, %0d confirmed", refused_seen,
+             first_refused_seen, confirmed_seen);
+    // The directed test refuses first bins next to flags of the neighbour's
+    // bin 7 and of the last bin of its previous gate
+    if ($test$plusargs("test=spatial_directed") && first_refused_seen == 0) begin
+      fail("no bin of a first beat refused");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -284,6 +293,18 @@ module tb_clm_spatial;
                  flag_hist[c][FLAG_DELAY-1]
                  ));
           end
+        end else begin
+          // Idle flag beats are all zero
+          idle_flags_checked++;
+          if (flag[c] !== '0) begin
+            fail($sformatf(
+                 "channel %0d cycle %0d: idle flag with coarse %0d and flags %b",
+                 c,
+                 cycle,
+                 flag[c].coarse,
+                 flag[c].flag
+                 ));
+          end
         end
 
         // Delayed beat and its confirmations
@@ -315,6 +336,7 @@ module tb_clm_spatial;
           for (int k = 0; k < SUB; k++) begin
             if (conf_exp[k]) confirmed_seen++;
             else refused_seen++;
+            if (!conf_exp[k] && gate_exp.first) first_refused_seen++;
           end
           if (confirm[c] !== conf_exp) begin
             fail($sformatf(
