@@ -165,7 +165,7 @@ coinc_sunlight            clm_coinc            Every SPAD in every bin: an accep
 coinc_random              clm_coinc            Random hits at several densities, counters and their clear
 coinc_confirm             clm_coinc            Random confirmation patterns against the model with the own-hit and confirmation terms
 coinc_own_hit             clm_coinc            The worked example of the specification, a refused position that spends nothing, confirmed bins without a hit
-spatial_directed          clm_spatial          Neighbours 32 bins late and early at every sub-phase, flags at and one bin past the reach, both ends of a gate, flash rows 33 cycles apart, unusable neighbours, the edge channels, SP_MODE 0
+spatial_directed          clm_spatial          Lone neighbour flags at bin 7 and in the last bin of the previous gate beside refused first bins, neighbours 32 bins late and early at every sub-phase, flags at and one bin past the reach, both ends of a gate, flash rows 33 cycles apart, unusable neighbours, the edge channels, SP_MODE 0
 spatial_random            clm_spatial          Random settings, T0, masks, rows and hits in line and flash mode
 clm_chist_accum           clm_chist            Read-modify-write over several shots, lazy clear, both banks, tap, readout port
 clm_chist_full            clm_chist            255 coarse shots with an accept in every cycle
@@ -176,7 +176,7 @@ fhist_release_collide     clm_fhist            A buffer released in the cycle in
 rng_lane_ranging          clm_rng              2,000 synthetic line-mode pixels and four flash lines of new pixels with a calibration each, whose accuracy is printed apart and held to 99 % once 200 flash pixels count, saturation, clipped zones, empty and invalid zones, zone rate
 seq_schedule              clm_seq              Slot timing after reset, dither sequence, line count, credit hold, apply timing
 out_stream                clm_out              Lane results in scrambled order, beat order, TLAST, stability, credits
-regs_apb                  clm_regs             Every register, reset values, strobes, clamping at apply, PSLVERR, W1C, first access after reset
+regs_apb                  clm_regs             Every register, reset values, strobes, clamping at apply, PSLVERR, W1C, first access after reset, the usable-neighbour bits in every cycle
 mutant_seq_final          clm_seq              End of a counted run, added for a surviving mutant
 stat_unit                 clm_stat             Periods, snapshots, alarms and their clear against the statistics model, and a flash line at the worst rate whose singles and accepts pass the 26 and 19 bits of a line-mode line count in every channel
 stat_limits               clm_stat             A period of 65535 lines with every pixel dark and every echo saturated, alarm thresholds up to 65535, PERIODS through its wrap
@@ -188,11 +188,26 @@ Its generator places every gate by the shot timing of the specification, at
 ``F + ((sub + T0) >> 3)`` for the channel's ``T0`` in the shot's row, and
 computes each channel's raw flags and each position's confirmation from the
 hits, the usable bits and the settings. The testbench checks the flags two
-cycles after each beat, the delayed beat and its confirmations in every cycle
-with ``SP_MODE`` above 0, and the undelayed beat with all positions confirmed
-with ``SP_MODE`` 0. Settings and usable bits change only with every stage
-empty. The detector's testbench drives the confirmation of each beat from its
-generator, all ones in the tests that predate spatial coincidence.
+cycles after each beat and an all-zero flag output between beats, the
+delayed beat and its confirmations in every cycle with ``SP_MODE`` above 0,
+and the undelayed beat with all positions confirmed with ``SP_MODE`` 0.
+Settings and usable bits change only with every stage empty. The detector's
+testbench drives the confirmation of each beat from its generator, all ones
+in the tests that predate spatial coincidence.
+
+The all-zero flag output between beats is the idle form of the spatial flag
+stream in the design description. The first epochs of ``spatial_directed``
+raise lone flags on channels 1 and 3 only, at bin 7 in the first shot, in
+the last bin of the gate in the second and near neither end in the third.
+The first bins of every channel are then refused, so a confirmation there
+would have come from the wrong beat of the neighbour or from its previous
+gate.
+
+``regs_apb`` compares the usable-neighbour bits in every cycle from the
+first clock edge that samples reset low. They must show the reset values
+while reset is sampled and in the first cycle after it, and from then on
+the usable rule applied to the active settings of the cycle before, so they
+follow an apply in its second cycle.
 
 With four SPADs a flash line of 510 shots a pixel with every SPAD firing
 holds 50,135,040 singles a channel, below 2^26. There ``stat_unit`` follows

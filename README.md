@@ -704,7 +704,7 @@ time).
   every seed tried, about 100 runs, but a rare seed could fail them.
 - The usable-neighbour bits follow an apply in its second cycle, so the
   first cycle after an apply still shows the old ones. No gate can open
-  that early.
+  that early. `regs_apb` holds the bits to this timing in every cycle.
 - `clm_regs` has grown to 851 lines with the SPATIAL register and the
   usable-neighbour bits, past the 600 lines of logic at which a module is
   split. It has not been split yet.
@@ -728,14 +728,14 @@ time).
   and was left for a change of its own after the layout. `make elab` passes,
   because it fails on latches, loops and undriven or multiply driven nets,
   not on these warnings. The readout tests do not run in ch24z3.
-- Of the spatial draw of planted faults, `m68` and `m74` were caught only
-  by assertions of `clm_spatial` and `m75` only by an assertion of
-  `clm_regs`, not by a check of a testbench. `regs_apb` does not compare
-  the usable-neighbour bits in the first cycles after reset, where `m75`
-  sets an edge bit. The spatial rows run in the default build only (`m80`
-  in ch1), and the proof that settles `m83` takes about 25 minutes of one
-  core, so `make mutants` takes that row from its list of proved rows
-  instead of proving it again.
+- Of the spatial draw of planted faults, `m68` needs the first epochs of
+  `spatial_directed` for a testbench check to see it before the spatial
+  stage's lookup assertion, which fires in the idle cycles after a gate.
+  `m74` and `m75` fail testbench checks in the first cycles of their runs.
+  The spatial rows run in the default build only (`m80` in ch1), and the
+  proof that settles `m83` takes about 25 minutes of one core, so `make
+  mutants` takes that row from its list of proved rows instead of proving
+  it again.
 - CI has not been run on two cores since spatial coincidence was added.
   Its CPU time on eight cores grew from 8,059 s to 14,088 s, which would
   take about 117 minutes on two cores, past the 100 minutes aimed at and
