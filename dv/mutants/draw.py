@@ -27,6 +27,8 @@ UNITS = {
     "rtl/clm_seq.sv": "seq_schedule",
     "rtl/clm_out.sv": "out_stream",
     "rtl/clm_regs.sv": "regs_apb",
+    "rtl/clm_regs_settings.sv": "regs_apb",
+    "rtl/clm_regs_usable.sv": "regs_apb",
     "rtl/clm_dma.sv": "dma_unit",
     "rtl/clm_stat.sv": "stat_unit",
 }
@@ -34,7 +36,7 @@ UNITS = {
 PER_CLASS = 15
 
 # Lines that only matter in one build, by the generate block they sit in
-BLOCK_BUILD = {"g_empty": "ch1"}
+BLOCK_BUILD = {"g_empty": "ch1", "g_sp_single": "ch1"}
 SEED_WORD = "clematis"
 
 # Later draws, which only append rows for the named units. Each unit gets
