@@ -52,28 +52,31 @@ The register block also sends the active settings to all units.
 Hierarchy
 ---------
 
-=============================== =============== =========== ==============================================
-Instance                        Module          Count       Contents
-=============================== =============== =========== ==============================================
-u_regs                          clm_regs        1           APB slave, staging and active settings,
-                                                            per-pixel settings, interrupts
-u_seq                           clm_seq         1           Shot timer, line and row state, dither, fire
-                                                            delay, row select, credits
-g_chan[c].u_chan                clm_chan        NUM_CH      u_fe, u_spatial, u_coinc, u_chist, u_peak,
-                                                            u_fhist
-u_chist.g_bank[b].u_ram         clm_ram_1rw     2 per slice Coarse banks, one per line parity, one SRAM
-                                                            macro per row region
-u_peak.u_sel                    clm_peak_sel    1 per slice Greedy selection machines
-u_peak.u_amb                    clm_peak_amb    1 per slice Ambient and threshold path
-u_rng.g_lane[l].g_used.u_lane   clm_rng_lane    1 or 2      Ranging lane, u_stage_a and u_stage_b
-u_lane.u_stage_a                clm_rng_stage_a 1 per lane  Issue, rates with eight clm_ln_table instances,
-                                                            zone summary
-u_lane.u_stage_b                clm_rng_stage_b 1 per lane  Summary queue, zone buffer, ranging steps
-u_out.g_bank[b].u_ram           clm_ram_1r1w    1 or 2      Record buffer, one bank per lane
-u_dma                           clm_dma         1           Histogram readout, AXI4 write master
-u_dma.u_buf                     clm_ram_1r1w    1           Burst buffer, 64 x 128 bits, two macros
-u_stat                          clm_stat        1           Line and period counts, snapshots, alarms
-=============================== =============== =========== ==============================================
+=============================== ================= =========== ==============================================
+Instance                        Module            Count       Contents
+=============================== ================= =========== ==============================================
+u_regs                          clm_regs          1           APB slave, decode, control, interrupts,
+                                                              readout and statistics registers, read data
+u_regs.u_settings               clm_regs_settings 1           Staging and active settings, clamps, walk
+                                                              table, PIX_ROW, per-pixel settings
+u_regs.u_usable                 clm_regs_usable   1           Usable-neighbour bits of every pixel
+u_seq                           clm_seq           1           Shot timer, line and row state, dither, fire
+                                                              delay, row select, credits
+g_chan[c].u_chan                clm_chan          NUM_CH      u_fe, u_spatial, u_coinc, u_chist, u_peak,
+                                                              u_fhist
+u_chist.g_bank[b].u_ram         clm_ram_1rw       2 per slice Coarse banks, one per line parity, one SRAM
+                                                              macro per row region
+u_peak.u_sel                    clm_peak_sel      1 per slice Greedy selection machines
+u_peak.u_amb                    clm_peak_amb      1 per slice Ambient and threshold path
+u_rng.g_lane[l].g_used.u_lane   clm_rng_lane      1 or 2      Ranging lane, u_stage_a and u_stage_b
+u_lane.u_stage_a                clm_rng_stage_a   1 per lane  Issue, rates with eight clm_ln_table instances,
+                                                              zone summary
+u_lane.u_stage_b                clm_rng_stage_b   1 per lane  Summary queue, zone buffer, ranging steps
+u_out.g_bank[b].u_ram           clm_ram_1r1w      1 or 2      Record buffer, one bank per lane
+u_dma                           clm_dma           1           Histogram readout, AXI4 write master
+u_dma.u_buf                     clm_ram_1r1w      1           Burst buffer, 64 x 128 bits, two macros
+u_stat                          clm_stat          1           Line and period counts, snapshots, alarms
+=============================== ================= =========== ==============================================
 
 The peak candidate type and the lane's zone summary are defined in the
 packages clm_peak_pkg and clm_rng_pkg, next to clm_pkg.
@@ -954,13 +957,19 @@ Register block
 --------------
 
 clm_regs answers each APB access in its access phase without wait states,
-so reads are decoded combinationally. Each staged register has a staging
-word that APB writes and reads, masked to its defined bits, and an active
-copy that the units see. The clamp of each field is combinational on the
-staging word. At an apply, the clamped value loads the active copy and is
-written back to staging, merged with any write in the same cycle.
-``LINE_COUNT``, ``FLASH``, the walk table and the pixel settings have no
-illegal values and are copied unclamped.
+so reads are decoded combinationally. It holds the address decode, ``CTRL``,
+the status and interrupt registers, the readout and statistics registers
+and the read data. The staged settings are kept in clm_regs_settings, which
+takes the write strobe and the decoded walk and channel selects from
+clm_regs and returns its staging copies for reads. clm_regs_usable registers
+the usable-neighbour bits from the active pixel settings.
+
+Each staged register has a staging word that APB writes and reads, masked to
+its defined bits, and an active copy that the units see. The clamp of each
+field is combinational on the staging word. At an apply, the clamped value
+loads the active copy and is written back to staging, merged with any write
+in the same cycle. ``LINE_COUNT``, ``FLASH``, the walk table and the pixel
+settings have no illegal values and are copied unclamped.
 
 ``CH_MASK``, ``CH_T0`` and ``CH_CAL`` have a staging and an active copy for
 every pixel. The channel block at ``0x400 + 32c`` is a window onto row

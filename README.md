@@ -705,9 +705,13 @@ time).
 - The usable-neighbour bits follow an apply in its second cycle, so the
   first cycle after an apply still shows the old ones. No gate can open
   that early.
-- `clm_regs` has grown to 851 lines with the SPATIAL register and the
-  usable-neighbour bits, past the 600 lines of logic at which a module is
-  split. It has not been split yet.
+- `clm_regs` passed 600 lines of logic with the SPATIAL register and the
+  usable-neighbour bits, so its staged settings moved to `clm_regs_settings`
+  and its usable-neighbour bits to `clm_regs_usable`. The split block was
+  proved equivalent to the single module, both flattened, with Yosys's
+  equivalence passes in the default, ch1, ch32, rows1 and ch24z3 builds. The
+  synthesis and layout figures above were taken before the split and have
+  not been measured on it.
 - The delay line of the spatial stage carries whole gate beats with their
   128 hit bits, more than half of the stage's 2,500 flops a slice. A line
   that delayed only what the detector reads after its first stage could be
@@ -729,13 +733,13 @@ time).
   because it fails on latches, loops and undriven or multiply driven nets,
   not on these warnings. The readout tests do not run in ch24z3.
 - Of the spatial draw of planted faults, `m68` and `m74` were caught only
-  by assertions of `clm_spatial` and `m75` only by an assertion of
-  `clm_regs`, not by a check of a testbench. `regs_apb` does not compare
-  the usable-neighbour bits in the first cycles after reset, where `m75`
-  sets an edge bit. The spatial rows run in the default build only (`m80`
-  in ch1), and the proof that settles `m83` takes about 25 minutes of one
-  core, so `make mutants` takes that row from its list of proved rows
-  instead of proving it again.
+  by assertions of `clm_spatial` and `m75` only by an assertion of the
+  register block (`a_sp_edges` in `clm_regs_usable`), not by a check of a
+  testbench. `regs_apb` does not compare the usable-neighbour bits in the
+  first cycles after reset, where `m75` sets an edge bit. The spatial rows
+  run in the default build only (`m80` in ch1), and the proof that settles
+  `m83` takes about 25 minutes of one core, so `make mutants` takes that
+  row from its list of proved rows instead of proving it again.
 - CI has not been run on two cores since spatial coincidence was added.
   Its CPU time on eight cores grew from 8,059 s to 14,088 s, which would
   take about 117 minutes on two cores, past the 100 minutes aimed at and
