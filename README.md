@@ -705,9 +705,13 @@ time).
 - The usable-neighbour bits follow an apply in its second cycle, so the
   first cycle after an apply still shows the old ones. No gate can open
   that early. `regs_apb` holds the bits to this timing in every cycle.
-- `clm_regs` has grown to 851 lines with the SPATIAL register and the
-  usable-neighbour bits, past the 600 lines of logic at which a module is
-  split. It has not been split yet.
+- `clm_regs` passed 600 lines of logic with the SPATIAL register and the
+  usable-neighbour bits, so its staged settings moved to `clm_regs_settings`
+  and its usable-neighbour bits to `clm_regs_usable`. The split block was
+  proved equivalent to the single module, both flattened, with Yosys's
+  equivalence passes in the default, ch1, ch32, rows1 and ch24z3 builds. The
+  synthesis and layout figures above were taken before the split and have
+  not been measured on it.
 - The delay line of the spatial stage carries whole gate beats with their
   128 hit bits, more than half of the stage's 2,500 flops a slice. A line
   that delayed only what the detector reads after its first stage could be
