@@ -1780,4 +1780,5 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST_SP("top_dma_err_overrun_sp2", test_dma_err_overrun, 2)
   `CLM_TB_TEST_SP("top_flash_latency_sp1", test_flash_latency, 1)
   `CLM_TB_TEST_SP("top_flash_latency_sp2", test_flash_latency, 2)
+  `CLM_TB_TEST("top_spatial_count_delay", test_spatial_count_delay)
 endmodule

@@ -391,3 +391,155 @@ task automatic test_spatial_skew();
               ));
   end
 endtask
+
+// Counter latency with spatial coincidence on
+
+// Gate cycles of each channel's burst, the cycle of the burst that the
+// clear is aimed at, and the delays searched. Time zeros spread the bursts
+// over 13 cycles, so every delay searched puts the last lost hit inside
+// every channel's burst.
+localparam int COUNT_BURST = 192;
+localparam int COUNT_AIM = 128;
+localparam int COUNT_DELAY_MIN = -32;
+localparam int COUNT_DELAY_MAX = 100;
+
+// Cycles from a hit to its count, found from the counts a clear let through
+longint count_singles_delay[NUM_CH];
+longint count_accepts_delay[NUM_CH];
+
+// Channel c fires one SPAD at gate bin first + 8i for i = 0 .. COUNT_BURST - 1
+// in both shots, so it counts one single and one accept a cycle. The counts
+// after a clear in cycle at are the hits counted after it, and the cycle of
+// the last hit lost gives the delay. Returns -1 unless exactly one delay
+// fits the count.
+function automatic longint count_delay(clm_tb_line line, int c, int first, longint at,
+                                       longint count);
+  longint found;
+  found = -1;
+  for (longint delay = COUNT_DELAY_MIN; delay <= COUNT_DELAY_MAX; delay++) begin
+    longint expected;
+    expected = 0;
+    foreach (line.fires[s])
+    for (int i = 0; i < COUNT_BURST; i++)
+    if (line.fires[s] + ((line.cfg.t0[c] + first + 8 * i) >> 3) + delay > at) expected++;
+    if (expected == count) begin
+      if (found >= 0) return -1;
+      found = delay;
+    end
+  end
+  return found;
+endfunction
+
+// One line of KC = KF = 1 with the bursts, a CNT_CLR aimed into the first
+// shot's burst, and the delays of SINGLES and ACCEPTS of every channel
+task automatic count_delay_line(int first, int base);
+  clm_tb_line line;
+  longint at;
+  int fires;
+  cfg.line_count = 1;
+  cfg.clamp_all();
+  fires = u_laser.fires;
+  run_lines(1, 0);
+  line = sb.drive_q[sb.drive_q.size()-1];
+  while (u_laser.fires == fires && cycle < watchdog - 10) @(posedge clk);
+  at = u_laser.last_fire_cycle + ((base + first) >> 3) + COUNT_AIM + $urandom_range(0, 3);
+  meet_write_at(at, clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_CNT_CLR", 0), 4'hF);
+  wait_idle();
+  for (int c = 0; c < NUM_CH; c++) begin
+    logic [31:0] singles;
+    logic [31:0] accepts;
+    if (line.singles[c] != 2 * COUNT_BURST || line.accepts[c] != 2 * COUNT_BURST)
+      sb.fail($sformatf(
+              "testbench: SP_MODE %0d: channel %0d has %0d singles and %0d accepts in the model",
+              cfg.sp_mode,
+              c,
+              line.singles[c],
+              line.accepts[c]
+              ));
+    apb.read(clm_tb_reg("CH_SINGLES", c), singles);
+    apb.read(clm_tb_reg("CH_ACCEPTS", c), accepts);
+    sb.singles_total[c] = singles;
+    sb.accepts_total[c] = accepts;
+    count_singles_delay[c] = count_delay(line, c, first, at, singles);
+    count_accepts_delay[c] = count_delay(line, c, first, at, accepts);
+    if (count_singles_delay[c] < 0 || count_accepts_delay[c] < 0)
+      sb.fail($sformatf(
+              "SP_MODE %0d: channel %0d SINGLES %0d and ACCEPTS %0d after CNT_CLR in cycle %0d fit no single delay",
+              cfg.sp_mode,
+              c,
+              singles,
+              accepts,
+              at
+              ));
+  end
+  $display(
+      "SP_MODE %0d, CNT_CLR in cycle %0d: channel 0 counts SINGLES %0d and ACCEPTS %0d cycles after the hit",
+      cfg.sp_mode, at, count_singles_delay[0], count_accepts_delay[0]);
+endtask
+
+// The same bursts with SP_MODE 0, 1 and 2: every channel must count its
+// singles and its accepts exactly SP_DELAY cycles later with spatial
+// coincidence on. Time zeros stay within SKEW_MAX of each other, except on
+// one channel, which leaves its neighbours without a usable neighbour on
+// that side and has none itself.
+task automatic test_spatial_count_delay();
+  longint singles_off[NUM_CH];
+  longint accepts_off[NUM_CH];
+  int first;
+  int base;
+  int far;
+  cfg_random_channels();
+  cfg.dither_en = 0;
+  cfg.kc = 1;
+  cfg.kf = 1;
+  cfg.coinc_n = 1;
+  cfg.window = 8;
+  cfg.holdoff = HOLDOFF_MIN;
+  cfg.blank = 0;
+  cfg.sp_n = 1;
+  cfg.sp_win = $urandom_range(0, SP_WIN_MAX);
+  base = $urandom_range(0, 1023 - 2 * SPATIAL_SKEW - 31);
+  far = NUM_CH >= 3 ? $urandom_range(0, NUM_CH - 1) : -1;
+  foreach (cfg.mask[p]) cfg.mask[p] = (1 << SPADS) - 1;
+  for (int c = 0; c < NUM_CH; c++)
+    cfg.t0[c] = c == far ? base + 2 * SPATIAL_SKEW + 1 + $urandom_range(0, 30) :
+        base + $urandom_range(0, SPATIAL_SKEW);
+  first = $urandom_range(800, 3000);
+  scene_clear();
+  for (int c = 0; c < NUM_CH; c++)
+    for (int i = 0; i < COUNT_BURST; i++) begin
+      int hit;
+      hit = ($urandom_range(0, SPADS - 1) << OFFSET_BITS) | (cfg.t0[c] + first + 8 * i);
+      spad.scene[c].fixed_coarse.push_back(hit);
+      spad.scene[c].fixed_fine.push_back(hit);
+    end
+  $display("bursts at gate bin %0d, T0 %0d and up, channel %0d far, SP_WIN %0d", first, base, far,
+           cfg.sp_win);
+
+  cfg.sp_mode = 0;
+  count_delay_line(first, base);
+  singles_off = count_singles_delay;
+  accepts_off = count_accepts_delay;
+  for (int mode = 1; mode <= 2; mode++) begin
+    cfg.sp_mode = mode;
+    count_delay_line(first, base);
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (count_singles_delay[c] - singles_off[c] != SPATIAL_DELAY)
+        sb.fail($sformatf(
+                "channel %0d counts SINGLES %0d cycles after the hit with SP_MODE 0 and %0d with SP_MODE %0d",
+                c,
+                singles_off[c],
+                count_singles_delay[c],
+                mode
+                ));
+      if (count_accepts_delay[c] - accepts_off[c] != SPATIAL_DELAY)
+        sb.fail($sformatf(
+                "channel %0d counts ACCEPTS %0d cycles after the hit with SP_MODE 0 and %0d with SP_MODE %0d",
+                c,
+                accepts_off[c],
+                count_accepts_delay[c],
+                mode
+                ));
+    end
+  end
+endtask
