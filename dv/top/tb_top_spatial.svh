@@ -45,12 +45,16 @@ int spatial_row[$];
 int spatial_first[$];
 int spatial_width[$];
 int spatial_gate[$];
+real spatial_sigma[$];
+real spatial_photons[$];
 
 function automatic void spatial_targets_clear();
   spatial_row.delete();
   spatial_first.delete();
   spatial_width.delete();
   spatial_gate.delete();
+  spatial_sigma.delete();
+  spatial_photons.delete();
 endfunction
 
 function automatic void spatial_target(clm_tb_cfg c, int row, int first, int width, int gate,
@@ -59,6 +63,8 @@ function automatic void spatial_target(clm_tb_cfg c, int row, int first, int wid
   spatial_first.push_back(first);
   spatial_width.push_back(width);
   spatial_gate.push_back(gate);
+  spatial_sigma.push_back(sigma);
+  spatial_photons.push_back(photons);
   spad.add_target(c, row, first, width, real'(gate), sigma, photons);
 endfunction
 
@@ -116,9 +122,9 @@ function automatic int spatial_lit_neighbours(clm_tb_cfg c, int row, int chan);
     spatial_lit_neighbours++;
 endfunction
 
-// A lit pixel that keeps its echo: its own mask holds N and half the SPADs,
-// and enough lit neighbours confirm it
-function automatic bit spatial_expect_echo(clm_tb_cfg c, int row, int chan);
+// A lit pixel that its lit neighbours can confirm: its own mask holds N and
+// half the SPADs, and enough lit neighbours hold half the SPADs
+function automatic bit spatial_expect_lit(clm_tb_cfg c, int row, int chan);
   int p;
   p = row * NUM_CH + chan;
   if (spatial_target_of(row, chan) < 0) return 0;
@@ -190,22 +196,213 @@ function automatic void spatial_print(clm_tb_cfg c);
   end
 endfunction
 
-// Every pixel expected to keep its echo has a valid one. Returns the
-// number of pixels checked.
-function automatic int spatial_check_echoes(string title, clm_tb_cfg c, clm_tb_line line);
-  spatial_check_echoes = 0;
+// Witness of an accept. When the passed hits of a pixel in one shot give a
+// gate bin g with a hit of the pixel's own, N SPADs with a hit from
+// g - W + 1 to g and the confirmations the pixel needs, the detector
+// accepts in that shot at a bin from g - W - holdoff + 2 to g: at g itself,
+// or earlier, where an accept blocks g or has spent the hits that g lacks.
+// Other hits of the shot cannot change this, so the check is exact.
+
+// SPADs of a hit list with a hit from lo to hi
+function automatic int spatial_spads(int hit_bins[$], int hit_spads[$], int lo, int hi);
+  int seen;
+  seen = 0;
+  foreach (hit_bins[i]) if (hit_bins[i] >= lo && hit_bins[i] <= hi) seen |= 1 << hit_spads[i];
+  return $countones(seen);
+endfunction
+
+// First witness from lo to hi in shot k of pixel (row, chan), or -1
+function automatic int spatial_witness(clm_tb_line line, int k, int row, int chan, int lo, int hi);
+  clm_tb_cfg c;
+  int reach;
+  int need;
+  int hit_bins[3][$];
+  int hit_spads[3][$];
+  c = line.cfg;
+  reach = c.window + c.sp_win;
+  need = spatial_needed(c, row, chan);
+  spatial_witness = -1;
+
+  // Passed hits near the range, of the pixel and of each neighbour
+  foreach (line.shots[k].hits[i]) begin
+    int hit;
+    int n;
+    int side;
+    int p;
+    int bin;
+    hit  = line.shots[k].hits[i];
+    n    = hit_chan(hit);
+    side = n == chan ? 0 : n == chan - 1 ? 1 : n == chan + 1 ? 2 : -1;
+    if (side < 0) continue;
+    p   = row * NUM_CH + n;
+    bin = hit_offset(hit) - c.t0[p];
+    if (bin < lo - reach || bin > hi + reach || bin < 0 || bin >= GATE_BINS || bin < c.blank)
+      continue;
+    if (((c.mask[p] >> hit_spad(hit)) & 1) == 0) continue;
+    hit_bins[side].push_back(bin);
+    hit_spads[side].push_back(hit_spad(hit));
+  end
+
+  for (int i = 0; i < hit_bins[0].size(); i++) begin
+    int g;
+    int confirmed;
+    g = hit_bins[0][i];
+    if (g < lo || g > hi || (spatial_witness >= 0 && g >= spatial_witness)) continue;
+    if (spatial_spads(hit_bins[0], hit_spads[0], g - c.window + 1, g) < c.coinc_n) continue;
+    confirmed = 0;
+    for (int side = 1; side <= 2; side++) begin
+      if (!spatial_usable(c, row, chan, side == 1 ? chan - 1 : chan + 1)) continue;
+      for (int q = g - c.sp_win; q <= g + c.sp_win; q++)
+      if (q >= 0 && q < GATE_BINS && spatial_spads(
+              hit_bins[side], hit_spads[side], q - c.window + 1, q
+          ) >= c.sp_n) begin
+        confirmed++;
+        break;
+      end
+    end
+    if (confirmed >= need) spatial_witness = g;
+  end
+endfunction
+
+// Standard normal distribution, to within 2e-7
+function automatic real spatial_normal(real x);
+  real t;
+  real tail;
+  t = 1.0 / (1.0 + 0.3275911 * (x < 0 ? -x : x) / $sqrt(2.0));
+  tail = 0.5 * t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (-1.453152027 +
+      t * 1.061405429)))) * $exp(-x * x / 2.0);
+  return x < 0 ? tail : 1.0 - tail;
+endfunction
+
+// Chance that fewer than least of the pixel's enabled SPADs see a photon of
+// target t from first to last bins after the target's gate bin. A photon
+// lands on a SPAD drawn at random, so each SPAD is hit independently.
+function automatic real spatial_short(clm_tb_cfg c, int p, int t, int first, int last, int least);
+  real sigma;
+  real hit;
+  int  enabled;
+  sigma = spatial_sigma[t];
+  hit = spatial_photons[t] *
+      (spatial_normal((last + 0.5) / sigma) - spatial_normal((first - 0.5) / sigma));
+  hit = 1.0 - $exp(-hit / SPADS);
+  enabled = $countones(c.mask[p]);
+  spatial_short = 0.0;
+  for (int j = 0; j < least && j <= enabled; j++) begin
+    real term;
+    term = 1.0;
+    for (int i = 0; i < j; i++) term = term * (enabled - i) / (i + 1) * hit;
+    spatial_short += term * $pow(1.0 - hit, enabled - j);
+  end
+endfunction
+
+// Bound on the chance that a shot of a lit pixel has no witness. With G
+// the target's gate bin and a window of 8 bins or more, there is one at
+// the pixel's last hit from G - 4 to G + 3 if the pixel has N SPADs hit
+// there, one of them from G - 1 on, and every lit usable neighbour has
+// SP_N SPADs hit from G - 4 to G - 1. A dead time of d bins can drop a
+// photon only after a kept count less than d bins earlier, so each span
+// starts d - 1 bins later.
+function automatic real spatial_miss_bound(clm_tb_cfg c, int row, int chan);
+  int t;
+  int late;
+  int p;
+  t = spatial_target_of(row, chan);
+  p = row * NUM_CH + chan;
+  late = (spad.scene[p].dead_bins > 1 ? spad.scene[p].dead_bins : 1) - 1;
+  for (int n = chan - 1; n <= chan + 1; n += 2)
+  if (n >= 0 && n < NUM_CH && spad.scene[row*NUM_CH+n].dead_bins - 1 > late)
+    late = spad.scene[row*NUM_CH+n].dead_bins - 1;
+  if (t < 0 || c.window < 8 || late > 3) return 1.0;
+  spatial_miss_bound = spatial_short(c, p, t, late - 4, 3, c.coinc_n) +
+      spatial_short(c, p, t, late - 1, 3, 1);
+  for (int n = chan - 1; n <= chan + 1; n += 2)
+  if (spatial_usable(
+          c, row, chan, n
+      ) && spatial_target_of(
+          row, n
+      ) == t && $countones(
+          c.mask[row*NUM_CH+n]
+      ) >= SPADS / 2)
+    spatial_miss_bound += spatial_short(c, row * NUM_CH + n, t, late - 4, -1, c.sp_n);
+  if (spatial_miss_bound > 1.0) spatial_miss_bound = 1.0;
+endfunction
+
+// Exact check of one pixel: each of its shots with a witness near its
+// target has an accept of its own near the witness, in the model's coarse
+// histogram and accept count and, where given, in the block's ACCEPTS.
+// Returns the shots with a witness.
+function automatic int spatial_check_pixel(string title, clm_tb_line line, int row, int chan,
+                                           longint accepts);
+  clm_tb_cfg c;
+  int p;
+  int gate;
+  int coarse;
+  int coarse_sum;
+  bit [GATE_CYCLES-1:0] near;
+  c = line.cfg;
+  p = row * NUM_CH + chan;
+  gate = spatial_gate[spatial_target_of(row, chan)];
+  spatial_check_pixel = 0;
+  coarse = 0;
+  near = '0;
+  for (int k = 0; k < c.shots(); k++) begin
+    int g;
+    if (c.shot_row(k) != row) continue;
+    g = spatial_witness(line, k, row, chan, gate - 32, gate + 32);
+    if (g < 0) continue;
+    spatial_check_pixel++;
+    if (k < c.coarse_shots()) begin
+      coarse++;
+      for (int bin = g - c.window - c.holdoff + 2; bin <= g; bin++)
+      if (bin >= 0) near[bin>>3] = 1'b1;
+    end
+  end
+  coarse_sum = 0;
+  for (int bin = 0; bin < GATE_CYCLES; bin++)
+  if (near[bin]) coarse_sum += int'(line.chist[p][bin/WORD_BINS][BIN_W*(bin%WORD_BINS)+:BIN_W]);
+  if (coarse_sum < coarse || line.pixel_accepts[p] < spatial_check_pixel ||
+      (accepts >= 0 && accepts < spatial_check_pixel))
+    sb.fail($sformatf(
+            "%s: row %0d channel %0d has a witness in %0d shots (%0d coarse) but %0d accepts near them in the coarse histogram, %0d in the model and %0d in ACCEPTS",
+            title,
+            row,
+            chan,
+            spatial_check_pixel,
+            coarse,
+            coarse_sum,
+            line.pixel_accepts[p],
+            accepts
+            ));
+endfunction
+
+// Every lit pixel with enough lit neighbours passes the exact check. The
+// scene must also give one of them a witness in some shot, which fails by
+// chance at most with the smallest of their bounds. That check is made
+// only where the bound is below 1e-6, and the bound is printed.
+function automatic int spatial_check_lit(string title, clm_tb_cfg c, clm_tb_line line);
+  int  witnessed;
+  int  echoes;
+  real bound;
+  spatial_check_lit = 0;
+  witnessed = 0;
+  echoes = 0;
+  bound = 1.0;
   for (int row = 0; row < c.rows(); row++)
   for (int chan = 0; chan < NUM_CH; chan++) begin
-    if (!spatial_expect_echo(c, row, chan)) continue;
-    spatial_check_echoes++;
-    if (line.valid_echoes(row * NUM_CH + chan) == 0)
-      sb.fail($sformatf(
-              "%s: row %0d channel %0d is lit with enough neighbours but has no valid echo",
-              title,
-              row,
-              chan
-              ));
+    real miss;
+    if (!spatial_expect_lit(c, row, chan)) continue;
+    spatial_check_lit++;
+    if (spatial_check_pixel(title, line, row, chan, c.flash ? -1 : spatial_accepts[chan]) > 0)
+      witnessed++;
+    if (line.valid_echoes(row * NUM_CH + chan) > 0) echoes++;
+    miss = $pow(spatial_miss_bound(c, row, chan), c.kc + c.kf);
+    if (miss < bound) bound = miss;
   end
+  $display(
+      "%s: %0d lit pixels with enough lit neighbours, %0d with a witness, %0d with a valid echo, none witnessed by chance below %.1e",
+      title, spatial_check_lit, witnessed, echoes, bound);
+  if (spatial_check_lit > 0 && bound < 1.0e-6 && witnessed == 0)
+    sb.fail($sformatf("%s: no lit pixel has a witness in any shot", title));
 endfunction
 
 // Line-mode settings with every neighbour usable
@@ -303,7 +500,7 @@ task automatic test_spatial_line();
   cfg.clamp_all();
   spatial_print(cfg);
   spatial_run("dark");
-  echoes += spatial_check_echoes("dark", cfg, spatial_line);
+  echoes += spatial_check_lit("dark", cfg, spatial_line);
   for (int chan = 0; chan < NUM_CH; chan++)
     if (spatial_expect_none(cfg, 0, chan)) begin
       nones++;
@@ -328,7 +525,7 @@ task automatic test_spatial_line();
   cfg.clamp_all();
   spatial_print(cfg);
   spatial_run("faint");
-  echoes += spatial_check_echoes("faint", cfg, spatial_line);
+  echoes += spatial_check_lit("faint", cfg, spatial_line);
 
   // Moderate and strong ambient, each scene's hits driven with SP_MODE 0
   // and again with spatial coincidence on. The strong scene needs a higher
@@ -362,13 +559,13 @@ task automatic test_spatial_line();
       spatial_run(pass);
       if (!spad.tape_done()) sb.fail({pass, ": testbench: the hits were not replayed whole"});
       spatial_compare(pass, off_line, off_accepts, spatial_line, compared);
-      if (level == 0) echoes += spatial_check_echoes(pass, cfg, spatial_line);
+      if (level == 0) echoes += spatial_check_lit(pass, cfg, spatial_line);
     end
     spad.tape_stop();
   end
 
   check_counters("after the spatial lines");
-  $display("pixels checked for a valid echo %0d, for no accept %0d, on and off compared %0d",
+  $display("lit pixels checked %0d, pixels checked for no accept %0d, on and off compared %0d",
            echoes, nones, compared);
   if (NUM_CH > 1 && (echoes == 0 || nones == 0))
     sb.fail("no lit pixel or no unconfirmed pixel was checked");
@@ -377,7 +574,7 @@ endtask
 
 // A channel masked to one SPAD, and channels with SP_N - 1 and SP_N SPADs,
 // under a target across the whole row. Neither of the first two is usable,
-// so its neighbours fall back to their other neighbour and keep their echo.
+// so its neighbours fall back to their other neighbour and keep their accepts.
 int spatial_masked[3];
 
 function automatic void spatial_mask_place(clm_tb_cfg c, int row);
@@ -435,10 +632,12 @@ task automatic test_spatial_mask();
     spatial_print(cfg);
     spatial_run(title);
 
-    // The neighbours of the unusable channels keep their echo
+    // The neighbours of the unusable channels keep their accepts
     for (int i = 0; i < 2; i++)
     for (int n = spatial_masked[i] - 1; n <= spatial_masked[i] + 1; n += 2) begin
-      int p;
+      int  p;
+      int  shots;
+      real miss;
       p = row * NUM_CH + n;
       checked++;
       if (spatial_usable(cfg, row, n, spatial_masked[i]))
@@ -448,9 +647,14 @@ task automatic test_spatial_mask();
                 spatial_masked[i],
                 cfg.mask[row*NUM_CH+spatial_masked[i]]
                 ));
-      if (spatial_line.valid_echoes(p) == 0)
+      shots = spatial_check_pixel(title, spatial_line, row, n, cfg.flash ? -1 : spatial_accepts[n]);
+      miss = $pow(spatial_miss_bound(cfg, row, n), cfg.kc + cfg.kf);
+      $display(
+          "%s: row %0d channel %0d, next to channel %0d, witness in %0d shots, %0d valid echoes, no witness by chance below %.1e",
+          title, row, n, spatial_masked[i], shots, spatial_line.valid_echoes(p), miss);
+      if (shots == 0 && miss < 1.0e-6)
         sb.fail($sformatf(
-                "%s: row %0d channel %0d, next to channel %0d with %0d SPADs, has no valid echo",
+                "%s: row %0d channel %0d, next to channel %0d with %0d SPADs, has no witness",
                 title,
                 row,
                 n,
@@ -459,10 +663,8 @@ task automatic test_spatial_mask();
                     cfg.mask[row*NUM_CH+spatial_masked[i]]
                 )
                 ));
-      if (!cfg.flash && spatial_accepts[n] == 0)
-        sb.fail($sformatf("%s: channel %0d has no accept", title, n));
     end
-    void'(spatial_check_echoes(title, cfg, spatial_line));
+    void'(spatial_check_lit(title, cfg, spatial_line));
   end
   check_counters("after the masked lines");
   $display("neighbours of unusable channels checked: %0d", checked);
@@ -611,19 +813,16 @@ task automatic test_spatial_edge();
                   spatial_accepts[chan]
                   ));
       end else begin
-        if (spatial_accepts[chan] == 0 || spatial_line.valid_echoes(chan) == 0)
-          sb.fail($sformatf(
-                  "%s: edge channel %0d needs %0d confirmations, has %0d accepts and %0d valid echoes",
-                  title,
-                  chan,
-                  spatial_needed(
-                      cfg, 0, chan
-                  ),
-                  spatial_accepts[chan],
-                  spatial_line.valid_echoes(
-                      chan
-                  )
-                  ));
+        int  shots;
+        real miss;
+        shots = spatial_check_pixel(title, spatial_line, 0, chan, spatial_accepts[chan]);
+        miss  = $pow(spatial_miss_bound(cfg, 0, chan), cfg.kc + cfg.kf);
+        $display(
+            "%s: edge channel %0d needs %0d confirmations, witness in %0d shots, %0d accepts, %0d valid echoes, no witness by chance below %.1e",
+            title, chan, spatial_needed(cfg, 0, chan), shots, spatial_accepts[chan],
+            spatial_line.valid_echoes(chan), miss);
+        if (shots == 0 && miss < 1.0e-6)
+          sb.fail($sformatf("%s: edge channel %0d has no witness in any shot", title, chan));
       end
     end
     // With both modes a lit pair's inner channel needs its other neighbour in mode 2
@@ -709,7 +908,7 @@ task automatic test_spatial_flash();
       spad.scene[last*NUM_CH+alone].add_return(real'(cfg.t0[last*NUM_CH+alone] + gate), 2.0, 20.0);
     spatial_print(cfg);
     spatial_run($sformatf("flash pass %0d", pass));
-    checked += spatial_check_echoes("flash", cfg, spatial_line);
+    checked += spatial_check_lit("flash", cfg, spatial_line);
 
     // No accept near the first row's range on the pixel lit alone
     if (alone >= 0) begin
@@ -732,9 +931,8 @@ task automatic test_spatial_flash();
     end
   end
   check_counters("after the flash lines");
-  $display("lit pixels checked for a valid echo %0d, pixels lit alone checked %0d", checked,
-           alone_checked);
-  if (checked == 0) sb.fail("no lit pixel was checked for its echo");
+  $display("lit pixels checked %0d, pixels lit alone checked %0d", checked, alone_checked);
+  if (checked == 0) sb.fail("no lit pixel was checked");
   if (ROWS > 1 && NUM_CH >= 3 && alone_checked == 0) sb.fail("no pixel lit alone was checked");
 endtask
 
