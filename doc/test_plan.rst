@@ -269,7 +269,22 @@ top_spatial_skew        Four lines (``SP_MODE`` 1 and 2, ``WINDOW`` 8 and 32, ``
                         capture of every coarse histogram are compared with the model, and
                         at least 90 % of the probes must come out of the model confirmed or
                         rejected as the testbench built them
+top_spatial_count_delay One line each with ``SP_MODE`` 0, 1 and 2 (``KC`` = ``KF`` = 1, no
+                        dither, N 1, ``SP_N`` 1). Every channel fires one SPAD at every
+                        eighth gate bin for 192 cycles of both shots, so it counts one
+                        single and one accept a cycle. T0 is within 32 fine bins across
+                        the row except on one channel (with three channels or more), which
+                        is more than 32 away from all. A CNT_CLR aimed into the first shot's burst leaves the counts
+                        of the hits counted after it, which give each channel's cycles from
+                        a hit to its SINGLES and its ACCEPTS count. Both must be exactly 9
+                        cycles longer with ``SP_MODE`` 1 and 2 than with 0
 ======================= ===============================================================
+
+The ports do not show when a hit is counted with ``SP_MODE`` 0, so
+``top_spatial_count_delay`` measures that delay and checks only the
+difference. It would fail if either counter kept its ``SP_MODE`` 0 timing
+with spatial coincidence on. A statistics period end cannot show the
+difference, because a line counts in the period of its last record.
 
 Histogram readout
 -----------------
@@ -600,12 +615,40 @@ at one range (one gate bin after each pixel's own T0) next to targets that
 light one channel alone, and compare every record, zone set and histogram
 with the model. The testbench works out from the specification which
 neighbours of each pixel are usable and how many confirmations the pixel
-needs, and each test checks its own outcome from that: a lit pixel with
-enough lit neighbours keeps a valid echo, and a pixel without the
-confirmations it needs has no accept at all where nothing else fires. The
-ACCEPTS counts are read from the block. To run the same hits with spatial
-coincidence off and then on, the SPAD model can record every hit of a line
-and replay it for the next line.
+needs, and checks the outcome that follows from that exactly. A pixel
+without the confirmations it needs has no accept at all where nothing else
+fires. For a lit pixel with enough lit neighbours, the testbench looks in
+the drawn hits of each shot for a witness near the target: a bin *g* with a
+hit of the pixel's own, ``N`` SPADs hit from ``g - W + 1`` to *g* and the
+confirmations it needs from the neighbours' raw flags. The detector must
+then accept in that shot at a bin from ``g - W - holdoff + 2`` to *g*, at
+*g* itself or earlier, where an accept blocks *g* or has spent the hits that
+*g* lacks. So the coarse bins around the witnesses of the coarse shots must
+hold one accept per such shot, and the pixel's accept count one per shot
+with a witness, in the model and, in line mode, in ``ACCEPTS`` as read from
+the block. This holds whatever else the shot holds and cannot fail by
+chance.
+
+Whether a witness is drawn at all is chance. Each test works out from the
+target's photons and spread, the masks, ``N``, ``SP_N`` and the dead time a
+bound on the chance that a shot has none, from the sufficient case that the
+pixel has ``N`` SPADs hit from ``G - 4`` to ``G + 3``, one of them from
+``G - 1`` on, and each lit usable neighbour ``SP_N`` SPADs from ``G - 4`` to
+``G - 1`` (each span starting later by the dead time less one). The
+scene's lit pixels must show a witness in some shot only where the chance
+that none does is below 1e-6, and the bound is printed either way. At the
+seeds run (0 to 3 in the default build), the bound was 3e-7 or less in the
+dark scene of ``top_spatial_line``, 8e-9 or less in ``top_spatial_edge`` and
+``top_spatial_mask`` at ``SP_N`` 1 and 2, and 4e-7 or less in
+``top_spatial_flash``. It was about 6e-6 and 3e-6 in those two tests at
+``SP_N`` 3, 5e-5 to 0.09 in the faint scene and 5e-3 in the moderate scenes
+of ``top_spatial_line``, whose dead time of four bins leaves short spans,
+so there the check is printed and not made. The valid echoes of these
+pixels are printed and not checked, because the records are compared bit
+for bit with the model. ACCEPTS counts are read
+from the block. To run the same hits with spatial coincidence off and then
+on, the SPAD model can record every hit of a line and replay it for the
+next line.
 
 ======================= =========================================================================
 Test                    What it shows
@@ -613,7 +656,8 @@ Test                    What it shows
 top_spatial_line        Line mode with the row tiled by targets of one channel and of two to
                         five channels at their own ranges, T0 of neighbours within 32 bins.
                         Dark at SP_MODE 2 and SP_WIN 0: every pixel without the confirmations
-                        it needs has ACCEPTS 0, every lit pixel with them a valid echo. Faint
+                        it needs has ACCEPTS 0, every lit pixel with them an accept near each
+                        witness. Faint
                         ambient at SP_MODE 1 and SP_WIN 8 with random N and SP_N. Moderate and
                         strong ambient, each scene's hits run with SP_MODE 0 and again with
                         spatial coincidence on: the single-channel targets lose accepts, and a
@@ -622,8 +666,9 @@ top_spatial_line        Line mode with the row tiled by targets of one channel a
 top_spatial_mask        T0 all 0 and a target over the whole row. A channel masked to one SPAD,
                         one with SP_N - 1 SPADs and one with SP_N SPADs, at SP_MODE 1 and 2 in
                         line and flash mode (masks on the last row) and at SP_N 2 and 3. The
-                        neighbours of the two unusable channels keep their valid echoes and
-                        their accepts. Needs 14 channels or more
+                        neighbours of the two unusable channels need only their other
+                        neighbour, and keep an accept near each witness. Needs 14 channels
+                        or more
 top_spatial_own_hit     The specification's example with exact hits (N 2, WINDOW 32, HOLDOFF 8,
                         SP_MODE 1, SP_WIN 0, SPADs at 1000 and 1002, the neighbour's flag from
                         1020): no accept, ACCEPTS 0 and the model's coarse bins empty, against
@@ -634,8 +679,9 @@ top_spatial_edge        Targets on the edge channels alone and on each edge with
                         neighbour, in both modes and without ambient, then a neighbour just past
                         the skew limit on one edge and just within it on the other. An edge
                         channel with a usable neighbour has no accept while that neighbour is
-                        dark, and an echo once it is lit or unusable. In mode 2 the lit pair's
-                        inner channel, whose other neighbour is dark, has no accept
+                        dark, and an accept near each witness once it is lit or unusable. In
+                        mode 2 the lit pair's inner channel, whose other neighbour is dark,
+                        has no accept
 top_spatial_flash       Flash mode at SP_MODE 1 and 2, each row with its own T0 walk (with jumps
                         past the skew limit) and masks (some below SP_N), a target over three to
                         five pixels of each row. The last row has no ambient, and a pixel of it

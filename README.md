@@ -276,6 +276,7 @@ tests that measure them, at one seed per test.
 | Spatial coincidence on: zone decision after the last coarse gate's end | 160 cycles | default 38 with SP_MODE 1 and 2, ch24z3 39 | `make test` (`top_zone_latency_sp1`, `top_zone_latency_sp2`, `top_record_latency_sp1`) |
 | Spatial coincidence on: last record after the last fine gate's end, sink ready | 640 cycles | default 299 (SP_MODE 1) and 300 (SP_MODE 2), ch24z3 620 with SP_MODE 1 against 607 with 0 | `make test` (`top_record_latency_sp1`, `top_record_latency_sp2`, ch24z3 and default) |
 | Spatial coincidence on: every zone load, fine buffer and last record of the same line against SP_MODE 0 | exactly 9 cycles later | 9 cycles later, default and ch1 | `make test` (`top_zone_latency_sp1`, `top_zone_latency_sp2`) |
+| Spatial coincidence on: SINGLES and ACCEPTS counts of the same hits against SP_MODE 0, on every channel | exactly 9 cycles later | 9 cycles later with SP_MODE 1 and 2 on every channel, default in both simulators, ch1, ch4 and rows1 in the simulator | `make test` (`top_spatial_count_delay`) |
 | SP_MODE 0: the block as it was before spatial coincidence | every port bit for bit and cycle for cycle | the logs of `top_zone_latency`, `top_record_latency`, `top_flash_latency` and `top_dma_err_overrun` equal line for line to those of the RTL before the spatial stage, figures and cycle counts included, and every earlier test passes unchanged | `make test` |
 | Spatial coincidence on: accepts of a single-channel target under ambient, same hits replayed | fewer than with SP_MODE 0 | 818 with SP_MODE 0, 79 with 1 and 18 with 2 at moderate ambient, 10,702 against 183 under strong ambient, with the multi-channel targets still ranged | `make test` (`top_spatial_line`) |
 | Spatial coincidence on: shift of the double-precision range against SP_MODE 0, synthetic scene | reported | up to -0.12 fine bin with SP_MODE 1 and -0.40 with 2, at ambient 1e-4 to 3e-3 per bin (design description, Spatial coincidence stage) | `make model-bias` |
@@ -696,12 +697,25 @@ time).
 - With spatial coincidence on, the last record at 24 channels and three
   zones leaves 620 cycles after the last fine gate, 20 cycles inside its
   bound.
-- The exact 9-cycle move of the events was measured in one case (one T0, no
-  dither, the same hits). That `SINGLES` counts move by 9 cycles is not
-  checked.
-- The echo checks of the spatial top-level tests ("a lit pixel with enough
-  usable neighbours keeps a valid echo") are statistical. They passed at
-  every seed tried, about 100 runs, but a rare seed could fail them.
+- The exact 9-cycle move of the zone loads, fine buffers and last record
+  was measured in one case (one T0, no dither, the same hits). The move of
+  the `SINGLES` and `ACCEPTS` counts is checked by `top_spatial_count_delay`,
+  also without dither, with the time zeros within 32 fine bins except on one
+  channel. CI runs it in the default build only.
+- The lit pixels of the spatial top-level tests are no longer checked for a
+  valid echo. They are checked exactly for an accept near every witness
+  that their drawn hits give (test plan, Spatial coincidence), which no seed
+  can fail on a block that follows the rule. That a scene draws a witness
+  at all is chance, and it is required only where the test's own bound on
+  missing it is below 1e-6. In the faint and moderate scenes of
+  `top_spatial_line` (dead time of four bins) and in the lines of
+  `top_spatial_mask` and `top_spatial_edge` at `SP_N` 3 the bound is
+  higher (3e-6 to 0.09), so there it is printed and not required.
+  Three statistical checks without a derived bound remain in these tests:
+  single-channel targets must lose accepts in `top_spatial_line`, at least
+  three quarters of the echoes must be valid in `top_record_latency_sp1`
+  and `_sp2`, and 90 % of the probes of `top_spatial_skew` must come out
+  as built.
 - The usable-neighbour bits follow an apply in its second cycle, so the
   first cycle after an apply still shows the old ones. No gate can open
   that early.
