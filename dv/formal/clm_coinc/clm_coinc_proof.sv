@@ -5,8 +5,8 @@
 // clears the window at every blocked position and at every accept, so a hit
 // at or before the spent boundary can never count again. Its events are
 // delayed by the detector latency and must match the detector exactly. The
-// window, N and holdoff are free but constant, and every input bit is free
-// apart from the shape of the gate stream. SP_MODE is free but constant.
+// settings are free but constant, and every input bit is free apart from
+// the shape of the gate stream (clm_gate_env).
 // With SP_MODE 0 the confirmation is all ones, as the spatial stage gives
 // it, and the model has no own-hit or confirmation term, so the match also
 // shows that the detector's own-hit term changes nothing there. Above 0 the
@@ -26,6 +26,8 @@ module clm_coinc_proof
     input logic   [          4:0]          i_coinc_n,
     input logic   [          5:0]          i_holdoff,
     input logic   [SP_MODE_W-1:0]          i_sp_mode,
+    input logic   [          4:0]          i_sp_n,
+    input logic   [ SP_WIN_W-1:0]          i_sp_win,
     input logic   [      SUB-1:0]          i_confirm,
     input logic                            i_cnt_clr
 );
@@ -46,6 +48,8 @@ module clm_coinc_proof
     cfg.coinc_n = i_coinc_n;
     cfg.holdoff = i_holdoff;
     cfg.sp_mode = i_sp_mode;
+    cfg.sp_n    = i_sp_n;
+    cfg.sp_win  = i_sp_win;
     gate        = '0;
     gate.valid  = i_valid;
     gate.first  = i_first;
@@ -68,56 +72,18 @@ module clm_coinc_proof
       .o_accepts(accepts)
   );
 
-  // Reset in the first step, settings constant after it
-  logic                 init_r = 1'b1;
-  logic [          5:0] window_r;
-  logic [          4:0] coinc_n_r;
-  logic [          5:0] holdoff_r;
-  logic [SP_MODE_W-1:0] sp_mode_r;
+  // Settings and gate stream
+  logic init_r;
+  cfg_t cfg_r;
 
-  always_ff @(posedge i_clk) begin
-    init_r    <= 1'b0;
-    window_r  <= i_window;
-    coinc_n_r <= i_coinc_n;
-    holdoff_r <= i_holdoff;
-    sp_mode_r <= i_sp_mode;
-  end
-
-  always_comb begin
-    if (init_r) begin
-      assume (!i_rst_n);
-    end else begin
-      assume (i_window == window_r);
-      assume (i_coinc_n == coinc_n_r);
-      assume (i_holdoff == holdoff_r);
-      assume (i_sp_mode == sp_mode_r);
-    end
-    assume (i_window >= 6'd2 && i_window <= 6'(WIN_MAX));
-    assume (i_coinc_n >= 5'd1 && i_coinc_n <= 5'(SPADS));
-    assume (i_holdoff >= 6'(HOLDOFF_MIN) && i_holdoff <= 6'(HOLDOFF_MAX));
-    assume (i_sp_mode <= SP_MODE_W'(2));
-  end
-
-  // Gate stream shape, any length, gaps only between gates
-  logic in_gate_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_gate_r <= 1'b0;
-    end else if (i_valid) begin
-      in_gate_r <= !i_last;
-    end
-  end
-
-  always_comb begin
-    if (i_rst_n) begin
-      if (in_gate_r) begin
-        assume (i_valid && !i_first);
-      end else begin
-        assume (!i_valid || i_first);
-      end
-    end
-  end
+  clm_gate_env u_env (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (cfg),
+      .i_gate (gate),
+      .o_init (init_r),
+      .o_cfg  (cfg_r)
+  );
 
   // Model
   logic   [  SPADS-1:0][WIN_MAX-1:0] fresh_in;
@@ -212,7 +178,7 @@ module clm_coinc_proof
     blocked_expect = (bound >= 0) ? 6'(bound + 1) : '0;
     for (int s = 0; s < SPADS; s++) begin
       for (int d = 0; d < WIN_MAX; d++) begin
-        fresh_expect[s][d] = !u_dut.beat2_r.first && (d < int'(window_r))
+        fresh_expect[s][d] = !u_dut.beat2_r.first && (d < int'(cfg_r.window))
                              && hits_d3_r[s][SUB-1-d] && ($signed(-1 - d) > int'(bound));
       end
     end

@@ -6,8 +6,8 @@
 // beats must pass straight through with every position confirmed, and above
 // 0 they must leave exactly SP_DELAY cycles later. Hits, neighbour flags,
 // usable bits, the gate cycle index and the gate lengths are free, and the
-// settings are free but constant. The window reaches one beat back, so
-// WIN_MAX must be at most 8.
+// settings are free but constant (clm_gate_env). The window reaches one beat
+// back, so WIN_MAX must be at most 8.
 module clm_spatial_proof
   import clm_pkg::*;
 (
@@ -20,8 +20,11 @@ module clm_spatial_proof
     input logic     [    SPADS-1:0][SUB-1:0] i_hits,
     input phase_t                            i_phase,
     input logic     [          5:0]          i_window,
-    input logic     [          4:0]          i_sp_n,
+    input logic     [          4:0]          i_coinc_n,
+    input logic     [          5:0]          i_holdoff,
     input logic     [SP_MODE_W-1:0]          i_sp_mode,
+    input logic     [          4:0]          i_sp_n,
+    input logic     [ SP_WIN_W-1:0]          i_sp_win,
     input logic     [     ROWS-1:0][    1:0] i_usable,
     input sp_flag_t                          i_flag_lo,
     input sp_flag_t                          i_flag_hi
@@ -35,61 +38,17 @@ module clm_spatial_proof
     $error("clm_spatial_proof: WIN_MAX is %0d, above one beat", WIN_MAX);
   end
 
-  // Reset in the first step, settings constant after it
-  logic                 init_r = 1'b1;
-  logic [          5:0] window_r;
-  logic [          4:0] sp_n_r;
-  logic [SP_MODE_W-1:0] sp_mode_r;
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-    window_r <= i_window;
-    sp_n_r <= i_sp_n;
-    sp_mode_r <= i_sp_mode;
-  end
-
-  always_comb begin
-    if (init_r) begin
-      assume (!i_rst_n);
-    end else begin
-      assume (i_window == window_r);
-      assume (i_sp_n == sp_n_r);
-      assume (i_sp_mode == sp_mode_r);
-    end
-    assume (i_window >= 6'd2 && i_window <= 6'(WIN_MAX));
-    assume (i_sp_n >= 5'd1 && i_sp_n <= 5'(SPADS));
-    assume (i_sp_mode <= SP_MODE_W'(2));
-  end
-
-  // Gate stream shape, gaps only between gates
-  logic in_gate_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_gate_r <= 1'b0;
-    end else if (i_valid) begin
-      in_gate_r <= !i_last;
-    end
-  end
-
-  always_comb begin
-    if (i_rst_n) begin
-      if (in_gate_r) begin
-        assume (i_valid && !i_first);
-      end else begin
-        assume (!i_valid || i_first);
-      end
-    end
-  end
-
   cfg_t  cfg;
   gate_t gate;
 
   always_comb begin
     cfg         = '0;
     cfg.window  = i_window;
-    cfg.sp_n    = i_sp_n;
+    cfg.coinc_n = i_coinc_n;
+    cfg.holdoff = i_holdoff;
     cfg.sp_mode = i_sp_mode;
+    cfg.sp_n    = i_sp_n;
+    cfg.sp_win  = i_sp_win;
     gate        = '0;
     gate.valid  = i_valid;
     gate.first  = i_first;
@@ -98,6 +57,19 @@ module clm_spatial_proof
     gate.hits   = i_hits;
     gate.phase  = i_phase;
   end
+
+  // Settings and gate stream
+  logic init_r;
+  cfg_t cfg_r;
+
+  clm_gate_env u_env (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_cfg  (cfg),
+      .i_gate (gate),
+      .o_init (init_r),
+      .o_cfg  (cfg_r)
+  );
 
   sp_flag_t           dut_flag;
   gate_t              dut_gate;
@@ -141,7 +113,7 @@ module clm_spatial_proof
         logic any;
         any = 1'b0;
         for (int d = 0; d < WIN_MAX; d++) begin
-          if (d < int'(window_r)) begin
+          if (d < int'(cfg_r.window)) begin
             if (p >= d) begin
               any = any | i_hits[s][p-d];
             end else if (!i_first) begin
@@ -151,7 +123,7 @@ module clm_spatial_proof
         end
         count = count + int'(any);
       end
-      flag.flag[p] = i_valid && (count >= int'(sp_n_r));
+      flag.flag[p] = i_valid && (count >= int'(cfg_r.sp_n));
     end
   end
 
@@ -180,7 +152,7 @@ module clm_spatial_proof
   always_comb begin
     if (!init_r && i_rst_n) begin
       assert (dut_flag == flag_line_r[LAG-1]);
-      if (sp_mode_r == '0) begin
+      if (cfg_r.sp_mode == '0) begin
         assert (dut_gate == gate);
         assert (dut_confirm == '1);
       end else begin
