@@ -506,7 +506,10 @@ neighbouring registers hold beats *j - 1* and *j + 1*. The bound model of
 the detector applies the own-hit and confirmation terms from the
 detector's confirmation input, so it stays a full check with spatial
 coincidence on. The tap-timing proof runs the channel chain with the
-spatial stage in it and ``SP_MODE`` held at 0.
+spatial stage in it and ``SP_MODE`` held at 0. A bounded proof
+(``clm_spatial_confirm``) compares the confirmations with the rule for
+neighbours up to four cycles early or late, but only for the first two beats
+of a gate, so the lookup timing above is otherwise shown by simulation.
 
 Coincidence detector
 --------------------
@@ -537,8 +540,7 @@ Events leave three cycles after their gate beat. The singles and accepts
 counters are 32-bit and wrap, and ``CNT_CLR`` wins over a count in the same
 cycle. The detector has a k-induction proof against a bin-by-bin model of
 the rule (``make formal``), at four SPADs and ``WIN_MAX`` 8, with the
-spatial confirmation held at all ones. A proof with a free confirmation has
-not been written yet.
+spatial confirmation held at all ones for ``SP_MODE`` 0 and free above it.
 
 Coarse histogram
 ----------------

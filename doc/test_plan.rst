@@ -725,6 +725,23 @@ bind and proof take their model from ``dv/sva/clm_coinc_model.sv``, and the
 packer's bind and proofs take the slot of the next beat from
 ``dv/sva/clm_out_order_model.sv``, so each model is written once.
 
+The detector, spatial-stage and confirmation proofs take their settings and
+the shape of the gate stream from one module, ``dv/formal/common/clm_gate_env.sv``.
+It holds reset in the first step, keeps every setting constant after it and
+inside its legal range, and lets beats come only as whole gates, with gaps
+between gates only.
+
+The confirmation proof drives our gate from a count since the shot, beat *j*
+in cycle 4 + *j*, and each usable neighbour's flags of its beat *k* in cycle
+*s* + 2 + *k*, with *s* from 0 to 8 chosen at each shot. Its model keeps the
+flags that each side sent in the last 12 cycles, the oldest that a lookup
+reads, and builds bins ``8j - 8`` to ``8j + 15`` from the gate cycle that each
+flag was sent with. Our beat 0 leaves in step 15, so the bounded check to depth
+17 covers beats 0 and 1 of the first gate, at every skew, reach, mode, row and
+usable pattern. Beat 767 and the gate end are not reached, nor is a second
+shot whose history slots still hold flags of the first (known issues in the
+README).
+
 The accumulator, fine-histogram and zone-finder proofs also cover flash mode:
 the row regions of a bank, the fine buffer of each row and its hand-over, and
 the zone bound of each row. The pixel order of the records, the row select
@@ -737,7 +754,8 @@ row 0, because the induction may start from any state of them.
 ================================ ===== ===============================================================
 Proof                            ROWS  Mode and rows
 ================================ ===== ===============================================================
-clm_coinc                        4     no row at the unit's ports
+clm_coinc, clm_spatial            4     no row at the unit's ports, usable bits of every row free
+clm_spatial_confirm              2     row of each shot free, usable bits of each row free
 clm_out_stream, clm_out_order    4     line mode assumed, every result of row 0, other settings free
 clm_fe_gate, clm_tap_timing      4     row of each shot free, T0 and mask from the pixel of that row
 clm_chist_incr                   4     line mode assumed, every shot of row 0, tracked word in row 0's
@@ -751,64 +769,71 @@ clm_peak_bound_zones1 to 3       4     row of each pass free, passes at least 41
 clm_dma_proof, _reach, _end      1     one channel of one row, so every capture is a line-mode one
 ================================ ===== ===============================================================
 
-================ ================================================================== =================
-Proof            Property                                                           Kind, depth
-================ ================================================================== =================
-clm_coinc        Events equal a one-position-per-step model, 4 SPADs, window up to  k-induction, 6
-                 8, any N and holdoff, across cycle boundaries
-clm_out_stream   Stream held stable while not ready, closed after a port reset, 2   unbounded (PDR)
-                 channels
-clm_out_order    Beats in channel and echo order with row 0, TLAST on the last      bounded, 12
-                 beat, payload of one tracked slot
-clm_fe_gate      Beat j of a gate leaves the front end in cycle n0 + 3 + j, for j   k-induction, 4
-                 from 0 to 767, with its index, flags and phase, and carries input
-                 fine bins 8 n0 + 8j + shift onward of the SPADs that the mask of
-                 the shot's pixel enables, at or above BLANK. Nothing else leaves
-                 the front end, and the idle flag is low exactly while a shot
-                 waits or its gate runs
-clm_tap_timing   Front end, detector and accumulator of one channel together. Tap   k-induction, 4
-                 word w of a last coarse shot comes in cycle n0 + 16 + 8w, for w
-                 from 0 to 95, and no other tap comes, for any hits, settings and
-                 shot phases
-clm_chist_incr   Every bank write, tap word and readout of a readable bank carries  k-induction, 12
-                 in each bin the accepts since the bank's lazy clear, across bank
-                 swaps, and each tap word comes three cycles after the last beat
-                 of its word
-clm_chist_flash  As clm_chist_incr for every row region, in flash and line mode:    k-induction, 12
-                 each bin holds the accepts of its own row since that row's lazy
-                 clear, the tracked word is written three cycles after the last
-                 beat of that word of its own row and at no other time, and each
-                 tap word carries its row
-clm_fhist_incr   Every bin read through either lane port holds the fine accepts     k-induction, 3
-                 that the loaded zone set places in it since the clear, across
-                 buffer swaps, with every input free
-clm_fhist_flash  Every bin of each row's buffer, and every read of it through       k-induction, 3,
-                 either lane port, holds the accepts of that row that the row's     each job
-                 loaded zone set places in it since the row's clear. In its
-                 second job (``clm_fhist_handover``), a row's buffer is handed
-                 to the lanes only after the last beat of the row's last fine
-                 gate, and once before its release, and every completed buffer
-                 is waiting or presented until its release
-clm_peak_bound   The zone set of a pass loads within 151 cycles of tap word 95,     unbounded (PDR),
-                 before word 0 of the next pass and at no other time, with the      one job per ZONES
-                 row of its own pass, for any tap data, rows and settings, ZONES
-                 1, 2 and 3
-clm_dma_proof    Readout, 1 channel, abstract bank ports (any grant, data a fixed    k-induction, 4
-                 function of channel and word, lost when readable falls), an
-                 abstract AXI slave (any ready, any response after the last
-                 beat) and a beat buffer that keeps one tracked slot. Every W
-                 beat lies in a masked region, the tracked beat holds its two
-                 words, the tracked word is written at most once a capture,
-                 WLAST ends each burst at AWLEN and no beat precedes its AW. At
-                 every capture end every accepted burst has sent all its beats
-                 and has its response, and a capture that ends OK has written
-                 the tracked word. Reset only in the first cycle, the port
-                 reset with it.
-clm_dma_reach    The readout proof reaches a write of the tracked word and a W      cover, 24
-                 burst of more than one beat
-clm_dma_end      One capture with nothing stalled reaches its OK end with the        cover, 122
-                 tracked word written
-================ ================================================================== =================
+=================== ================================================================== =================
+Proof               Property                                                           Kind, depth
+=================== ================================================================== =================
+clm_coinc           Events equal a one-position-per-step model, 4 SPADs, window up to  k-induction, 4
+                    8, any N and holdoff, across cycle boundaries
+clm_spatial         Raw flags of each beat two cycles after it, beats passed through   k-induction, 9
+                    with every position confirmed with SP_MODE 0 and SP_DELAY cycles
+                    later above 0, 4 SPADs, window up to 8
+clm_spatial_confirm Confirmation of each position by the rule of Spatial coincidence,  bounded, 17
+                    each usable neighbour's gate 0 to 4 cycles early or late at each
+                    shot, any flags, a neighbour that is not usable sending anything,
+                    2 SPADs. Depth 17 reaches the first two beats of a gate
+clm_out_stream      Stream held stable while not ready, closed after a port reset, 2   unbounded (PDR)
+                    channels
+clm_out_order       Beats in channel and echo order with row 0, TLAST on the last      bounded, 12
+                    beat, payload of one tracked slot
+clm_fe_gate         Beat j of a gate leaves the front end in cycle n0 + 3 + j, for j   k-induction, 4
+                    from 0 to 767, with its index, flags and phase, and carries input
+                    fine bins 8 n0 + 8j + shift onward of the SPADs that the mask of
+                    the shot's pixel enables, at or above BLANK. Nothing else leaves
+                    the front end, and the idle flag is low exactly while a shot
+                    waits or its gate runs
+clm_tap_timing      Front end, detector and accumulator of one channel together. Tap   k-induction, 4
+                    word w of a last coarse shot comes in cycle n0 + 16 + 8w, for w
+                    from 0 to 95, and no other tap comes, for any hits, settings and
+                    shot phases
+clm_chist_incr      Every bank write, tap word and readout of a readable bank carries  k-induction, 12
+                    in each bin the accepts since the bank's lazy clear, across bank
+                    swaps, and each tap word comes three cycles after the last beat
+                    of its word
+clm_chist_flash     As clm_chist_incr for every row region, in flash and line mode:    k-induction, 12
+                    each bin holds the accepts of its own row since that row's lazy
+                    clear, the tracked word is written three cycles after the last
+                    beat of that word of its own row and at no other time, and each
+                    tap word carries its row
+clm_fhist_incr      Every bin read through either lane port holds the fine accepts     k-induction, 3
+                    that the loaded zone set places in it since the clear, across
+                    buffer swaps, with every input free
+clm_fhist_flash     Every bin of each row's buffer, and every read of it through       k-induction, 3,
+                    either lane port, holds the accepts of that row that the row's     each job
+                    loaded zone set places in it since the row's clear. In its
+                    second job (``clm_fhist_handover``), a row's buffer is handed
+                    to the lanes only after the last beat of the row's last fine
+                    gate, and once before its release, and every completed buffer
+                    is waiting or presented until its release
+clm_peak_bound      The zone set of a pass loads within 151 cycles of tap word 95,     unbounded (PDR),
+                    before word 0 of the next pass and at no other time, with the      one job per ZONES
+                    row of its own pass, for any tap data, rows and settings, ZONES
+                    1, 2 and 3
+clm_dma_proof       Readout, 1 channel, abstract bank ports (any grant, data a fixed    k-induction, 4
+                    function of channel and word, lost when readable falls), an
+                    abstract AXI slave (any ready, any response after the last
+                    beat) and a beat buffer that keeps one tracked slot. Every W
+                    beat lies in a masked region, the tracked beat holds its two
+                    words, the tracked word is written at most once a capture,
+                    WLAST ends each burst at AWLEN and no beat precedes its AW. At
+                    every capture end every accepted burst has sent all its beats
+                    and has its response, and a capture that ends OK has written
+                    the tracked word. Reset only in the first cycle, the port
+                    reset with it.
+clm_dma_reach       The readout proof reaches a write of the tracked word and a W      cover, 24
+                    burst of more than one beat
+clm_dma_end         One capture with nothing stalled reaches its OK end with the        cover, 122
+                    tracked word written
+=================== ================================================================== =================
 
 The accumulator proof tracks one bank, one word and one bin, each free but
 constant, so it covers every bin. Its banks are a RAM model that keeps only
@@ -1133,6 +1158,42 @@ Every baseline passed on the unchanged RTL: ``clm_chist_flash`` bmc 40 in
 to about 40 jobs on eight cores. f29 is first seen by the lemma on the stage
 registers, because the harness computes the flag that marks a row's last
 region from the beat itself.
+
+Faults f36 to f45 sit on spatial coincidence in the detector, the spatial
+stage and the tap-timing chain, and f46 to f51 on the confirmation of the
+spatial stage. They were run with the runner (``run.py --ids``) after the
+detector and spatial-stage proofs moved to the shared gate environment, each
+set with the baselines of its checks. All four baselines passed
+(``clm_coinc`` bmc 10, ``clm_tap_timing`` bmc 24, ``clm_spatial`` bmc 12 and
+``clm_spatial_confirm`` bmc 17, the last in 90 s).
+
+===== =================== ============================================== ========= ===========================
+Fault Proof               Planted fault                                  Run       Outcome
+===== =================== ============================================== ========= ===========================
+f36   clm_coinc           Spatial confirmation ignored                   bmc, 10   FAIL at step 4
+f37   clm_coinc           Accept without a hit of its own                bmc, 10   FAIL at step 4
+f38   clm_coinc           Confirmation one position late                 bmc, 10   FAIL at step 4
+f39   clm_coinc           Confirmation of the next beat                  bmc, 10   FAIL at step 4
+f40   clm_tap_timing      Spatial delay one cycle short                  bmc, 24   FAIL at step 13
+f41   clm_tap_timing      SP_MODE 2 bypasses the spatial delay           bmc, 24   FAIL at step 5
+f42   clm_spatial         Raw flag needs one SPAD more than SP_N         bmc, 12   FAIL at step 3
+f43   clm_spatial         Flag carries a gate cycle between gates        bmc, 12   FAIL at step 3
+f44   clm_spatial         Spatial delay one cycle short                  bmc, 12   FAIL at step 9
+f45   clm_spatial         Confirmation not all ones with SP_MODE 0       bmc, 12   FAIL at step 1
+f46   clm_spatial_confirm Confirmation reach one bin short on each side  bmc, 17   FAIL at step 15
+f47   clm_spatial_confirm Confirmations needed not limited to the usable bmc, 17   FAIL at step 15
+                          count
+f48   clm_spatial_confirm Lower neighbour counted on the upper one's     bmc, 17   FAIL at step 15
+                          usable bit
+f49   clm_spatial_confirm Flags of beat j read in place of beat j - 1    bmc, 17   FAIL at step 16
+f50   clm_spatial_confirm Usable bits of another row                     bmc, 17   FAIL at step 15
+f51   clm_spatial_confirm One confirmation more than needed              bmc, 17   FAIL at step 15
+===== =================== ============================================== ========= ===========================
+
+With the in-gate half of the gate-shape assumption removed from a copy of
+the shared environment, the detector proof ended UNKNOWN, and with the other
+half removed it failed. The spatial-stage proof passed in both copies, so its
+raw-flag and delay properties do not rest on the gate shape.
 
 
 Cover points

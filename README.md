@@ -299,14 +299,15 @@ tests that measure them, at one seed per test.
 | Beat order with row 0, TLAST and payload of the record packer, line mode | proof | bounded check to depth 12 only, about one line | `make formal` |
 | Front-end gate beats in time, in order and with the aligned, masked and blanked hits, after any shot of any row, with T0 and the mask of that row's pixel, the gate closed after its 768th beat, and the idle flag | proof | proved by k-induction, depth 4, with lemmas that tie the gate counter and the gate end to the count from the shot. Its induction step, run alone as a bounded check (`step 4`), passes, and fails on a gate one beat short (f21) | `make formal`, `make formal-faults` |
 | Tap word w of the last coarse shot in cycle n0 + 16 + 8w with SP_MODE 0 and SP_DELAY (9) cycles later with SP_MODE 1 or 2, and no other tap (front end, spatial stage, detector and accumulator together), shots of any row, SP_MODE free between shots | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers, the spatial delay line and the front end's gate end. Its induction step, run alone as a bounded check (`step 4`), passes, and fails on a gate one beat short (f25) | `make formal`, `make formal-faults` |
-| Spatial stage: raw flags of each beat from its own hits two cycles after the beat, beats passed through with every position confirmed with SP_MODE 0 and exactly SP_DELAY cycles later above 0 (four SPADs, window up to 8). The confirmation from the neighbours' flags is checked in simulation only | proof | proved by k-induction, depth 9 | `make formal` (`clm_spatial`) |
+| Spatial stage: raw flags of each beat from its own hits two cycles after the beat, beats passed through with every position confirmed with SP_MODE 0 and exactly SP_DELAY cycles later above 0 (four SPADs, window up to 8) | proof | proved by k-induction, depth 9 | `make formal` (`clm_spatial`) |
+| Spatial stage: confirmation of each position from the neighbours' flags by the rule of Spatial coincidence, with each usable neighbour's gate up to four cycles early or late at each shot, a neighbour that is not usable sending anything, and settings, usable bits, rows and flags free (two SPADs, two rows) | proof | bounded check to depth 17 only, which reaches the first two beats of a gate after reset, 86 CPU-s. Not proved for later beats or the gate end (known issues) | `make formal` (`clm_spatial_confirm`) |
 | One increment per accept in the coarse accumulator, across bank swaps, line mode with four row regions a bank | proof | proved by k-induction, depth 12, one tracked bin of row 0's region, one-word RAM model | `make formal` |
 | One increment per accept in every fine bin of each zone that holds it, across buffer swaps, line mode with four row buffers | proof | proved by k-induction, depth 3, one tracked bin, with a lemma on the queue of completed buffers | `make formal` |
 | Flash mode: one increment per accept in the row's own region of the coarse bank, none in another row's, across bank swaps, flash and line-mode lines in the sequencer's order | proof | proved by k-induction, depth 12, one tracked bin of any row's region, one-word RAM model | `make formal` (`clm_chist_flash`) |
 | Flash mode: one increment per accept in every fine bin of the row's own buffer, and each buffer handed to the lanes once, after its row's last fine gate | proof | proved by k-induction, depth 3, one tracked bin of any row, in two jobs | `make formal` (`clm_fhist_flash`, `clm_fhist_handover`) |
 | Zone set of each row loaded within 151 cycles of the row's last tap word (160 of the gate end) and before the next row's first tap word, with the row of its own pass, any tap data, passes at least 41 cycles apart | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser. On a machine loaded to about 40 jobs on eight cores ZONES 1 took 261 s, ZONES 2 267 s and ZONES 3 1,846 s (known issues) | `make formal` |
 | Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build of one row, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
-| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset. Spatial faults f36 to f45 on the coincidence, tap-timing and spatial-stage proofs: all 3 baselines passed and all 10 faults failed with a trace from reset, f45 only in the first cycle after reset. On the spatial RTL the tap-timing faults f22 to f25 and f35 and the front-end faults f18 to f21 and f34 were run again and ended as before, and f26 and f27 escaped as listed | `make formal-faults` |
+| Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset. Spatial faults f36 to f45 on the coincidence, tap-timing and spatial-stage proofs: all 3 baselines passed and all 10 faults failed with a trace from reset, f45 only in the first cycle after reset. On the spatial RTL the tap-timing faults f22 to f25 and f35 and the front-end faults f18 to f21 and f34 were run again and ended as before, and f26 and f27 escaped as listed. With the detector and spatial-stage proofs on the shared gate environment, f36 to f45 were run again (`run.py --ids`): all 3 baselines passed and all 10 faults failed with a trace from reset, in 178 s and 328 CPU-s. Confirmation faults f46 to f51 on the confirmation proof (`clm_spatial_confirm`, bmc 17): the baseline passed in 90 s and all 6 faults failed with a trace from reset, five at step 15 (beat 0) and the beat j - 1 fault (f49) at step 16, in 91 s and 154 CPU-s | `make formal-faults` |
 | Array reads that can pass the end, synthesis lint | none | none in the ten builds of one changed parameter. Three in `clm_dma` in ch24z3, the first build whose channel count is not a power of two (known issues) | `make elab` |
 | Planted faults | 30, at most two waived | 80 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 20 by the spatial draw, 1 added by hand for a row whose line is gone), 74 killed, 4 proved equivalent, 2 waived. Of the spatial draw's 20 rows (10 control, 10 data), 18 were killed by their own unit tests, `m81` (the accept loop's bound compare) was proved equivalent on the detector under legal settings, and `m83` (channel 0's lower neighbour input tied to ones) on the top level, because the lower side of channel 0 is never usable | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.5 % of lines (2604 of 2618), 99.1 % of branches (1368 of 1380), no exclusion | `make ci` (its Verilator runs of the default build) |
@@ -329,7 +330,7 @@ tests that measure them, at one seed per test.
 
 `make ci` makes 392 test runs, every one of the 94 tests in both simulators
 in the default build (188 runs) and 204 runs of the other ten builds in the
-simulator. It also runs the reference models' own checks, seventeen proofs
+simulator. It also runs the reference models' own checks, eighteen proofs
 and 80 planted faults. Its coverage figures come from its Verilator runs of
 the top-level tests in the default build. `make test` makes 1,854 test runs
 (94 tests, most of them in every build, in both simulators), and
@@ -680,9 +681,19 @@ time).
   spatial coincidence, so no release is declared with it. The release RTL
   of 1.1 is commit 2fb8b73.
 - The confirmation of each position from the neighbours' flags is not
-  proved. A bounded check of it with skews up to four cycles stalled at its
-  first checked step for over two minutes with either engine and was left
-  out of CI. The rule is checked in every simulation by the assertions of
+  proved beyond the first two beats of a gate. Its proof
+  (`clm_spatial_confirm`) is a bounded check from reset to depth 17, which
+  took 86 CPU-s. Step 15 checks the first beat, and each later step took
+  several times as long as the one before (step 16 took 66 s with the SMT
+  solver, and ABC's bounded check needed 88 s for it). A k-induction of
+  the same harness to depth 14 passed its base case in 5 s, and its step
+  was still undecided after 10 minutes. With lemmas on the stage's delay
+  line and neighbour histories, at depth 4, the delay-line and stream
+  lemmas proved alone in 1 s and 45 s, but the history lemma alone was
+  still undecided after 75 s, and the three together after 150 s with
+  yices and 100 s with bitwuzla. With the lemmas a bounded check from reset
+  took over 2 minutes for step 6, so they were dropped. The rule is
+  checked in every simulation by the assertions of
   `dv/sva/clm_spatial_sva.sv`, and those raw-flag and confirmation checks
   run only while `SP_MODE` is above 0, because no slice reads the flags
   otherwise and they cost more than the rest of the testbench's checks.
