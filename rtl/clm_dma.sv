@@ -84,9 +84,13 @@ module clm_dma
     end
   endfunction
 
-  // A channel index, held at 0 in the one-channel build
+  // Channel of a pointer
+  // The pointers only ever hold channels below NUM_CH, but a read past the
+  // end of a channel array is undefined in a netlist, so a larger value
+  // reads the last channel. The bound folds away when NUM_CH is a power of
+  // two, and the one-channel build reads channel 0.
   function automatic logic [CH_W-1:0] chan(logic [CH_W-1:0] ch);
-    return (NUM_CH > 1) ? ch : '0;
+    return (NUM_CH > 1 && 32'(ch) < NUM_CH) ? ch : CH_W'(NUM_CH - 1);
   endfunction
 
   // Byte offset of a pixel region, 768 * (row * NUM_CH + c)
