@@ -119,7 +119,11 @@ clm_stat    NUM_CH, SPADS, ZONES, ROWS
 
 The ``ci-builds`` column of ``dv/tests.txt`` gives the builds that follow
 from this. The other top-level tests run outside the default build only in
-``make test`` and ``make regress``. The earlier selection ran every test in
+``make test`` and ``make regress``. There, ``dma_unit`` and the top-level tests
+that read histograms through the readout (``top_dma_*``, ``top_dense``,
+``top_w1c_collide``, ``top_flash_dense``, ``top_flash_dma`` and
+``top_spatial_skew``) also run in ``ch24z3``, the one build whose channel
+count is not a power of two. The earlier selection ran every test in
 every build, the top-level tests of the other builds mostly in Verilator, and
 needed a Verilator build of the top-level testbench in each of the ten
 builds. Now only the default build has one. The simulator runs one thread a

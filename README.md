@@ -265,8 +265,9 @@ SDC are our assumption of the integration, and the file gives the reasons.
 Every figure was printed by a test or a tool run. The test and proof
 figures were taken on the current RTL, spatial coincidence included, unless
 the row says otherwise. The rows of synthesis, layout, equivalence and the
-netlist tests were taken on the RTL of commit 389a34e, which is the current
-RTL. The latency figures are the largest over the
+netlist tests were taken on the RTL of commit 389a34e. The RTL has since
+changed only in the channel bound of `clm_dma`, which leaves the logic of
+every build with a power-of-two channel count as it was. The latency figures are the largest over the
 tests that measure them, at one seed per test.
 
 | Figure | Target | Measured | Make target |
@@ -286,7 +287,7 @@ tests that measure them, at one seed per test.
 | Records bit-exact to the fixed-point model | every record | every record of every test | `make test` |
 | Readout at 32 channels, one coarse and one fine shot a line, period 960, ready memory | capture complete before any bank is reclaimed | complete 2,460 cycles after the last coarse shot, the first bank reclaimed at 3,859, no overrun | `make test` (`top_dma_bandwidth`, ch32) |
 | Flash mode: readout of every pixel at 32 channels and four rows, one coarse and one fine shot a line, period 960, ready memory | capture complete before any bank is reclaimed | complete 7,024 cycles after the last coarse shot, the first bank reclaimed at 12,485 (simulator), 7,091 and 12,481 (Verilator), every byte of the 128 pixels' regions equal to the model | `make test` (`top_dma_bandwidth`, ch32) |
-| Readout memory image against the model's coarse histograms, random masks, bases, memory timing, error responses and overruns | every masked byte, nothing outside | exact in every build | `make test` (`top_dma_*`, `top_dense`) |
+| Readout memory image against the model's coarse histograms, random masks, bases, memory timing, error responses and overruns | every masked byte, nothing outside | exact in every build, ch24z3 included | `make test` (`top_dma_*`, `top_dense`) |
 | Statistics snapshots against the model over several periods, with returns, dark channels and saturating returns | every snapshot register | equal in every build | `make test` (`top_stat_periods`, `top_stat_alarms`) |
 | Flash mode: zone decision after each row's last coarse gate end | 160 cycles | 28 to 30 cycles in default, ch1, ch32, zones1 and zones3 (simulator) | `make test` (`top_flash_latency` and the other flash tests) |
 | Flash mode: last record after the last fine gate end, sink ready | 640 cycles | ch1 68, ch32 518, zones1 160, zones3 344, default 294 (simulator) | `make test` (`top_flash_line`, `top_flash_dense`, `top_flash_latency`) |
@@ -307,7 +308,7 @@ tests that measure them, at one seed per test.
 | Zone set of each row loaded within 151 cycles of the row's last tap word (160 of the gate end) and before the next row's first tap word, with the row of its own pass, any tap data, passes at least 41 cycles apart | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser. On a machine loaded to about 40 jobs on eight cores ZONES 1 took 261 s, ZONES 2 267 s and ZONES 3 1,846 s (known issues) | `make formal` |
 | Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build of one row, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
 | Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset. Spatial faults f36 to f45 on the coincidence, tap-timing and spatial-stage proofs: all 3 baselines passed and all 10 faults failed with a trace from reset, f45 only in the first cycle after reset. On the spatial RTL the tap-timing faults f22 to f25 and f35 and the front-end faults f18 to f21 and f34 were run again and ended as before, and f26 and f27 escaped as listed | `make formal-faults` |
-| Array reads that can pass the end, synthesis lint | none | none in the ten builds of one changed parameter. Three in `clm_dma` in ch24z3, the first build whose channel count is not a power of two (known issues) | `make elab` |
+| Array reads that can pass the end, synthesis lint | none | none in any of the eleven builds | `make elab` |
 | Planted faults | 30, at most two waived | 80 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 20 by the spatial draw, 1 added by hand for a row whose line is gone), 74 killed, 4 proved equivalent, 2 waived. Of the spatial draw's 20 rows (10 control, 10 data), 18 were killed by their own unit tests, `m81` (the accept loop's bound compare) was proved equivalent on the detector under legal settings, and `m83` (channel 0's lower neighbour input tied to ones) on the top level, because the lower side of channel 0 is never usable | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.5 % of lines (2604 of 2618), 99.1 % of branches (1368 of 1380), no exclusion | `make ci` (its Verilator runs of the default build) |
 | Cover points of the test plan, top-level tests, default build | every point listed | 126 of 126 bins hit, the 27 of spatial coincidence among them | `make ci` (its Verilator runs of the default build) |
@@ -718,16 +719,12 @@ time).
   the other units (`cg_coinc`, `cg_fe`, `cg_peak`, `cg_lane`) may count only
   channel 0 in Verilator, and the test plan's note that every instance adds
   to the same points holds only for the cover properties.
-- In ch24z3 the synthesis lint (`make elab-ch24z3`) warns of three reads
-  in `clm_dma` (`ready_r`, `i_rd_gnt` and `i_rd_data`, indexed by a
-  channel pointer) that can pass the end of their 24 entries. The pointer
-  only ever holds channels below `NUM_CH`, so no test can see a wrong
-  value, but a netlist is free to give any value there. The earlier builds
-  have power-of-two channel counts, where the reads cannot pass the end.
-  Bounding the pointer in `clm_dma`'s channel function would remove them,
-  and was left for a change of its own after the layout. `make elab` passes,
-  because it fails on latches, loops and undriven or multiply driven nets,
-  not on these warnings. The readout tests do not run in ch24z3.
+- In ch24z3 the readout tests (`dma_unit`, the `top_dma_*` tests and the
+  others that read histograms through the readout) run only in `make test`
+  and `make regress`, not in CI. They passed there in both simulators at
+  seed 0. A channel pointer of `clm_dma` past the last channel, a value it
+  never holds, reads the last channel, so the synthesis lint finds no read
+  past the end of an array in ch24z3 either.
 - Of the spatial draw of planted faults, `m68` and `m74` were caught only
   by assertions of `clm_spatial` and `m75` only by an assertion of
   `clm_regs`, not by a check of a testbench. `regs_apb` does not compare
