@@ -43,8 +43,7 @@ module clm_spatial_sva
   // Raw flag of each bin q, SP_N SPADs with a hit in bins q - W + 1 to q
   // Each SPAD's hits of this beat and the earlier ones sit in one line, oldest
   // bin lowest. The flags are worked out only while spatial coincidence is
-  // on, because no slice reads them otherwise and this check is the costliest
-  // part of a top-level run.
+  // on, because no slice reads them otherwise.
   localparam int unsigned LINE_W = (PAST + 1) * SUB;
 
   logic [SUB-1:0] flag;
@@ -112,52 +111,58 @@ module clm_spatial_sva
   end
 
   // Confirmation of each position of the beat leaving the stage
+  // It is worked out only for the beats that the check reads, to keep its
+  // cost out of the idle cycles and the runs with SP_MODE 0.
+  // Each side's flags within SP_WIN of the eight positions are one word, the
+  // three beats' flags shifted by each offset in reach and ORed.
   logic [      1:0]            usable;
   logic [      1:0]            need;
   logic [SIDES-1:0][3*SUB-1:0] near_line;
+  logic [SIDES-1:0][  SUB-1:0] near;
   logic [  SUB-1:0]            confirm;
 
   always_comb begin
-    usable = i_usable[0];
-    for (int r = 1; r < ROWS; r++) begin
-      if (i_delayed.phase.row == ROW_W'(r)) begin
-        usable = i_usable[r];
-      end
-    end
-    need = 2'(usable[NBR_LO]) + 2'(usable[NBR_HI]);
-    if (2'(i_cfg.sp_mode) < need) begin
-      need = 2'(i_cfg.sp_mode);
-    end
-
-    for (int n = 0; n < SIDES; n++) begin
-      for (int k = 0; k < 3; k++) begin
-        int   beat;
-        logic in_gate;
-        beat = int'(i_delayed.coarse) - 1 + k;
-        in_gate = (k == 1) || ((k == 0) && !i_delayed.first) || ((k == 2) && !i_delayed.last);
-        near_line[n][k*SUB+:SUB] = '0;
-        if (in_gate && (beat >= 0) && (beat < BEATS)) begin
-          if (flag_written[n][beat] && (now_r - flag_stamp[n][beat] < 32'(RECENT))) begin
-            near_line[n][k*SUB+:SUB] = flag_mem[n][beat];
-          end
+    usable    = '0;
+    need      = '0;
+    near_line = '0;
+    near      = '0;
+    confirm   = '0;
+    if ((i_cfg.sp_mode != '0) && i_delayed.valid) begin
+      usable = i_usable[0];
+      for (int r = 1; r < ROWS; r++) begin
+        if (i_delayed.phase.row == ROW_W'(r)) begin
+          usable = i_usable[r];
         end
       end
-    end
+      need = 2'(usable[NBR_LO]) + 2'(usable[NBR_HI]);
+      if (2'(i_cfg.sp_mode) < need) begin
+        need = 2'(i_cfg.sp_mode);
+      end
 
-    for (int p = 0; p < SUB; p++) begin
-      logic [1:0] seen;
-      seen = '0;
       for (int n = 0; n < SIDES; n++) begin
-        logic near;
-        near = 1'b0;
+        for (int k = 0; k < 3; k++) begin
+          int   beat;
+          logic in_gate;
+          beat = int'(i_delayed.coarse) - 1 + k;
+          in_gate = (k == 1) || ((k == 0) && !i_delayed.first) || ((k == 2) && !i_delayed.last);
+          if (in_gate && (beat >= 0) && (beat < BEATS)) begin
+            if (flag_written[n][beat] && (now_r - flag_stamp[n][beat] < 32'(RECENT))) begin
+              near_line[n][k*SUB+:SUB] = flag_mem[n][beat];
+            end
+          end
+        end
         for (int d = -int'(SP_WIN_MAX); d <= int'(SP_WIN_MAX); d++) begin
           if ((d >= -int'(i_cfg.sp_win)) && (d <= int'(i_cfg.sp_win))) begin
-            near = near | near_line[n][SUB+p+d];
+            near[n] = near[n] | near_line[n][SUB+d+:SUB];
           end
         end
-        seen = seen + 2'(usable[n] && near);
       end
-      confirm[p] = (seen >= need);
+
+      for (int p = 0; p < SUB; p++) begin
+        logic [1:0] seen;
+        seen = 2'(usable[NBR_LO] && near[NBR_LO][p]) + 2'(usable[NBR_HI] && near[NBR_HI][p]);
+        confirm[p] = (seen >= need);
+      end
     end
   end
 
