@@ -63,38 +63,35 @@ module clm_cover_spatial
   end
 
   // Neighbour flags of the cycles before, to find those around the delayed beat
-  sp_flag_t flag_hist_r[SIDES][SP_HIST];
+  sp_flag_t [SP_HIST-1:0] flag_hist_r[SIDES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int side = 0; side < SIDES; side++) begin
-        for (int i = 0; i < SP_HIST; i++) begin
-          flag_hist_r[side][i] <= '0;
-        end
+        flag_hist_r[side] <= '0;
       end
     end else begin
-      flag_hist_r[NBR_LO][0] <= i_flag_lo;
-      flag_hist_r[NBR_HI][0] <= i_flag_hi;
-      for (int side = 0; side < SIDES; side++) begin
-        for (int i = 1; i < SP_HIST; i++) begin
-          flag_hist_r[side][i] <= flag_hist_r[side][i-1];
-        end
-      end
+      flag_hist_r[NBR_LO] <= {flag_hist_r[NBR_LO][SP_HIST-2:0], i_flag_lo};
+      flag_hist_r[NBR_HI] <= {flag_hist_r[NBR_HI][SP_HIST-2:0], i_flag_hi};
     end
   end
 
   // Flags of gate bins 8j - 8 to 8j + 15 around beat j, from the newest
   // entry of each coarse bin
+  // Both this and the reach below are worked out only on the beats that the
+  // cover point reads, to keep them out of the other cycles.
   logic [SIDES-1:0][NEAR_BINS-1:0] near_flags;
 
   always_comb begin
     near_flags = '0;
-    for (int side = 0; side < SIDES; side++) begin
-      for (int step = 0; step < 3; step++) begin
-        for (int i = SP_HIST - 1; i >= 0; i--) begin
-          if (flag_hist_r[side][i].valid
-              && int'(flag_hist_r[side][i].coarse) == int'(i_gate_out.coarse) + step - 1) begin
-            near_flags[side][step*SUB+:SUB] = flag_hist_r[side][i].flag;
+    if (beat && on) begin
+      for (int side = 0; side < SIDES; side++) begin
+        for (int step = 0; step < 3; step++) begin
+          for (int i = SP_HIST - 1; i >= 0; i--) begin
+            if (flag_hist_r[side][i].valid
+                && int'(flag_hist_r[side][i].coarse) == int'(i_gate_out.coarse) + step - 1) begin
+              near_flags[side][step*SUB+:SUB] = flag_hist_r[side][i].flag;
+            end
           end
         end
       end
@@ -102,25 +99,28 @@ module clm_cover_spatial
   end
 
   // A confirmed position whose nearest flag on a usable side lies exactly at the reach
+  // The flags at the reach and those inside it are one word per side.
   logic edge_confirm;
 
   always_comb begin
-    int   reach;
-    logic edge_flag;
-    logic inner_flag;
+    int reach;
+    logic [SUB-1:0] edge_flag;
+    logic [SUB-1:0] inner_flag;
 
     edge_confirm = 1'b0;
     reach        = int'(i_cfg.sp_win);
-    for (int side = 0; side < SIDES; side++) begin
-      for (int k = 0; k < SUB; k++) begin
-        edge_flag  = near_flags[side][SUB+k-reach] || near_flags[side][SUB+k+reach];
-        inner_flag = 1'b0;
-        for (int d = 1 - SP_WIN_MAX; d < SP_WIN_MAX; d++) begin
-          if (d > -reach && d < reach && near_flags[side][SUB+k+d]) begin
-            inner_flag = 1'b1;
+    if (beat && on && (reach > 0)) begin
+      for (int side = 0; side < SIDES; side++) begin
+        edge_flag  = '0;
+        inner_flag = '0;
+        for (int d = -int'(SP_WIN_MAX); d <= int'(SP_WIN_MAX); d++) begin
+          if (d == -reach || d == reach) begin
+            edge_flag |= near_flags[side][SUB+d+:SUB];
+          end else if (d > -reach && d < reach) begin
+            inner_flag |= near_flags[side][SUB+d+:SUB];
           end
         end
-        if (reach > 0 && usable_out[side] && i_confirm[k] && edge_flag && !inner_flag) begin
+        if (usable_out[side] && ((i_confirm & edge_flag & ~inner_flag) != '0)) begin
           edge_confirm = 1'b1;
         end
       end
