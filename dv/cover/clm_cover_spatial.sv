@@ -78,22 +78,31 @@ module clm_cover_spatial
 
   // Flags of gate bins 8j - 8 to 8j + 15 around beat j, from the newest
   // entry of each coarse bin
-  // Both this and the reach below are worked out only on the beats that the
-  // cover point reads, to keep them out of the other cycles.
+  // The search is a function kept out of line, so that it runs only on the
+  // beats that the cover point reads. Inlined, Verilator turned its guard
+  // into a mask and searched in every cycle.
+  function automatic logic [NEAR_BINS-1:0] near_of(sp_flag_t [SP_HIST-1:0] hist,
+                                                   logic [COARSE_W-1:0] coarse);
+    /* verilator no_inline_task */
+    logic [NEAR_BINS-1:0] near;
+    near = '0;
+    for (int step = 0; step < 3; step++) begin
+      for (int i = SP_HIST - 1; i >= 0; i--) begin
+        if (hist[i].valid && int'(hist[i].coarse) == int'(coarse) + step - 1) begin
+          near[step*SUB+:SUB] = hist[i].flag;
+        end
+      end
+    end
+    return near;
+  endfunction
+
   logic [SIDES-1:0][NEAR_BINS-1:0] near_flags;
 
   always_comb begin
     near_flags = '0;
     if (beat && on) begin
       for (int side = 0; side < SIDES; side++) begin
-        for (int step = 0; step < 3; step++) begin
-          for (int i = SP_HIST - 1; i >= 0; i--) begin
-            if (flag_hist_r[side][i].valid
-                && int'(flag_hist_r[side][i].coarse) == int'(i_gate_out.coarse) + step - 1) begin
-              near_flags[side][step*SUB+:SUB] = flag_hist_r[side][i].flag;
-            end
-          end
-        end
+        near_flags[side] = near_of(flag_hist_r[side], i_gate_out.coarse);
       end
     end
   end
