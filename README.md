@@ -685,7 +685,7 @@ time).
   out of CI. The rule is checked in every simulation by the assertions of
   `dv/sva/clm_spatial_sva.sv`, and those raw-flag and confirmation checks
   run only while `SP_MODE` is above 0, because no slice reads the flags
-  otherwise and they cost more than the rest of the testbench's checks.
+  otherwise.
   The coincidence and spatial-stage proofs run at four SPADs and a window
   of at most 8. The tap-timing proof ties the neighbour inputs to 0.
 - `SP_DELAY` (9) is exactly enough for a usable neighbour whose gate runs
@@ -741,9 +741,16 @@ time).
   take about 117 minutes on two cores, past the 100 minutes aimed at and
   close to the two hours that a landing allows. The 19 new tests take
   about 2,200 CPU-s of it, but the earlier tests take about 9,800 CPU-s
-  against about 7,000 before. The likely causes are the spatial stage
-  itself, whose flag path works out a window OR of every SPAD at every
-  position in every cycle with `SP_MODE` 0 as well (bit loops that cost
-  the simulators far more than the hardware), and the new checks bound in
-  every channel. Neither was measured alone. Shrinking them, or moving
-  runs out of the CI selection, comes before any new feature.
+  against about 7,000 before. Profiles of single Verilator runs of the
+  coverage build (`top_line`, `top_stat_periods` and `top_spatial_line`,
+  as `make ci-test` runs them, sampled with perf) put about a quarter of
+  each run in the spatial stage itself, whose flag path works out a window
+  OR of every SPAD at every position in every cycle with `SP_MODE` 0 as
+  well (bit loops that cost the simulators far more than the hardware).
+  The checks and cover points of the spatial stage took 7 % to 8 %. Once
+  they worked only on the beats they read, and line coverage of the cover
+  modules was turned off, they took about 2 % of `top_line` and 4 % of
+  `top_spatial_mask`. The coincidence units take another quarter, about
+  as many seconds as before spatial coincidence. CI has not been run
+  again since, and the spatial stage's own cost remains. Shrinking it, or
+  moving runs out of the CI selection, comes before any new feature.
