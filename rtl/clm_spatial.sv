@@ -33,66 +33,73 @@ module clm_spatial
   localparam int unsigned LOOK_BEATS = 3;
   localparam int unsigned LOOK_BINS = LOOK_BEATS * SUB;
   localparam int unsigned REACH_BINS = 2 * SP_WIN_MAX + 1;
+  localparam int unsigned REACH_BASE = SUB - SP_WIN_MAX;
   localparam int unsigned NEED_W = 2;
 
-  typedef logic [SPADS-1:0][SUB-1:0] hits_t;
+  // Hits as one word of SPADS bits per position, so that the window moves
+  // whole positions and the count takes one word
+  typedef logic [SUB-1:0][SPADS-1:0] columns_t;
+  typedef logic [SPAN-1:0][SPADS-1:0] column_line_t;
 
   // The reach of a position must stay inside beats j - 1 to j + 1
   if (SP_WIN_MAX > SUB) begin : g_refuse_reach
     $error("clm_spatial: SP_WIN_MAX is %0d, above one beat of %0d bins", SP_WIN_MAX, SUB);
   end
 
+  // Own hits by position
+  columns_t gate_columns;
+  columns_t beat_columns;
+
+  for (genvar p = 0; p < SUB; p++) begin : g_position
+    for (genvar s = 0; s < SPADS; s++) begin : g_spad
+      assign gate_columns[p][s] = i_gate.hits[s][p];
+    end
+  end
+
+  assign beat_columns = i_gate.valid ? gate_columns : '0;
+
   // Own hit history
   // The history is cleared as the first beat goes in, and masked while the
   // first beat is evaluated, so hits of earlier gates never count.
-  hits_t               hits_in;
-  hits_t               hist_r     [HIST];
-  logic  [WIN_MAX-1:0] win_mask_r;
-
-  assign hits_in = i_gate.valid ? i_gate.hits : '0;
+  columns_t               column_hist_r[HIST];
+  logic     [WIN_MAX-1:0] win_mask_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int h = 0; h < HIST; h++) begin
-        hist_r[h] <= '0;
+        column_hist_r[h] <= '0;
       end
     end else begin
-      hist_r[0] <= hits_in;
+      column_hist_r[0] <= beat_columns;
       for (int h = 1; h < HIST; h++) begin
-        hist_r[h] <= i_gate.first ? '0 : hist_r[h-1];
+        column_hist_r[h] <= i_gate.first ? '0 : column_hist_r[h-1];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int d = 0; d < WIN_MAX; d++) begin
-      win_mask_r[d] <= (d < i_cfg.window);
-    end
+    win_mask_r <= ~({WIN_MAX{1'b1}} << i_cfg.window);
   end
 
   // Window OR per SPAD and position
-  hits_t in_window;
+  columns_t window_columns;
 
   always_comb begin
-    for (int s = 0; s < SPADS; s++) begin
-      logic [SPAN-1:0] line;
-      line[SPAN-1-:SUB] = hits_in[s];
-      for (int h = 0; h < HIST; h++) begin
-        line[SPAN-1-(h+1)*SUB-:SUB] = i_gate.first ? '0 : hist_r[h][s];
-      end
-      for (int p = 0; p < SUB; p++) begin
-        in_window[s][p] = 1'b0;
-        for (int d = 0; d < WIN_MAX; d++) begin
-          in_window[s][p] = in_window[s][p] | (win_mask_r[d] & line[HIST*SUB+p-d]);
-        end
-      end
+    column_line_t line;
+    line[SPAN-1-:SUB] = beat_columns;
+    for (int h = 0; h < HIST; h++) begin
+      line[SPAN-1-(h+1)*SUB-:SUB] = i_gate.first ? '0 : column_hist_r[h];
+    end
+    window_columns = '0;
+    for (int d = 0; d < WIN_MAX; d++) begin
+      window_columns = window_columns | ({SUB * SPADS{win_mask_r[d]}} & line[HIST*SUB-d+:SUB]);
     end
   end
 
   // Flag stage 1
-  logic                 in_window_valid_r;
-  logic  [COARSE_W-1:0] in_window_coarse_r;
-  hits_t                in_window_r;
+  logic                    in_window_valid_r;
+  logic     [COARSE_W-1:0] in_window_coarse_r;
+  columns_t                window_columns_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -105,7 +112,7 @@ module clm_spatial
   end
 
   always_ff @(posedge i_clk) begin
-    in_window_r <= in_window;
+    window_columns_r <= window_columns;
   end
 
   // Flag stage 2, SPAD count against SP_N
@@ -117,10 +124,7 @@ module clm_spatial
     flag_nxt.coarse = in_window_coarse_r;
     for (int p = 0; p < SUB; p++) begin
       logic [SPAD_CNT_W-1:0] count;
-      count = '0;
-      for (int s = 0; s < SPADS; s++) begin
-        count = count + SPAD_CNT_W'(in_window_r[s][p]);
-      end
+      count = SPAD_CNT_W'($countones(window_columns_r[p]));
       flag_nxt.flag[p] = in_window_valid_r && (int'(count) >= int'(i_cfg.sp_n));
     end
   end
@@ -222,13 +226,15 @@ module clm_spatial
   end
 
   // Reach of a position, |d| <= SP_WIN
+  logic [SP_WIN_MAX-1:0] reach_before;
+  logic [SP_WIN_MAX-1:0] reach_after;
   logic [REACH_BINS-1:0] reach_mask_r;
 
+  assign reach_before = ~({SP_WIN_MAX{1'b1}} >> i_cfg.sp_win);
+  assign reach_after  = ~({SP_WIN_MAX{1'b1}} << i_cfg.sp_win);
+
   always_ff @(posedge i_clk) begin
-    for (int d = 0; d < REACH_BINS; d++) begin
-      reach_mask_r[d] <= (((d >= SP_WIN_MAX) ? (d - SP_WIN_MAX) : (SP_WIN_MAX - d))
-                          <= int'(i_cfg.sp_win));
-    end
+    reach_mask_r <= {reach_after, 1'b1, reach_before};
   end
 
   // Neighbour confirmations of each position
@@ -236,12 +242,10 @@ module clm_spatial
 
   always_comb begin
     for (int n = 0; n < SIDES; n++) begin
-      for (int p = 0; p < SUB; p++) begin
-        nbr_confirm[n][p] = 1'b0;
-        for (int d = 0; d < REACH_BINS; d++) begin
-          nbr_confirm[n][p] = nbr_confirm[n][p]
-              | (reach_mask_r[d] & look_line[n][SUB-SP_WIN_MAX+p+d]);
-        end
+      nbr_confirm[n] = '0;
+      for (int d = 0; d < REACH_BINS; d++) begin
+        nbr_confirm[n] = nbr_confirm[n]
+            | ({SUB{reach_mask_r[d]}} & look_line[n][REACH_BASE+d+:SUB]);
       end
     end
   end
@@ -262,16 +266,21 @@ module clm_spatial
     need = (NEED_W'(i_cfg.sp_mode) < usable_count) ? NEED_W'(i_cfg.sp_mode) : usable_count;
   end
 
-  logic [SUB-1:0] confirm;
-  logic [SUB-1:0] confirm_r;
+  // Positions that at least m usable neighbours confirm
+  logic [SIDES-1:0][SUB-1:0] usable_confirm;
+  logic [  SUB-1:0]          confirm;
+  logic [  SUB-1:0]          confirm_r;
+
+  assign usable_confirm[NBR_LO] = usable[NBR_LO] ? nbr_confirm[NBR_LO] : '0;
+  assign usable_confirm[NBR_HI] = usable[NBR_HI] ? nbr_confirm[NBR_HI] : '0;
 
   always_comb begin
-    for (int p = 0; p < SUB; p++) begin
-      logic [NEED_W-1:0] count;
-      count = NEED_W'(usable[NBR_LO] & nbr_confirm[NBR_LO][p])
-          + NEED_W'(usable[NBR_HI] & nbr_confirm[NBR_HI][p]);
-      confirm[p] = (count >= need);
-    end
+    case (need)
+      NEED_W'(0): confirm = '1;
+      NEED_W'(1): confirm = usable_confirm[NBR_LO] | usable_confirm[NBR_HI];
+      NEED_W'(2): confirm = usable_confirm[NBR_LO] & usable_confirm[NBR_HI];
+      default:    confirm = '0;
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
