@@ -111,6 +111,21 @@ LATER_DRAWS = {
             "rtl/clm_regs.sv": {"g_sp_single": "ch1"},
         },
     },
+    # Only lines of the spatial stage that its rewrite into whole-word
+    # operations added or changed. It replaces the five rows whose lines the
+    # rewrite removed, and its two control lines are all there are.
+    "words": {
+        "seed": "words",
+        "first": 84,
+        "since": "cd566a1",
+        "revised": True,
+        "counts": {
+            "rtl/clm_spatial.sv": (2, 3),
+        },
+        "tests": {
+            "rtl/clm_spatial.sv": "spatial_directed,spatial_random",
+        },
+    },
 }
 
 HEADER = """\
