@@ -27,6 +27,8 @@ FIELDS = ["id", "unit", "line", "class", "operator", "old", "new", "test",
 WAIVED = {
     "m11": "one extra zero pad bin into a window cleared by the restart",
     "m25": "two more sort passes, still inside the zone decision bound",
+    "m85": "idle hit words never reach a window, because every gate starts "
+           "with a first beat that clears the history",
 }
 EQUIVALENT = {
     "m31": "both arms give the floor when the boundary sits one step above it",
