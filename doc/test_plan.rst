@@ -85,8 +85,9 @@ than what they check needs (``top_backpressure``, ``top_line_count``,
 ``top_flash_mid_gate`` and the four readout overrun and 4 KB tests). Each
 still reaches what its row below says.
 
-CI measures every target in every build, and runs each unit testbench in
-the builds whose parameters change its unit. The default build runs every
+CI measures the targets in every build whose parameters change the units
+on their path, and runs each unit testbench in the builds whose parameters
+change its unit. The default build runs every
 test in both simulators, and its Verilator runs of the top-level tests are
 the coverage runs. Each other build runs these tests in the simulator alone:
 
@@ -94,7 +95,11 @@ the coverage runs. Each other build runs these tests in the simulator alone:
   ``top_zone_latency``, ``top_record_latency``, ``top_dense``,
   ``top_backpressure``, ``top_random``, ``top_flash_line``,
   ``top_flash_latency``, ``top_flash_dense``, ``top_flash_backpressure`` and
-  ``top_flash_random``), and ``top_dma_bandwidth`` in ``ch32``
+  ``top_flash_random``), and ``top_dma_bandwidth`` in ``ch32``. ``spads4``,
+  ``spads12`` and ``win8`` change only the front end, the detector and the
+  spatial stage, so they leave out the record and backpressure tests of both
+  modes and ``top_flash_random``, which run there in ``make test`` and
+  ``make regress`` only. This saved about 800 CPU-s of CI
 * ``rng_lane_ranging`` and ``regs_apb``
 * in ``ch24z3``, the build of 24 channels and three zones, only
   ``top_record_latency`` and ``top_record_latency_sp1``, since that build is

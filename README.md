@@ -175,7 +175,10 @@ the targets in line and flash mode (`top_line`, `top_zone_latency`,
 `top_flash_line`, `top_flash_latency`, `top_flash_dense`,
 `top_flash_backpressure` and `top_flash_random`, and `top_dma_bandwidth` in
 ch32), `rng_lane_ranging` and `regs_apb`, and the unit tests whose unit
-changes with the build. Of the spatial tests, ch1 (no neighbour at all)
+changes with the build. spads4, spads12 and win8 change only the front end,
+the coincidence detector and the spatial stage, so they leave out the record
+and backpressure tests of both modes and `top_flash_random`, and keep the
+line, zone, dense and random tests that drive those units. Of the spatial tests, ch1 (no neighbour at all)
 runs `top_spatial_line`, `top_spatial_edge` and `top_spatial_random`, rows1
 runs `top_spatial_flash` and `top_spatial_random`, and ch24z3 runs only
 `top_record_latency` and `top_record_latency_sp1`. The `ci-builds` column of `dv/tests.txt` names the
