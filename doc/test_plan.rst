@@ -1235,7 +1235,11 @@ spatial stage. They were run with the runner (``run.py --ids``) after the
 detector and spatial-stage proofs moved to the shared gate environment, each
 set with the baselines of its checks. All four baselines passed
 (``clm_coinc`` bmc 10, ``clm_tap_timing`` bmc 24, ``clm_spatial`` bmc 12 and
-``clm_spatial_confirm`` bmc 17, the last in 90 s).
+``clm_spatial_confirm`` bmc 17, the last in 90 s). After the spatial stage
+was rewritten in whole words, f46, f48 and f51 were planted again on the
+lines that now hold the reach mask, the usable lower side and the case of
+one needed confirmation, and f46 to f51 were run again: the baseline passed
+in 73 s and all six failed from reset at the same steps.
 
 ===== =================== ============================================== ========= ===========================
 Fault Proof               Planted fault                                  Run       Outcome
@@ -1257,7 +1261,7 @@ f48   clm_spatial_confirm Lower neighbour counted on the upper one's     bmc, 17
                           usable bit
 f49   clm_spatial_confirm Flags of beat j read in place of beat j - 1    bmc, 17   FAIL at step 16
 f50   clm_spatial_confirm Usable bits of another row                     bmc, 17   FAIL at step 15
-f51   clm_spatial_confirm One confirmation more than needed              bmc, 17   FAIL at step 15
+f51   clm_spatial_confirm Both neighbours needed where one is            bmc, 17   FAIL at step 15
 ===== =================== ============================================== ========= ===========================
 
 With the in-gate half of the gate-shape assumption removed from a copy of
