@@ -225,14 +225,13 @@ histogram banks are `fakeram7_128x64` macros, one per row region, and the
 burst buffer of the readout, the one FIFO over 4,096 bits at four channels,
 is two `fakeregfile_128x64` macros side by side. Setup and hold are timed
 at the slow (WC) and the fast (BC) corner. The figures below are those
-of the RTL with spatial coincidence, whose banks have one region per row (32
-RAM macros at four channels). Its layout took 14 minutes on four cores,
-about 2 of them synthesis, on a machine shared with other work. The hold
-repair keeps a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`),
-because the layout before it met hold at the fast corner by 3.7 ps only.
-The repair works on estimated wires and the flow repairs no hold after
-detailed routing, so the routed slack comes out below the margin (+14.8 ps)
-but above zero.
+of the current RTL, whose banks have one region per row (32 RAM macros at
+four channels). Its layout took 12 minutes on four cores, 1.5 of them
+synthesis, on a machine shared with other work. The hold repair keeps a
+margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`), because an earlier
+layout met hold at the fast corner by 3.7 ps only. The repair works on
+estimated wires and the flow repairs no hold after detailed routing, so the
+routed slack comes out below the margin (+13.5 ps) but above zero.
 
 The script `syn/check_layout.py` then reads the flow's reports and passes
 the layout only if every net is routed, the router reports no DRC
@@ -268,9 +267,9 @@ SDC are our assumption of the integration, and the file gives the reasons.
 Every figure was printed by a test or a tool run. The test and proof
 figures were taken on the current RTL, spatial coincidence included, unless
 the row says otherwise. The rows of synthesis, layout, equivalence and the
-netlist tests were taken on the RTL of commit 389a34e. The RTL has since
-changed only in the channel bound of `clm_dma`, which leaves the logic of
-every build with a power-of-two channel count as it was. The latency figures are the largest over the
+netlist tests of the default build and ch4 were taken on the current RTL
+(commit 2e741eb), those of rows1 and of the statistics unit on earlier
+RTL, as their rows say. The latency figures are the largest over the
 tests that measure them, at one seed per test.
 
 | Figure | Target | Measured | Make target |
@@ -320,15 +319,15 @@ tests that measure them, at one seed per test.
 | Full regression: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | met: 30.1 minutes (1,806 s) and 235 CPU-minutes (14,088 s, user and system) at commit a841a2c, with spatial coincidence, on a machine with no other work. Wall and CPU seconds by stage: tests 1,806 and 12,272, planted faults 558 and 713, proofs 287 and 745, lint 128 and 334, elab 12 and 14, model checks 7 and 8. 392 of 392 test runs, 17 proofs, 74 planted faults killed, 4 proved equivalent and 2 waived, 71 model checks, 99.5 % of lines, 99.1 % of branches, 126 of 126 cover bins. Before spatial coincidence, at commit 0860e8c: 25.7 minutes and 8,059 CPU-s | `.ci/run` (`make -j8 ci`) |
 | CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | not measured with spatial coincidence. Its 14,088 CPU-s on eight cores would take about 117 minutes on two, so the target is likely missed (known issues). Before spatial coincidence: met, 73.7 minutes (4,421 s) and 8,633 CPU-s at commit cba35e8, on cores 2 and 3 (`taskset -c 2,3`) while the regression ran on the other six | `.ci/run` (`make -j2 ci`) |
-| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +32 ps estimated with wires, +30.5 ps ideal clock (TNS 0), 1,123k cells, 229.5k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros (flash mode without spatial coincidence: +25 ps, 976k cells, 193k registers, the same macros). No path of the spatial stage is among the 200 worst endpoints | `make synth-full` |
-| Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,669 ps (ideal clock, no wires, before the layout's hold repair; before spatial coincidence -15.7 ps, TNS -2,969 ps) | `make synth-full` |
-| Setup at the slow corner, 384 MHz, rows1 | no negative slack | met, +55 ps estimated, +38.7 ps ideal clock, 897k cells, 174k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +17 ps, 752k cells, 138k registers) | `make synth-full SYNTH_FULL_BUILD=rows1` |
-| Hold at the fast corner after synthesis, rows1 | reported | -14.0 ps, TNS -1,515 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full SYNTH_FULL_BUILD=rows1` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +4 ps estimated, +187.5 ps ideal clock, 339k cells, 71k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +8 ps, 302k cells, 61k registers). The worst path is in the ranging lanes | `make pnr` (its synthesis step, also `make synth`) |
-| Hold at the fast corner after synthesis, ch4 | reported | -5.5 ps, TNS -461 ps (ideal clock, no wires, before the layout's hold repair) | `make pnr` (its synthesis step, also `make synth`) |
+| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +42 ps estimated with wires, +4.3 ps ideal clock (TNS 0), 1,124k cells, 229.6k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros. The worst ideal-clock path is in the statistics unit (50 cells). No path of the spatial stage is among the 200 worst endpoints. The spatial RTL before its word-wide form gave +32 ps estimated and +30.5 ps ideal clock with 1,123k cells, and flash mode without spatial coincidence +25 ps, 976k cells and 193k registers | `make synth-full` |
+| Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,354 ps (ideal clock, no wires, before the layout's hold repair; before spatial coincidence -15.7 ps, TNS -2,969 ps) | `make synth-full` |
+| Setup at the slow corner, 384 MHz, rows1, RTL of commit 389a34e | no negative slack | met, +55 ps estimated, +38.7 ps ideal clock, 897k cells, 174k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +17 ps, 752k cells, 138k registers) | `make synth-full SYNTH_FULL_BUILD=rows1` |
+| Hold at the fast corner after synthesis, rows1, RTL of commit 389a34e | reported | -14.0 ps, TNS -1,515 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full SYNTH_FULL_BUILD=rows1` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | missed with an ideal clock, -170.3 ps (TNS -769 ps) on the ambient divider of a peak finder (39 cells), +48 ps estimated with wires, 336k cells, 70k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros. The layout meets setup (below). The spatial RTL before its word-wide form gave +4 ps estimated and +187.5 ps ideal clock with 339k cells (known issues) | `make pnr` (its synthesis step, also `make synth`) |
+| Hold at the fast corner after synthesis, ch4 | reported | -12.2 ps, TNS -1,563 ps (ideal clock, no wires, before the layout's hold repair) | `make pnr` (its synthesis step, also `make synth`) |
 | Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +59 ps estimated, +261.7 ps ideal clock, 57.7k cells | `make synth-run-clm_stat-ch32` |
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
-| Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 390,934 nets routed, no router DRC violation, setup +426.0 ps (WC) and +980.4 ps (BC), hold +53.1 ps (WC) and +14.8 ps (BC) against zero, with the hold repair given a margin of 20 ps, each of the 880 ports with a minimum and a maximum delay, 34 macros at 43 % utilization on a 391.4 um square die, 14 minutes on four cores | `make pnr` |
+| Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 389,025 nets routed, no router DRC violation, setup +325.1 ps (WC) and +932.5 ps (BC), hold +41.7 ps (WC) and +13.5 ps (BC) against zero, with the hold repair given a margin of 20 ps, each of the 880 ports with a minimum and a maximum delay, 34 macros at 43 % utilization on a 389.3 um square die, 10.4 minutes of flow on four cores after 1.5 minutes of synthesis. The spatial RTL before its word-wide form gave setup +426.0 ps (WC) and hold +14.8 ps (BC) | `make pnr` |
 | Routed netlist against the RTL, ch4 | proof | proved equivalent in 394 s, with the 34 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
 | Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2) and `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2), checked at the ports against the model from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3 | `make netlist-reset` |
@@ -471,17 +470,26 @@ time).
   elsewhere and routes with no violation with either abstract. A real
   register file that replaces the fake one must be checked for the same pin
   access.
-- Hold at the fast corner after the ch4 layout is met by 14.8 ps, below
+- Hold at the fast corner after the ch4 layout is met by 13.5 ps, below
   the 20 ps margin that the hold repair was given, because the repair works
   on estimated wires and the flow repairs no hold after detailed routing.
-  189 endpoints lie between 14.8 and 20 ps, 53 of them in the spatial
-  stage's delay line. A margin of about 25 ps would probably leave 20 ps
-  after routing, but it was not run. The fast-corner library has no A to Y
-  timing of the XOR2 and XNOR2 cells of size 1 and 2, so the timer skips
-  that arc of their 592 instances at the fast corner.
+  The layout of the spatial RTL before its word-wide form had 189 endpoints
+  between its 14.8 ps and 20 ps, 53 of them in the spatial stage's delay
+  line. The endpoints of this layout were not counted. A margin of about
+  25 ps would probably leave 20 ps after routing, but it was not run. The
+  fast-corner library has no A to Y timing of the XOR2 and XNOR2 cells of
+  size 1 and 2, so the timer skips that arc of their instances at the fast
+  corner.
+- The synthesis step of `make pnr` at ch4 missed the clock with an ideal
+  clock by 170.3 ps (TNS -769 ps) on the ambient divider of a peak finder, a
+  path of 39 cells that this RTL change did not touch, while its estimate
+  with wires gave +48 ps and the layout met setup by 325 ps. The synthesis of
+  the spatial RTL before its word-wide form gave +187.5 ps on the same
+  build, so the divider's adders came out differently in this run. It was
+  not run again, and the divider was not restructured.
 - The layout is made at four channels only. The 16-channel default build
   is synthesized and timed but not laid out, and its hold after synthesis
-  is short by 15.7 ps (TNS -2,669 ps) with ideal clocks, which the
+  is short by 15.7 ps (TNS -2,354 ps) with ideal clocks, which the
   layout's hold repair would have to pad.
 - The estimated setup margins after synthesis are small in part because
   synthesis spends spare time on area, and they move between runs of nearly
