@@ -328,19 +328,19 @@ tests that measure them, at one seed per test.
 | Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +59 ps estimated, +261.7 ps ideal clock, 57.7k cells | `make synth-run-clm_stat-ch32` |
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
 | Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 389,025 nets routed, no router DRC violation, setup +325.1 ps (WC) and +932.5 ps (BC), hold +41.7 ps (WC) and +13.5 ps (BC) against zero, with the hold repair given a margin of 20 ps, each of the 880 ports with a minimum and a maximum delay, 34 macros at 43 % utilization on a 389.3 um square die, 10.4 minutes of flow on four cores after 1.5 minutes of synthesis. The spatial RTL before its word-wide form gave setup +426.0 ps (WC) and hold +14.8 ps (BC) | `make pnr` |
-| Routed netlist against the RTL, ch4 | proof | proved equivalent in 394 s, with the 34 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
+| Routed netlist against the RTL, ch4 | proof | proved equivalent in 361 s, with the 34 macros compared at their pins and an x of the RTL taken as any value (known issues: a first run gave no answer) | `make equiv` |
 | Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2) and `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2), checked at the ports against the model from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3 | `make netlist-reset` |
 
-`make ci` makes 392 test runs, every one of the 94 tests in both simulators
-in the default build (188 runs) and 204 runs of the other ten builds in the
+`make ci` makes 379 test runs, every one of the 95 tests in both simulators
+in the default build (190 runs) and 189 runs of the other ten builds in the
 simulator. It also runs the reference models' own checks, eighteen proofs
 and 80 planted faults. Its coverage figures come from its Verilator runs of
-the top-level tests in the default build. `make test` makes 1,854 test runs
-(94 tests, most of them in every build, in both simulators), and
-`make regress` makes 2,214, because the nine random tests also run at seeds
-1 and 2. The full regression has not been run since spatial coincidence
-was added, so its row above is that of release 1.1.
+the top-level tests in the default build. `make test` makes 1,914 test runs
+(95 tests, most of them in every build, in both simulators), and
+`make regress` makes 2,278, because the nine random tests also run at seeds
+1 and 2. The full regression has not been run whole since spatial
+coincidence was added, so its row above is that of release 1.1.
 `top_stat_random` once failed in ch1 in the simulator, because no echo
 of its scenes was valid and unsaturated. Its scenes now place such an echo
 on purpose (test plan, Statistics).
@@ -487,6 +487,13 @@ time).
   the spatial RTL before its word-wide form gave +187.5 ps on the same
   build, so the divider's adders came out differently in this run. It was
   not run again, and the divider was not restructured.
+- `make netlist-test` and `make netlist-reset` synthesize the netlist
+  again before they run, into the folder whose synthesis stages `make equiv`
+  reads as hints. A first `make equiv` of the current layout ran beside them,
+  read stages that were being rewritten, and ended with no answer after
+  2,140 s (3,895 registers without a partner). Run alone afterwards it proved
+  the netlist equivalent in 361 s. The targets do not guard against this, so
+  `make equiv` must not run beside the other two.
 - The layout is made at four channels only. The 16-channel default build
   is synthesized and timed but not laid out, and its hold after synthesis
   is short by 15.7 ps (TNS -2,354 ps) with ideal clocks, which the
