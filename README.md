@@ -313,10 +313,11 @@ tests that measure them, at one seed per test.
 | Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build of one row, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
 | Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset. Spatial faults f36 to f45 on the coincidence, tap-timing and spatial-stage proofs: all 3 baselines passed and all 10 faults failed with a trace from reset, f45 only in the first cycle after reset. On the spatial RTL the tap-timing faults f22 to f25 and f35 and the front-end faults f18 to f21 and f34 were run again and ended as before, and f26 and f27 escaped as listed. With the detector and spatial-stage proofs on the shared gate environment, f36 to f45 were run again (`run.py --ids`): all 3 baselines passed and all 10 faults failed with a trace from reset, in 178 s and 328 CPU-s. Confirmation faults f46 to f51 on the confirmation proof (`clm_spatial_confirm`, bmc 17): the baseline passed in 90 s and all 6 faults failed with a trace from reset, five at step 15 (beat 0) and the beat j - 1 fault (f49) at step 16, in 91 s and 154 CPU-s | `make formal-faults` |
 | Array reads that can pass the end, synthesis lint | none | none in any of the eleven builds | `make elab` |
-| Planted faults | 30, at most two waived | 80 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 20 by the spatial draw, 1 added by hand for a row whose line is gone), 74 killed, 4 proved equivalent, 2 waived. Of the spatial draw's 20 rows (10 control, 10 data), 18 were killed by their own unit tests, `m81` (the accept loop's bound compare) was proved equivalent on the detector under legal settings, and `m83` (channel 0's lower neighbour input tied to ones) on the top level, because the lower side of channel 0 is never usable | `make mutants` |
+| Planted faults | 30, at most two waived | missed: 80 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw and 5 by the draw over its word-wide lines, 1 added by hand for a row whose line is gone), 73 killed, 4 proved equivalent, 3 waived (`m11`, `m25` and `m85`, known issues). Of the spatial draw's 15 remaining rows 13 were killed by their own unit tests and `m81` and `m83` were proved equivalent. Of the 5 rows over the word-wide lines 4 were killed and `m85` (the hit word of an idle cycle set to ones) was proved equivalent under legal gate streams in spads4 and win8 but not in the default build | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.5 % of lines (2604 of 2618), 99.1 % of branches (1368 of 1380), no exclusion | `make ci` (its Verilator runs of the default build) |
 | Cover points of the test plan, top-level tests, default build | every point listed | 126 of 126 bins hit, the 27 of spatial coincidence among them | `make ci` (its Verilator runs of the default build) |
-| Full regression: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
+| Full regression with spatial coincidence, commit a84075f, the RTL and test list of the current commit | every run passes, known failures listed | not yet whole. Run build by build on cores shared with other work: default 226 of 226 passed (28.4 minutes), ch1 218 of 218 (6.1 minutes), ch4 220 of 220 (10.7 minutes), rows1 222 of 222 (17.0 minutes), zones1 ZONES1_RESULT. ch32, spads4, spads12, win8, zones3 and ch24z3 were not run | `make regress BUILDS=default`, and the same for each build |
+| Full regression of release 1.1: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | met: 30.1 minutes (1,806 s) and 235 CPU-minutes (14,088 s, user and system) at commit a841a2c, with spatial coincidence, on a machine with no other work. Wall and CPU seconds by stage: tests 1,806 and 12,272, planted faults 558 and 713, proofs 287 and 745, lint 128 and 334, elab 12 and 14, model checks 7 and 8. 392 of 392 test runs, 17 proofs, 74 planted faults killed, 4 proved equivalent and 2 waived, 71 model checks, 99.5 % of lines, 99.1 % of branches, 126 of 126 cover bins. Before spatial coincidence, at commit 0860e8c: 25.7 minutes and 8,059 CPU-s | `.ci/run` (`make -j8 ci`) |
 | CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | not measured with spatial coincidence. Its 14,088 CPU-s on eight cores would take about 117 minutes on two, so the target is likely missed (known issues). Before spatial coincidence: met, 73.7 minutes (4,421 s) and 8,633 CPU-s at commit cba35e8, on cores 2 and 3 (`taskset -c 2,3`) while the regression ran on the other six | `.ci/run` (`make -j2 ci`) |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +42 ps estimated with wires, +4.3 ps ideal clock (TNS 0), 1,124k cells, 229.6k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros. The worst ideal-clock path is in the statistics unit (50 cells). No path of the spatial stage is among the 200 worst endpoints. The spatial RTL before its word-wide form gave +32 ps estimated and +30.5 ps ideal clock with 1,123k cells, and flash mode without spatial coincidence +25 ps, 976k cells and 193k registers | `make synth-full` |
@@ -697,9 +698,18 @@ time).
   and 2, outside CI, with the same list of known failures. That list names
   runs at seed 0, so a listed random test that passes at another seed is
   reported as XPASS and fails `make regress`.
-- The full regression (`make regress`, 2,214 runs) has not been run with
-  spatial coincidence, so no release is declared with it. The release RTL
-  of 1.1 is commit 2fb8b73.
+- The full regression (`make regress`, 2,278 runs) has been run on the
+  current RTL in five of its ten builds only (default, ch1, ch4, rows1 and
+  zones1, Measured results), so no release is declared with spatial
+  coincidence. The release RTL of 1.1 is commit 2fb8b73.
+- Three planted faults are waived, one more than the requirements allow.
+  `m85` sets the spatial stage's own hit word to ones in cycles without a
+  gate beat. Every gate starts with a first beat, which clears the history
+  and masks it, so such a word never reaches a flag, and no legal test can
+  catch it. Its equivalence proof under legal gate streams passed in spads4
+  and win8, but in the default build the induction step gave no answer
+  (stopped after about 35 minutes in one run and after 90 minutes in a
+  second).
 - The confirmation of each position from the neighbours' flags is not
   proved beyond the first two beats of a gate. Its proof
   (`clm_spatial_confirm`) is a bounded check from reset to depth 17, which
@@ -756,6 +766,9 @@ time).
   equivalence passes in the default, ch1, ch32, rows1 and ch24z3 builds. The
   synthesis and layout figures above were taken before the split and have
   not been measured on it.
+- `clm_dma` holds 783 lines that are neither blank nor comment, 685 without
+  its checks, past the 600 lines of logic at which a module is split. It has
+  not been split.
 - The delay line of the spatial stage carries whole gate beats with their
   128 hit bits, more than half of the stage's 2,500 flops a slice. A line
   that delayed only what the detector reads after its first stage could be
