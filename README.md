@@ -316,7 +316,7 @@ tests that measure them, at one seed per test.
 | Planted faults | 30, at most two waived | missed: 80 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw and 5 by the draw over its word-wide lines, 1 added by hand for a row whose line is gone), 73 killed, 4 proved equivalent, 3 waived (`m11`, `m25` and `m85`, known issues). Of the spatial draw's 15 remaining rows 13 were killed by their own unit tests and `m81` and `m83` were proved equivalent. Of the 5 rows over the word-wide lines 4 were killed and `m85` (the hit word of an idle cycle set to ones) was proved equivalent under legal gate streams in spads4 and win8 but not in the default build | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.5 % of lines (2604 of 2618), 99.1 % of branches (1368 of 1380), no exclusion | `make ci` (its Verilator runs of the default build) |
 | Cover points of the test plan, top-level tests, default build | every point listed | 126 of 126 bins hit, the 27 of spatial coincidence among them | `make ci` (its Verilator runs of the default build) |
-| Full regression with spatial coincidence, commit a84075f, the RTL and test list of the current commit | every run passes, known failures listed | not yet whole. Run build by build on cores shared with other work: default 226 of 226 passed (28.4 minutes), ch1 218 of 218 (6.1 minutes), ch4 220 of 220 (10.7 minutes), rows1 222 of 222 (17.0 minutes), zones1 ZONES1_RESULT. ch32, spads4, spads12, win8, zones3 and ch24z3 were not run | `make regress BUILDS=default`, and the same for each build |
+| Full regression with spatial coincidence, commit a84075f, the RTL and test list of the current commit | every run passes, known failures listed | not yet whole. Run build by build on cores shared with other work: default 226 of 226 passed (28.4 minutes), ch1 218 of 218 (6.1 minutes), ch4 220 of 220 (10.7 minutes), rows1 222 of 222 (17.0 minutes), zones1 224 of 224 (16.8 minutes). ch32, spads4, spads12, win8, zones3 and ch24z3 were not run | `make regress BUILDS=default`, and the same for each build |
 | Full regression of release 1.1: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | met: 30.1 minutes (1,806 s) and 235 CPU-minutes (14,088 s, user and system) at commit a841a2c, with spatial coincidence, on a machine with no other work. Wall and CPU seconds by stage: tests 1,806 and 12,272, planted faults 558 and 713, proofs 287 and 745, lint 128 and 334, elab 12 and 14, model checks 7 and 8. 392 of 392 test runs, 17 proofs, 74 planted faults killed, 4 proved equivalent and 2 waived, 71 model checks, 99.5 % of lines, 99.1 % of branches, 126 of 126 cover bins. Before spatial coincidence, at commit 0860e8c: 25.7 minutes and 8,059 CPU-s | `.ci/run` (`make -j8 ci`) |
 | CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | not measured with spatial coincidence. Its 14,088 CPU-s on eight cores would take about 117 minutes on two, so the target is likely missed (known issues). Before spatial coincidence: met, 73.7 minutes (4,421 s) and 8,633 CPU-s at commit cba35e8, on cores 2 and 3 (`taskset -c 2,3`) while the regression ran on the other six | `.ci/run` (`make -j2 ci`) |
