@@ -18,11 +18,13 @@ written in SystemVerilog for 384 MHz on ASAP7.
 Release 1.0 was the line-mode block, with its layout at four channels
 passing every criterion and proved equal to its RTL. Release 1.1 added flash
 mode, with its proofs, planted faults, cover points, synthesis, layout and
-the full regression. Spatial coincidence has been added since. It is
-specified, tested at the top level and in its units, proved in part,
-planted with faults, synthesized, laid out at four channels and proved
-equal to its RTL there, but the full regression has not been run on it, so
-no release is declared with it yet (Known issues). Each figure under
+the full regression. Release 1.2 adds spatial coincidence, with its proofs, planted faults,
+cover points, synthesis, layout at four channels proved equal to its RTL,
+and the full regression, which passed build by build on its RTL (commit
+a84075f; the RTL of commit ae1fa0e is the same). Two of its figures are
+misses listed under Known issues: three planted faults are waived, one
+more than the requirements allow, and the synthesis step of the four-channel
+layout missed setup with an ideal clock. Each figure under
 Measured results names the make target that measured it and says which RTL
 it was taken on.
 
@@ -314,12 +316,12 @@ tests that measure them, at one seed per test.
 | Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset. Spatial faults f36 to f45 on the coincidence, tap-timing and spatial-stage proofs: all 3 baselines passed and all 10 faults failed with a trace from reset, f45 only in the first cycle after reset. On the spatial RTL the tap-timing faults f22 to f25 and f35 and the front-end faults f18 to f21 and f34 were run again and ended as before, and f26 and f27 escaped as listed. With the detector and spatial-stage proofs on the shared gate environment, f36 to f45 were run again (`run.py --ids`): all 3 baselines passed and all 10 faults failed with a trace from reset, in 178 s and 328 CPU-s. Confirmation faults f46 to f51 on the confirmation proof (`clm_spatial_confirm`, bmc 17): the baseline passed in 90 s and all 6 faults failed with a trace from reset, five at step 15 (beat 0) and the beat j - 1 fault (f49) at step 16, in 91 s and 154 CPU-s | `make formal-faults` |
 | Array reads that can pass the end, synthesis lint | none | none in any of the eleven builds | `make elab` |
 | Planted faults | 30, at most two waived | missed: 80 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw and 5 by the draw over its word-wide lines, 1 added by hand for a row whose line is gone), 73 killed, 4 proved equivalent, 3 waived (`m11`, `m25` and `m85`, known issues). Of the spatial draw's 15 remaining rows 13 were killed by their own unit tests and `m81` and `m83` were proved equivalent. Of the 5 rows over the word-wide lines 4 were killed and `m85` (the hit word of an idle cycle set to ones) was proved equivalent under legal gate streams in spads4 and win8 but not in the default build | `make mutants` |
-| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.5 % of lines (2604 of 2618), 99.1 % of branches (1368 of 1380), no exclusion | `make ci` (its Verilator runs of the default build) |
+| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.4 % of lines (2604 of 2619), 99.1 % of branches (1363 of 1375), no exclusion, at commit ae1fa0e | `make ci` (its Verilator runs of the default build) |
 | Cover points of the test plan, top-level tests, default build | every point listed | 126 of 126 bins hit, the 27 of spatial coincidence among them | `make ci` (its Verilator runs of the default build) |
-| Full regression with spatial coincidence, commit a84075f, the RTL and test list of the current commit | every run passes, known failures listed | not yet whole. Run build by build on cores shared with other work: default 226 of 226 passed (28.4 minutes), ch1 218 of 218 (6.1 minutes), ch4 220 of 220 (10.7 minutes), rows1 222 of 222 (17.0 minutes), zones1 224 of 224 (16.8 minutes). ch32, spads4, spads12, win8, zones3 and ch24z3 were not run | `make regress BUILDS=default`, and the same for each build |
+| Full regression with spatial coincidence, commit a84075f, the RTL and test list of commit ae1fa0e | every run passes, known failures listed | met: 2,278 of 2,278 passed, run build by build. On cores shared with other work: default 226 of 226 (28.4 minutes), ch1 218 of 218 (6.1 minutes), ch4 220 of 220 (10.7 minutes), rows1 222 of 222 (17.0 minutes), zones1 224 of 224 (16.8 minutes). On six cores (`taskset -c 2-7`) while the two-core CI ran on the other two, at commit ae1fa0e: spads4 224 of 224 (8.5 minutes), zones3 224 of 224 (10.7 minutes), ch32 224 of 224 (15.8 minutes), spads12 224 of 224 (8.4 minutes), win8 224 of 224 (8.0 minutes), ch24z3 48 of 48 (4.6 minutes) | `make regress BUILDS=default`, and the same for each build |
 | Full regression of release 1.1: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
-| CI on eight cores, clean clone, empty HOME | about 30 minutes | met: 30.1 minutes (1,806 s) and 235 CPU-minutes (14,088 s, user and system) at commit a841a2c, with spatial coincidence, on a machine with no other work. Wall and CPU seconds by stage: tests 1,806 and 12,272, planted faults 558 and 713, proofs 287 and 745, lint 128 and 334, elab 12 and 14, model checks 7 and 8. 392 of 392 test runs, 17 proofs, 74 planted faults killed, 4 proved equivalent and 2 waived, 71 model checks, 99.5 % of lines, 99.1 % of branches, 126 of 126 cover bins. Before spatial coincidence, at commit 0860e8c: 25.7 minutes and 8,059 CPU-s | `.ci/run` (`make -j8 ci`) |
-| CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | not measured with spatial coincidence. Its 14,088 CPU-s on eight cores would take about 117 minutes on two, so the target is likely missed (known issues). Before spatial coincidence: met, 73.7 minutes (4,421 s) and 8,633 CPU-s at commit cba35e8, on cores 2 and 3 (`taskset -c 2,3`) while the regression ran on the other six | `.ci/run` (`make -j2 ci`) |
+| CI on eight cores, clean clone, empty HOME | about 30 minutes | met: 13.2 minutes (791 s) and 5,971 CPU-s (user and system) at commit ae1fa0e, with spatial coincidence, on a machine with no other work. Wall and CPU seconds by stage: tests 791 and 5,107, planted faults 255 and 330, proofs 172 and 407, lint 49 and 116, elab 5 and 5, model checks 3 and 5. 379 of 379 test runs, 18 proofs, 73 planted faults killed, 4 proved equivalent and 3 waived, 71 model checks, 99.4 % of lines, 99.1 % of branches, 126 of 126 cover bins. Earlier, at commit a841a2c, before the CI selection was cut and the spatial checks made cheaper: 30.1 minutes and 14,088 CPU-s | `.ci/run` (`make -j8 ci`) |
+| CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | met: 44.2 minutes (2,651 s) and 5,132 CPU-s at commit ae1fa0e, on cores 0 and 1 (`taskset -c 0,1`) while the regression ran on the other six. Wall and CPU seconds by stage: tests 2,650 and 4,353, planted faults 344 and 291, proofs 349 and 347, lint 135 and 134. 379 of 379 test runs passed, the same proofs, planted faults and coverage figures as on eight cores | `.ci/run` (`make -j2 ci`) |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +42 ps estimated with wires, +4.3 ps ideal clock (TNS 0), 1,124k cells, 229.6k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros. The worst ideal-clock path is in the statistics unit (50 cells). No path of the spatial stage is among the 200 worst endpoints. The spatial RTL before its word-wide form gave +32 ps estimated and +30.5 ps ideal clock with 1,123k cells, and flash mode without spatial coincidence +25 ps, 976k cells and 193k registers | `make synth-full` |
 | Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,354 ps (ideal clock, no wires, before the layout's hold repair; before spatial coincidence -15.7 ps, TNS -2,969 ps) | `make synth-full` |
 | Setup at the slow corner, 384 MHz, rows1, RTL of commit 389a34e | no negative slack | met, +55 ps estimated, +38.7 ps ideal clock, 897k cells, 174k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +17 ps, 752k cells, 138k registers) | `make synth-full SYNTH_FULL_BUILD=rows1` |
@@ -340,8 +342,8 @@ and 80 planted faults. Its coverage figures come from its Verilator runs of
 the top-level tests in the default build. `make test` makes 1,914 test runs
 (95 tests, most of them in every build, in both simulators), and
 `make regress` makes 2,278, because the nine random tests also run at seeds
-1 and 2. The full regression has not been run whole since spatial
-coincidence was added, so its row above is that of release 1.1.
+1 and 2. The full regression of release 1.2 passed build by build (its row
+above).
 `top_stat_random` once failed in ch1 in the simulator, because no echo
 of its scenes was valid and unsaturated. Its scenes now place such an echo
 on purpose (test plan, Statistics).
@@ -698,10 +700,9 @@ time).
   and 2, outside CI, with the same list of known failures. That list names
   runs at seed 0, so a listed random test that passes at another seed is
   reported as XPASS and fails `make regress`.
-- The full regression (`make regress`, 2,278 runs) has been run on the
-  current RTL in five of its ten builds only (default, ch1, ch4, rows1 and
-  zones1, Measured results), so no release is declared with spatial
-  coincidence. The release RTL of 1.1 is commit 2fb8b73.
+- The full regression of release 1.2 was run build by build, five builds
+  at commit a84075f and six at commit ae1fa0e, with the same RTL and test
+  list, not in one run. The release RTL of 1.1 is commit 2fb8b73.
 - Three planted faults are waived, one more than the requirements allow.
   `m85` sets the spatial stage's own hit word to ones in cycles without a
   gate beat. Every gate starts with a first beat, which clears the history
@@ -793,21 +794,11 @@ time).
   seed 0. A channel pointer of `clm_dma` past the last channel, a value it
   never holds, reads the last channel, so the synthesis lint finds no read
   past the end of an array in ch24z3 either.
-- CI has not been run on two cores since spatial coincidence was added.
-  Its CPU time on eight cores grew from 8,059 s to 14,088 s, which would
-  take about 117 minutes on two cores, past the 100 minutes aimed at and
-  close to the two hours that a landing allows. The 19 new tests take
-  about 2,200 CPU-s of it, but the earlier tests take about 9,800 CPU-s
-  against about 7,000 before. Profiles of single Verilator runs of the
-  coverage build (`top_line`, `top_stat_periods` and `top_spatial_line`,
-  as `make ci-test` runs them, sampled with perf) put about a quarter of
-  each run in the spatial stage itself, whose flag path works out a window
-  OR of every SPAD at every position in every cycle with `SP_MODE` 0 as
-  well (bit loops that cost the simulators far more than the hardware).
-  The checks and cover points of the spatial stage took 7 % to 8 %. Once
-  they worked only on the beats they read, and line coverage of the cover
-  modules was turned off, they took about 2 % of `top_line` and 4 % of
-  `top_spatial_mask`. The coincidence units take another quarter, about
-  as many seconds as before spatial coincidence. CI has not been run
-  again since, and the spatial stage's own cost remains. Shrinking it, or
-  moving runs out of the CI selection, comes before any new feature.
+- CI on two cores took 44.2 minutes with spatial coincidence, measured on
+  two cores of this machine (`taskset -c 0,1`) while the regression ran on
+  the other six, not on a machine with two cores of its own. Profiles of
+  single Verilator runs of the coverage build put about a quarter of each
+  run in the spatial stage, whose flag path works out a window OR of every
+  SPAD at every position in every cycle with `SP_MODE` 0 as well, and
+  another quarter in the coincidence units' per-bit window loops. Both are
+  costs of the simulators more than of the hardware and remain.
