@@ -18,15 +18,15 @@ written in SystemVerilog for 384 MHz on ASAP7.
 Release 1.0 was the line-mode block, with its layout at four channels
 passing every criterion and proved equal to its RTL. Release 1.1 added flash
 mode, with its proofs, planted faults, cover points, synthesis, layout and
-the full regression. Release 1.2 adds spatial coincidence, with its proofs, planted faults,
-cover points, synthesis, layout at four channels proved equal to its RTL,
-and the full regression, which passed build by build on its RTL (commit
-a84075f; the RTL of commit ae1fa0e is the same). Two of its figures are
-misses listed under Known issues: three planted faults are waived, one
-more than the requirements allow, and the synthesis step of the four-channel
-layout missed setup with an ideal clock. Each figure under
-Measured results names the make target that measured it and says which RTL
-it was taken on.
+the full regression. Release 1.2 adds spatial coincidence, with its
+proofs, planted faults, cover points, synthesis, layout at four channels
+proved equal to its RTL, and the full regression, which passed build by
+build on its RTL (commit a84075f; the RTL of commit ae1fa0e is the same).
+Two of its figures are misses listed under Known issues: three planted
+faults are waived, one more than the requirements allow, and the synthesis
+step of the four-channel layout missed setup with an ideal clock. Each
+figure under Measured results names the make target that measured it and
+says which RTL it was taken on.
 
 ```
                           flags to and from the neighbouring slices
@@ -702,7 +702,8 @@ time).
   reported as XPASS and fails `make regress`.
 - The full regression of release 1.2 was run build by build, five builds
   at commit a84075f and six at commit ae1fa0e, with the same RTL and test
-  list, not in one run. The release RTL of 1.1 is commit 2fb8b73.
+  list, not in one run. The release RTL of 1.2 is that of commit ae1fa0e,
+  and that of 1.1 is commit 2fb8b73.
 - Three planted faults are waived, one more than the requirements allow.
   `m85` sets the spatial stage's own hit word to ones in cycles without a
   gate beat. Every gate starts with a first beat, which clears the history
