@@ -23,7 +23,7 @@ are tested.
 ========= ======= ============== ======= =======================================
 Parameter Default Shipped builds Range   Meaning
 ========= ======= ============== ======= =======================================
-NUM_CH    16      1, 4, 24, 32   1 to 32 Receiver channels
+NUM_CH    16      1, 4, 21, 32   1 to 32 Receiver channels
 SPADS     16      4, 12          1 to 16 SPADs per channel
 WIN_MAX   32      8              2 to 32 Largest coincidence window in fine bins
 ZONES     2       1, 3           1 to 3  Echoes per channel and line
@@ -31,8 +31,8 @@ ROWS      4       1              1 to 4  Receiver rows read in flash mode
 ========= ======= ============== ======= =======================================
 
 Each shipped build changes one parameter from the default, except the build
-of 24 channels, which also has three zones. It is the largest legal
-``NUM_CH * ZONES`` (below) and measures the record bound at its limit. The
+of 21 channels, which also has three zones. It is the largest legal build
+with three zones (below) and measures the record bound there. The
 other shipped builds keep four rows. A build with
 ``ROWS = 1`` has no flash mode and none of its storage. Its ``MODE`` field
 reads 0 and ignores writes, and ``o_row``, ``PIX_ROW`` and the record's ``ROW``
@@ -40,15 +40,19 @@ field are always 0. Two derived numbers are used below: the array has
 ``PIXELS = ROWS * NUM_CH`` pixels, and ``ROW_BITS`` is ``log2(ROWS)`` rounded
 up (2 in the default build, 0 with one row).
 
-``NUM_CH * ZONES`` must also be 72 or less, so a build with three zones has
-at most 24 channels. The reason is the record bound of 640 cycles (see
+``NUM_CH * ZONES`` must also be 64 or less, so a build with three zones has
+at most 21 channels. The reason is the record bound of 640 cycles (see
 Records). Each of the two ranging lanes serves half of the channels and
 ranges one zone every 16 cycles, so the last record of a line leaves about
-``16 * ceil(NUM_CH / 2) * ZONES + 36`` cycles after the last fine gate. For
-24 channels and three zones that is 612 cycles, and 25 or 26 channels would
-take 660. The same bound holds in flash mode, because the rows end their fine
-shots at least one shot period apart, so only the last row is still being
-ranged after the line's last fine gate.
+``16 * ceil(NUM_CH / 2) * ZONES + 36`` cycles after the last fine gate.
+Spatial coincidence adds 9 cycles, and blooming suppression holds the last
+``BL_RADIUS + 2`` pixels until the last echo is ranged, which adds about
+``(BL_RADIUS + 1) * ZONES + 6`` cycles. For 21 channels and three zones that
+is about 588 cycles, and for 32 channels and two zones about 569. At 24
+channels and three zones it would be about 633, too close to the bound. The
+same bound holds in flash mode, because the rows end their fine shots at
+least one shot period apart, so only the last row is still being ranged
+after the line's last fine gate.
 
 The other limits come from the formats and the timing. A record and the
 register map have room for 32 channels, and the ambient reciprocal of the
@@ -99,6 +103,7 @@ o_pslverr               out   1                           Error on an unmapped a
 o_tvalid, i_tready      out   1                           Record stream handshake
 o_tdata                 out   64                          One record beat
 o_tlast                 out   1                           Last beat of a line
+o_tuser                 out   1                           BLOOM mark of the beat (Blooming suppression)
 o_aw*, o_w*, i_b* ...   mixed AXI4, 128-bit data          Histogram readout master
 o_irq                   out   1                           Interrupt, active high
 ======================= ===== =========================== ==================================
@@ -487,13 +492,95 @@ Bits      Field   Meaning
 6:0       CONF    Confidence, 4 fraction bits
 ========= ======= ===================================================
 
-The stream follows AXI4-Stream. ``o_tvalid``, ``o_tdata`` and ``o_tlast``
-hold stable from the cycle ``o_tvalid`` rises until the beat is accepted.
-``i_tready`` may be low for any number of cycles.
+Each beat also carries one bit on ``o_tuser``, ``BLOOM``, which is set when
+blooming suppression marked the echo. It is 0 in every beat of a line ranged
+with ``BL_MODE`` 0.
+
+The stream follows AXI4-Stream. ``o_tvalid``, ``o_tdata``, ``o_tlast`` and
+``o_tuser`` hold stable from the cycle ``o_tvalid`` rises until the beat is
+accepted. ``i_tready`` may be low for any number of cycles.
 
 The last record of a line leaves within 640 cycles of the end of the line's
 last fine gate (the latest over the channels) while the sink is ready, in
-both modes.
+both modes, with or without spatial coincidence and blooming suppression.
+
+Blooming suppression
+--------------------
+
+A retroreflector, such as a road sign, returns so much light that stray
+light inside the receiver optics reaches the pixels around it. They then
+report faint echoes at the retroreflector's range, a halo of false points.
+With ``BL_MODE`` above 0 the block marks such echoes in the records of each
+line. The settings ``BL_MODE``, ``BL_RADIUS``, ``BL_SHIFT`` and ``BL_TOL``
+are staged in the ``BLOOM`` register, and ``BL_SRC_MIN`` in ``BLOOM_SRC``.
+Histograms, ranging, the readout and the statistics do not change.
+
+The rule reads the echoes of a line as ranged (Ranging arithmetic), before
+any mark, with the active settings of the line. An echo is a source when it
+is valid and either has SAT set or an intensity ``INTEN`` of at least
+``BL_SRC_MIN``. Echo *v* of pixel (*r*, *c*) is marked when it is valid and
+some source *s* of a pixel (*r*, *c'*) of the same line with
+``1 <= |c' - c| <= BL_RADIUS`` has both
+
+* ``|RANGE_v - RANGE_s| <= 256 * BL_TOL``, the ranges taken as signed
+  values with their 8 fraction bits, and
+* ``INTEN_v * 2^BL_SHIFT < INTEN_s``.
+
+Every echo slot of the neighbour counts, not only its first. The echoes of
+one pixel never mark each other, and two equal sources never mark each
+other. Only pixels of the same row take part, in flash mode as well, because
+the stray light of a shot reaches only the row that was lit. Channels
+outside 0 to ``NUM_CH - 1`` do not exist, so the edge channels have
+neighbours on one side only, and a one-channel build marks nothing. Because
+valid, SAT and intensity are always those before any mark, a marked echo
+that is a source still marks its own neighbours, and every mark depends only
+on the echoes of the line, whatever the order in which they are ranged.
+
+For example, let ``BL_RADIUS = 1``, ``BL_SHIFT = 1`` and ``BL_SRC_MIN =
+200``, with one valid echo on each of channels 8 to 11 at the same range:
+channel 8 saturated with ``INTEN`` 4000, then 600, 250 and 100. Channels 8,
+9 and 10 are sources. Channel 9 is marked by 8 (1200 < 4000), 10 by 9 (500 <
+600) and 11 by 10 (200 < 250), so the marks reach three channels past the
+saturated pixel with a radius of one. Channel 8 is not marked, because no
+neighbour is more than twice as bright. With ``BL_MODE`` 2 the records of 9
+to 11 have ``VALID`` clear, and 11 is still marked.
+
+========= ===============================================================
+BL_MODE   Beats of a marked echo
+========= ===============================================================
+0         Off. ``o_tuser`` is 0, and every beat is as ranged
+1         ``o_tuser`` is 1, and every field is as ranged
+2         ``o_tuser`` is 1 and ``VALID`` is 0. Every other field keeps its
+          ranged value, so software still sees the range and intensity
+========= ===============================================================
+
+A pixel is final once every pixel of its row from ``c - BL_RADIUS`` to
+``c + BL_RADIUS`` that exists, itself included, has been ranged. A beat can
+leave only once its pixel is final, and records still leave in pixel order.
+The mark and the ``VALID`` of every beat are settled when its pixel becomes
+final and are stored with the beat in the output FIFO, so a later apply
+never changes a beat that is already queued. Every line therefore leaves
+whole under the settings it was ranged with.
+
+With ``BL_MODE`` above 0 the beats, and what follows from them, come later
+than with ``BL_MODE`` 0. The last record of a line leaves about
+``(BL_RADIUS + 1) * ZONES + 6`` cycles later, still within the bound of
+Records.
+
+============================================= ==============================================
+Item                                          With ``BL_MODE`` above 0
+============================================= ==============================================
+Beats, ``o_tlast`` and the record credits     Later, each beat once its pixel is final
+``LINES`` and the ``LINE`` interrupt          Later, with the last beat of the line
+``BUSY``, ``DONE`` and the apply              Wait until every pixel of every started line
+                                              is final (Staged settings)
+Statistics                                    Unchanged, the echoes counted as ranged
+Histograms, readout, laser, gates, ``o_row``  Unchanged
+============================================= ==============================================
+
+Because credits come back later, a line that waits for room in the output
+FIFO may start one slot later than it would with ``BL_MODE`` 0. With
+``BL_MODE`` 0 every timing is exactly as the rest of this document gives it.
 
 Histogram readout
 -----------------
@@ -613,7 +700,8 @@ Statistics
 ----------
 
 Each channel input keeps statistics over periods of lines, and in flash
-mode its counts take in every row. A period is
+mode its counts take in every row. They count the echoes as ranged, before
+blooming suppression, so ``BL_MODE`` never changes them. A period is
 ``STAT_PERIOD`` lines long, and ``STAT_PERIOD = 0`` stops the statistics,
 with every period counter held at zero. A line counts in the period in which
 its last record is written into the output FIFO, and every count of that
@@ -697,6 +785,8 @@ Offset    Register         Access Fields
 0x044     STAT_STATUS      RO     [15:0] PERIODS, completed periods, wrapping
 0x048     ALARM_NORET      W1C    [NUM_CH-1:0] NORET alarm of each channel
 0x04C     ALARM_SAT        W1C    [NUM_CH-1:0] SAT alarm of each channel
+0x050     BLOOM            staged [1:0] BL_MODE, [5:4] BL_RADIUS, [11:8] BL_SHIFT, [23:16] BL_TOL
+0x054     BLOOM_SRC        staged [16:0] BL_SRC_MIN
 0x060     DMA_BASE         RW     [31:4] capture base address, [3:0] read zero
 0x064     DMA_MASK         RW     [NUM_CH-1:0] channels to capture
 0x068     DMA_CTRL         WO     [0] ARM, reads 0
@@ -726,7 +816,7 @@ Field        Reset   Legal        Notes
 EN           0       0, 1         Ranging enable, cleared at the end of a counted run
 UPDATE       0       \-           Write 1 to request an apply, reads 1 while pending
 CNT_CLR      0       \-           Write 1 to clear SINGLES and ACCEPTS, reads 0
-BUSY         0       \-           A line is running or a started line has records left
+BUSY         0       \-           A line is running or a started line has records left, final or not
 LINES        0       \-           Lines whose last beat was accepted, wrapping
 KC           8       1 to 255     Coarse shots of each pixel per line
 KF           32      1 to 255     Fine shots of each pixel per line
@@ -747,6 +837,11 @@ PIX_ROW      0       0 to ROWS-1  Acts at once. A write at or above ROWS stores 
 SP_MODE      0       0 to 2       0 off, 1 one neighbour, 2 both neighbours (Spatial coincidence)
 SP_N         2       1 to SPADS   SPADs a neighbour's raw flag needs
 SP_WIN       4       0 to 8       Confirmation reach in fine bins on each side
+BL_MODE      0       0 to 2       0 off, 1 mark, 2 mark and clear VALID (Blooming suppression)
+BL_RADIUS    1       1 to 2       Neighbour reach in channels
+BL_SHIFT     2       1 to 8       A marked echo is fainter than its source by more than 2^BL_SHIFT
+BL_TOL       4       any          Range tolerance in fine bins, 0 to 255
+BL_SRC_MIN   0x8000  any          Source intensity, in units of INTEN (12 fraction bits)
 WALK[i]      0       any          Signed, 8 fraction bits, fine bins
 CH_MASK      all 1   any          Bit s enables SPAD s
 CH_T0        0       0 to 1023    Time zero in fine bins
@@ -766,10 +861,14 @@ Staged settings
 Every ranging setting (the registers marked staged) has a staging copy,
 which APB writes and reads, and an active copy, which the units use. A write
 to ``CTRL.UPDATE`` requests an apply. The apply happens at once, in the
-cycle after the write, when the block is not busy. While a run is going on,
-the current line finishes, no new line starts, and the apply happens when
-every record of the started lines has been written to the output FIFO, so a
-line is always ranged with the settings it was measured with.
+cycle after the write, when the block is not busy. Otherwise the current
+line finishes, no new line starts, and the apply happens when every record
+of the started lines has been written to the output FIFO and, with
+``BL_MODE`` above 0, every pixel of those lines is final (Blooming
+suppression). So a line is always ranged and marked with the settings it was
+measured with. This holds for every apply, also one requested after the last
+line of a run or after ``CTRL.EN`` was cleared, while records of the last
+line are still being ranged.
 
 At the apply, every staged field is clamped to its legal range (below the
 minimum to the minimum, above the maximum to the maximum, SEED 0 to 1), the
@@ -838,6 +937,10 @@ ARM across a mode change                          The capture copies the capture
 UPDATE during a flash line                        Only staging changes. The line completes with its own settings, and the apply follows the drain rule, and the empty-FIFO rule as well if MODE changes.
 Reset during a flash line                         As in line mode, everything returns to reset values. ``o_row`` takes the reset pin directly, like the laser pin, so it is 0 from the first cycle of reset (Reset).
 PIX_ROW written between two channel accesses      Each access uses the PIX_ROW value stored at its access phase.
+Apply with BL_MODE above 0 and lines unfinished   The apply waits until every pixel of every started line is final, so every record leaves once and in order, marked under the settings of its own line.
+BL_MODE changed with beats queued                 Queued beats keep the mark and VALID stored with them. A line ranged with BL_MODE 0 leaves with o_tuser 0, and one ranged with BL_MODE 2 leaves with its marked beats' VALID clear, whatever the mode at the time the beat leaves.
+Both lanes deliver neighbouring pixels' echoes    The pair is compared like any other, and the outcome is the rule's.
+Register write to BLOOM or BLOOM_SRC in mid-line  Only staging changes. The line is marked with its own settings.
 ================================================= ================================================
 
 Error and limit cases
@@ -905,6 +1008,8 @@ Signal in clm_top                       Meaning
 ``rd_zone[c]``, ``rd_idx_a[c]``         Lane read of four zone bins starting at the index
 ``rd_bins_a[c]``                        The four bins, one cycle after the read
 ``fine_done[c]``                        Pulse when the lane has finished with channel c
+``res_valid[l]``, ``res[l]``            Echo delivered by lane *l*, as ranged (``lane_res_t``, one zone slot)
+``bl_final_valid``, ``bl_final``        Pixel handed to the record packer as final, with its marks (``bl_final_t``)
 ======================================= ===============================================
 
 Every final word of the last coarse shot passes the tap exactly once, so the
