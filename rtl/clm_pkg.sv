@@ -68,6 +68,18 @@ package clm_pkg;
   localparam int unsigned NBR_LO = 0;
   localparam int unsigned NBR_HI = 1;
 
+  // Blooming suppression
+  // A pixel is final only once the pixels up to BL_RADIUS channels after it
+  // are ranged, and that tail is why a build holds at most LOAD_MAX channel
+  // zones.
+  localparam int unsigned BL_RADIUS_MAX = 2;
+  localparam int unsigned BL_MODE_W = 2;
+  localparam int unsigned BL_RADIUS_W = 2;
+  localparam int unsigned BL_SHIFT_W = 4;
+  localparam int unsigned BL_SHIFT_MAX = 8;
+  localparam int unsigned BL_TOL_W = 8;
+  localparam int unsigned LOAD_MAX = 64;
+
   // Coarse histogram
   localparam int unsigned BIN_W = 8;
   localparam int unsigned WORD_BINS = 8;
@@ -253,6 +265,23 @@ package clm_pkg;
     logic [CONF_W-1:0] conf;
   } lane_res_t;
 
+  // Echo of the row being ranged, as blooming suppression holds it
+  typedef struct packed {
+    logic valid;
+    logic source;
+    logic [RANGE_W-1:0] range;
+    logic [INTENSITY_W-1:0] intensity;
+  } bl_echo_t;
+
+  // Final pixel, handed to the record packer in pixel order
+  typedef struct packed {
+    logic parity;
+    logic [ROW_W-1:0] row;
+    logic [CH_W-1:0] chan;
+    logic [ZONES-1:0] mark;
+    logic clear;
+  } bl_final_t;
+
   // Record beat on the stream, one per zone and pixel
   typedef struct packed {
     logic [ROW_W-1:0] row;
@@ -286,6 +315,11 @@ package clm_pkg;
     logic [SP_MODE_W-1:0] sp_mode;
     logic [4:0] sp_n;
     logic [SP_WIN_W-1:0] sp_win;
+    logic [BL_MODE_W-1:0] bl_mode;
+    logic [BL_RADIUS_W-1:0] bl_radius;
+    logic [BL_SHIFT_W-1:0] bl_shift;
+    logic [BL_TOL_W-1:0] bl_tol;
+    logic [INTENSITY_W-1:0] bl_src_min;
   } cfg_t;
 
   // Active per-pixel configuration
@@ -327,6 +361,8 @@ package clm_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_STATUS = 12'h044;
   localparam logic [APB_ADDR_W-1:0] REG_ALARM_NORET = 12'h048;
   localparam logic [APB_ADDR_W-1:0] REG_ALARM_SAT = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_BLOOM = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_BLOOM_SRC = 12'h054;
   localparam logic [APB_ADDR_W-1:0] REG_DMA_BASE = 12'h060;
   localparam logic [APB_ADDR_W-1:0] REG_DMA_MASK = 12'h064;
   localparam logic [APB_ADDR_W-1:0] REG_DMA_CTRL = 12'h068;
@@ -367,6 +403,11 @@ package clm_pkg;
   localparam logic [SP_MODE_W-1:0] RST_SP_MODE = 2'd0;
   localparam logic [4:0] RST_SP_N = 5'd2;
   localparam logic [SP_WIN_W-1:0] RST_SP_WIN = 4'd4;
+  localparam logic [BL_MODE_W-1:0] RST_BL_MODE = 2'd0;
+  localparam logic [BL_RADIUS_W-1:0] RST_BL_RADIUS = 2'd1;
+  localparam logic [BL_SHIFT_W-1:0] RST_BL_SHIFT = 4'd2;
+  localparam logic [BL_TOL_W-1:0] RST_BL_TOL = 8'd4;
+  localparam logic [INTENSITY_W-1:0] RST_BL_SRC_MIN = 17'h08000;
 
   // Dither generator, x^16 + x^14 + x^13 + x^11 + 1 in Galois form
   localparam logic [15:0] LFSR_TAPS = 16'hB400;
