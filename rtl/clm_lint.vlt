@@ -13,6 +13,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/clm_coinc.sv" -match "*'beat2_r'*"
 
 // Field and clamp functions take the whole APB word and pick their bits
 lint_off -rule UNUSEDSIGNAL -file "*/clm_regs_settings.sv" -match "*function variable*'value'*"
+lint_off -rule UNUSEDSIGNAL -file "*/clm_regs_bloom.sv" -match "*function variable*'value'*"
 
 // With a single channel the odd lane serves nobody, so its half of the write stage is unused
 lint_off -rule UNUSEDSIGNAL -file "*/clm_out.sv" -match "*'wr_beat_r'*"

@@ -1,6 +1,7 @@
 // APB4 register file. Accesses complete without wait states, so reads are
 // decoded in the access phase. The staged settings and their apply sit in
-// clm_regs_settings, and the usable-neighbour bits in clm_regs_usable. The
+// clm_regs_settings (the blooming ones in clm_regs_bloom below it), and the
+// usable-neighbour bits in clm_regs_usable. The
 // readout and statistics settings take effect at once, and their status is
 // read straight from those units.
 module clm_regs
@@ -108,7 +109,7 @@ module clm_regs
       REG_ID, REG_BUILD, REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_PIX_ROW,
           REG_SPATIAL, REG_LINE, REG_PERIOD, REG_LINE_COUNT, REG_DITHER, REG_COINC, REG_BLANK,
           REG_PEAK, REG_FLASH, REG_STAT_PERIOD, REG_STAT_STATUS, REG_ALARM_NORET, REG_ALARM_SAT,
-          REG_DMA_BASE, REG_DMA_MASK, REG_DMA_CTRL, REG_DMA_STATUS, REG_DMA_ADDR:
+          REG_BLOOM, REG_BLOOM_SRC, REG_DMA_BASE, REG_DMA_MASK, REG_DMA_CTRL, REG_DMA_STATUS, REG_DMA_ADDR:
       mapped = 1'b1;
       default: mapped = walk_sel || ch_mapped || st_mapped;
     endcase
@@ -202,6 +203,8 @@ module clm_regs
   word_t stg_blank;
   word_t stg_peak;
   word_t stg_flash;
+  word_t stg_bloom;
+  word_t stg_bloom_src;
 
   clm_regs_settings u_settings (
       .i_clk           (i_clk),
@@ -229,7 +232,9 @@ module clm_regs
       .o_stg_coinc     (stg_coinc),
       .o_stg_blank     (stg_blank),
       .o_stg_peak      (stg_peak),
-      .o_stg_flash     (stg_flash)
+      .o_stg_flash     (stg_flash),
+      .o_stg_bloom     (stg_bloom),
+      .o_stg_bloom_src (stg_bloom_src)
   );
 
   assign o_cfg     = cfg;
@@ -395,6 +400,8 @@ module clm_regs
       REG_STAT_STATUS: rdata = word_t'(i_stat_periods);
       REG_ALARM_NORET: rdata = word_t'(i_alarm_noret);
       REG_ALARM_SAT:   rdata = word_t'(i_alarm_sat);
+      REG_BLOOM:       rdata = stg_bloom;
+      REG_BLOOM_SRC:   rdata = stg_bloom_src;
       REG_DMA_BASE:    rdata = dma_base_word;
       REG_DMA_MASK:    rdata = word_t'(dma_mask_r);
       REG_DMA_STATUS:  rdata = dma_status_rdata;

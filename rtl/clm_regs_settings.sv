@@ -31,7 +31,9 @@ module clm_regs_settings
     output logic    [  APB_DATA_W-1:0]             o_stg_coinc,
     output logic    [  APB_DATA_W-1:0]             o_stg_blank,
     output logic    [  APB_DATA_W-1:0]             o_stg_peak,
-    output logic    [  APB_DATA_W-1:0]             o_stg_flash
+    output logic    [  APB_DATA_W-1:0]             o_stg_flash,
+    output logic    [  APB_DATA_W-1:0]             o_stg_bloom,
+    output logic    [  APB_DATA_W-1:0]             o_stg_bloom_src
 );
 
   typedef logic [APB_DATA_W-1:0] word_t;
@@ -295,6 +297,31 @@ module clm_regs_settings
     end
   end
 
+  // Blooming settings, staged and clamped in a unit of their own
+  logic [  BL_MODE_W-1:0] bl_mode;
+  logic [BL_RADIUS_W-1:0] bl_radius;
+  logic [ BL_SHIFT_W-1:0] bl_shift;
+  logic [   BL_TOL_W-1:0] bl_tol;
+  logic [INTENSITY_W-1:0] bl_src_min;
+
+  clm_regs_bloom u_bloom (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_port_rst_n   (i_port_rst_n),
+      .i_write        (i_write),
+      .i_paddr        (i_paddr),
+      .i_pwdata       (i_pwdata),
+      .i_pstrb        (i_pstrb),
+      .i_apply        (i_apply),
+      .o_stg_bloom    (o_stg_bloom),
+      .o_stg_bloom_src(o_stg_bloom_src),
+      .o_mode         (bl_mode),
+      .o_radius       (bl_radius),
+      .o_shift        (bl_shift),
+      .o_tol          (bl_tol),
+      .o_src_min      (bl_src_min)
+  );
+
   cfg_t cfg_r;
 
   always_ff @(posedge i_clk) begin
@@ -317,6 +344,11 @@ module clm_regs_settings
       cfg_r.sp_mode    <= RST_SP_MODE;
       cfg_r.sp_n       <= RST_SP_N;
       cfg_r.sp_win     <= RST_SP_WIN;
+      cfg_r.bl_mode    <= RST_BL_MODE;
+      cfg_r.bl_radius  <= RST_BL_RADIUS;
+      cfg_r.bl_shift   <= RST_BL_SHIFT;
+      cfg_r.bl_tol     <= RST_BL_TOL;
+      cfg_r.bl_src_min <= RST_BL_SRC_MIN;
     end else if (i_apply) begin
       cfg_r.kc         <= act_line[7:0];
       cfg_r.kf         <= act_line[15:8];
@@ -336,6 +368,11 @@ module clm_regs_settings
       cfg_r.sp_mode    <= act_spatial[1:0];
       cfg_r.sp_n       <= act_spatial[12:8];
       cfg_r.sp_win     <= act_spatial[19:16];
+      cfg_r.bl_mode    <= bl_mode;
+      cfg_r.bl_radius  <= bl_radius;
+      cfg_r.bl_shift   <= bl_shift;
+      cfg_r.bl_tol     <= bl_tol;
+      cfg_r.bl_src_min <= bl_src_min;
     end
   end
 
@@ -457,6 +494,11 @@ module clm_regs_settings
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
       cfg_r.sp_mode <= SP_MODE_W'(2) && cfg_r.sp_n != '0 && 32'(cfg_r.sp_n) <= SPADS
       && cfg_r.sp_win <= SP_WIN_W'(SP_WIN_MAX));
+  a_bloom_legal :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      cfg_r.bl_mode <= BL_MODE_W'(2) && cfg_r.bl_radius != '0
+      && cfg_r.bl_radius <= BL_RADIUS_W'(BL_RADIUS_MAX) && cfg_r.bl_shift != '0
+      && cfg_r.bl_shift <= BL_SHIFT_W'(BL_SHIFT_MAX));
   a_pix_row_range :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n) 32'(pix_row_r) < ROWS);
   a_line_only :
