@@ -5,7 +5,7 @@
 // the rows, o_row follows the row of the next shot whenever every front end
 // is idle, and a shot waits at its slot until its row has settled. The laser
 // fires up to 31 cycles after the slot by the dither, and staged settings
-// are applied only between lines.
+// are applied only between lines, once blooming suppression is idle.
 module clm_seq
   import clm_pkg::*;
 (
@@ -21,6 +21,7 @@ module clm_seq
     input  logic              i_credit,
     input  logic              i_line_written,
     input  logic              i_gates_idle,
+    input  logic              i_bloom_idle,
     output shot_t             o_shot,
     output logic              o_laser_fire,
     output logic  [SUB_W-1:0] o_laser_phase,
@@ -357,17 +358,18 @@ module clm_seq
 
   assign o_row = row_r;
 
-  // Apply between lines, once every started line has reached the buffer, and
-  // for a mode change once every record has left
+  // Apply between lines, once every started line has reached the buffer and
+  // blooming suppression has handed over its last pixel, and for a mode
+  // change once every record has left
   assign o_apply = i_upd_pending && !in_line_r && (open_lines_r == '0)
-      && (!i_mode_change || credits_back);
+      && (!i_mode_change || credits_back) && i_bloom_idle;
 
   // Busy and done
   logic busy_r;
   logic busy_nxt;
   logic done_r;
 
-  assign busy_nxt = in_line_r || shot_go || !credits_back || line_start;
+  assign busy_nxt = in_line_r || shot_go || !credits_back || line_start || !i_bloom_idle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -394,6 +396,10 @@ module clm_seq
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n) shot_go |-> !wait_r);
   a_apply_idle :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n) o_apply |-> !shot_go);
+  a_apply_bloom_idle :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) o_apply |-> i_bloom_idle);
+  a_busy_bloom :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) !i_bloom_idle |=> o_busy);
   a_fire_pair :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n) o_laser_fire == o_shot.fire);
   a_line_counts :
