@@ -3,7 +3,9 @@
 // pointer walks the slots in stream order, so records leave in pixel order
 // however the lanes interleave. A small queue behind the registered read
 // keeps the stream free of bubbles. The buffer holds two flash lines, and a
-// line-mode line uses only the row 0 part of its parity.
+// line-mode line uses only the row 0 part of its parity. With blooming
+// suppression on, a slot also waits for its pixel to be handed over as
+// final, and the mark and clear bits stored with it set o_tuser and VALID.
 module clm_out
   import clm_pkg::*;
 (
@@ -13,13 +15,16 @@ module clm_out
     input  cfg_t                   i_cfg,
     input  logic      [ LANES-1:0] i_res_valid,
     input  lane_res_t [ LANES-1:0] i_res,
+    input  logic                   i_final_valid,
+    input  bl_final_t              i_final,
     output logic                   o_credit,
     output logic                   o_line_written,
     output logic                   o_line_sent,
     output logic                   o_tvalid,
     input  logic                   i_tready,
     output logic      [BEAT_W-1:0] o_tdata,
-    output logic                   o_tlast
+    output logic                   o_tlast,
+    output logic                   o_tuser
 );
 
   localparam int unsigned SLOT_W = (FIFO_BEATS > 1) ? $clog2(FIFO_BEATS) : 1;
@@ -96,26 +101,84 @@ module clm_out
     end
   end
 
+  // Final pixels, registered like the lane results
+  logic              final_valid_r;
+  logic [SLOT_W-1:0] final_slot_r;
+  logic [ ZONES-1:0] final_mark_r;
+  logic              final_clear_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      final_valid_r <= 1'b0;
+    end else begin
+      final_valid_r <= i_final_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_final_valid) begin
+      final_slot_r  <= slot_of(i_final.parity, i_final.row, i_final.chan, 2'd0);
+      final_mark_r  <= i_final.mark;
+      final_clear_r <= i_final.clear;
+    end
+  end
+
   // Slot flags and line completion
+  // A slot written with BL_MODE 0 is final at once, so it leaves exactly as
+  // it would without blooming suppression. Mark and clear are read only from
+  // a final slot.
   logic [FIFO_BEATS-1:0] written_r;
   logic [FIFO_BEATS-1:0] written_nxt;
   logic [2**SLOT_W-1:0] written_all;
+  logic [FIFO_BEATS-1:0] final_r;
+  logic [FIFO_BEATS-1:0] final_nxt;
+  logic [2**SLOT_W-1:0] final_all;
+  logic [FIFO_BEATS-1:0] mark_r;
+  logic [FIFO_BEATS-1:0] mark_nxt;
+  logic [2**SLOT_W-1:0] mark_all;
+  logic [FIFO_BEATS-1:0] clear_r;
+  logic [FIFO_BEATS-1:0] clear_nxt;
+  logic [2**SLOT_W-1:0] clear_all;
+  logic bloom_off;
   logic [1:0][LINE_CNT_W-1:0] line_cnt_r;
   logic [1:0][LINE_CNT_W-1:0] line_cnt_sum;
   logic line_written_r;
   logic [SLOT_W-1:0] rd_slot_r;
   logic issue;
 
+  assign bloom_off = (i_cfg.bl_mode == '0);
+
   always_comb begin
     written_nxt = written_r;
+    final_nxt   = final_r;
+    mark_nxt    = mark_r;
+    clear_nxt   = clear_r;
     if (issue) begin
       written_nxt[rd_slot_r] = 1'b0;
+      final_nxt[rd_slot_r]   = 1'b0;
     end
     for (int lane = 0; lane < LANES; lane++) begin
       if (wr_en_r[lane]) begin
         written_nxt[wr_slot_r[lane]] = 1'b1;
+        if (bloom_off) begin
+          final_nxt[wr_slot_r[lane]] = 1'b1;
+          mark_nxt[wr_slot_r[lane]]  = 1'b0;
+          clear_nxt[wr_slot_r[lane]] = 1'b0;
+        end
       end
     end
+    if (final_valid_r) begin
+      for (int zone = 0; zone < ZONES; zone++) begin
+        final_nxt[final_slot_r+SLOT_W'(zone)] = 1'b1;
+        mark_nxt[final_slot_r+SLOT_W'(zone)]  = final_mark_r[zone];
+        clear_nxt[final_slot_r+SLOT_W'(zone)] = final_clear_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mark_r  <= mark_nxt;
+    clear_r <= clear_nxt;
   end
 
   // At most one line completes per cycle, because a lane finishes its part
@@ -134,10 +197,12 @@ module clm_out
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       written_r      <= '0;
+      final_r        <= '0;
       line_cnt_r     <= '0;
       line_written_r <= 1'b0;
     end else begin
       written_r      <= written_nxt;
+      final_r        <= final_nxt;
       line_written_r <= 1'b0;
       for (int parity = 0; parity < 2; parity++) begin
         if (line_cnt_sum[parity] == line_beats) begin
@@ -166,6 +231,8 @@ module clm_out
   // Two-line buffer, one bank per lane
   logic [BANKS-1:0][BEAT_W-1:0] bank_data;
   logic                         inflight_bank_r;
+  logic                         inflight_mark_r;
+  logic                         inflight_clear_r;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     // Each bank is rounded up to a power of two words, so that no address of
@@ -186,9 +253,13 @@ module clm_out
     );
   end
 
-  logic [BEAT_W-1:0] rd_data;
+  beat_t rd_data;
 
-  assign rd_data = bank_data[(BANKS>1)?inflight_bank_r : 1'b0];
+  // A marked echo of a line ranged with BL_MODE 2 leaves with VALID clear
+  always_comb begin
+    rd_data       = bank_data[(BANKS>1)?inflight_bank_r : 1'b0];
+    rd_data.valid = rd_data.valid && !(inflight_mark_r && inflight_clear_r);
+  end
 
   // Read in slot order
   logic [QUEUE_PTR_W-1:0] queue_cnt_r;
@@ -198,7 +269,11 @@ module clm_out
 
   // The padding keeps the unused slot codes inside the array
   assign written_all = (2 ** SLOT_W)'(written_r);
-  assign issue = written_all[rd_slot_r] && (32'(queue_cnt_r) + 32'(inflight_r) < QUEUE_DEPTH);
+  assign final_all = (2 ** SLOT_W)'(final_r);
+  assign mark_all = (2 ** SLOT_W)'(mark_r);
+  assign clear_all = (2 ** SLOT_W)'(clear_r);
+  assign issue = written_all[rd_slot_r] && final_all[rd_slot_r] &&
+      (32'(queue_cnt_r) + 32'(inflight_r) < QUEUE_DEPTH);
   assign rd_last = (rd_row_r == last_row) && (rd_chan_r == CH_W'(NUM_CH - 1)) &&
       (rd_echo_r == 2'(ZONES - 1));
 
@@ -244,11 +319,20 @@ module clm_out
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      inflight_mark_r  <= mark_all[rd_slot_r];
+      inflight_clear_r <= clear_all[rd_slot_r];
+    end
+  end
+
   // Output queue, its head drives the stream
   logic  [QUEUE_DEPTH-1:0][BEAT_W-1:0] queue_data_r;
   logic  [QUEUE_DEPTH-1:0]             queue_last_r;
+  logic  [QUEUE_DEPTH-1:0]             queue_user_r;
   beat_t [QUEUE_SLOTS-1:0]             queue_data_all;
   logic  [QUEUE_SLOTS-1:0]             queue_last_all;
+  logic  [QUEUE_SLOTS-1:0]             queue_user_all;
   logic  [QUEUE_PTR_W-1:0]             queue_head_r;
   logic  [QUEUE_PTR_W-1:0]             queue_tail_r;
   logic  [QUEUE_PTR_W-1:0]             queue_cnt_nxt;
@@ -266,13 +350,18 @@ module clm_out
     end
   end
 
+  // The mark bits are reset, so o_tuser is known from the first reset cycle
   always_ff @(posedge i_clk) begin
     if (!i_port_rst_n) begin
       queue_head_r <= '0;
       queue_tail_r <= '0;
       queue_cnt_r  <= '0;
+      queue_user_r <= '0;
       tvalid_r     <= 1'b0;
     end else begin
+      if (inflight_r) begin
+        queue_user_r[queue_tail_r] <= inflight_mark_r;
+      end
       queue_cnt_r <= queue_cnt_nxt;
       tvalid_r    <= (queue_cnt_nxt != '0);
       if (inflight_r) begin
@@ -288,10 +377,12 @@ module clm_out
   // unused code inside the array
   assign queue_data_all = $bits(queue_data_all)'(queue_data_r);
   assign queue_last_all = QUEUE_SLOTS'(queue_last_r);
+  assign queue_user_all = QUEUE_SLOTS'(queue_user_r);
 
   assign o_tvalid = tvalid_r;
   assign o_tdata = queue_data_all[queue_head_r];
   assign o_tlast = queue_last_all[queue_head_r];
+  assign o_tuser = queue_user_all[queue_head_r];
   assign head_echo = queue_data_all[queue_head_r].echo;
 
   // Record and line returns
@@ -312,6 +403,26 @@ module clm_out
   assign o_line_sent = line_sent_r;
 
   // Assertions
+  // Each slot of a handed-over pixel is written, or written in this cycle,
+  // and not yet final
+  logic final_pending_ok;
+
+  always_comb begin
+    final_pending_ok = 1'b1;
+    for (int zone = 0; zone < ZONES; zone++) begin
+      logic [SLOT_W-1:0] slot;
+      logic              being_written;
+      slot          = final_slot_r + SLOT_W'(zone);
+      being_written = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        being_written |= wr_en_r[lane] && (wr_slot_r[lane] == slot);
+      end
+      if (!(written_all[slot] || being_written) || final_all[slot]) begin
+        final_pending_ok = 1'b0;
+      end
+    end
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_sva
     a_res_chan :
     assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
@@ -330,6 +441,16 @@ module clm_out
         wr_en_r[lane] |-> !written_r[wr_slot_r[lane]]);
   end
 
+  a_final_written :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) final_valid_r |-> final_pending_ok)
+  else $error("final pixel handed over for a slot not written, or final already");
+  a_final_mode :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) i_final_valid |-> !bloom_off)
+  else $error("final pixel handed over with BL_MODE 0");
+  a_issue_final :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      issue |-> written_all[rd_slot_r] && final_all[rd_slot_r])
+  else $error("slot read before its pixel is final");
   a_one_line_written :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
       !(line_cnt_sum[0] == line_beats && line_cnt_sum[1] == line_beats));
@@ -355,6 +476,8 @@ module clm_out
       o_tdata
   ) && $stable(
       o_tlast
+  ) && $stable(
+      o_tuser
   ));
 
 endmodule
