@@ -22,6 +22,8 @@
 #define CLM_STAT_STATUS       0x044u
 #define CLM_ALARM_NORET       0x048u
 #define CLM_ALARM_SAT         0x04Cu
+#define CLM_BLOOM             0x050u
+#define CLM_BLOOM_SRC         0x054u
 #define CLM_DMA_BASE          0x060u
 #define CLM_DMA_MASK          0x064u
 #define CLM_DMA_CTRL          0x068u
@@ -121,6 +123,21 @@
 #define CLM_SPATIAL_N_MASK        0x1Fu
 #define CLM_SPATIAL_WIN_SHIFT     16
 #define CLM_SPATIAL_WIN_MASK      0xFu
+
+/* BLOOM and BLOOM_SRC */
+#define CLM_BLOOM_MODE_SHIFT      0
+#define CLM_BLOOM_MODE_MASK       0x3u
+#define CLM_BLOOM_MODE_OFF        0u
+#define CLM_BLOOM_MODE_MARK       1u
+#define CLM_BLOOM_MODE_CLEAR      2u
+#define CLM_BLOOM_RADIUS_SHIFT    4
+#define CLM_BLOOM_RADIUS_MASK     0x3u
+#define CLM_BLOOM_SHIFT_SHIFT     8
+#define CLM_BLOOM_SHIFT_MASK      0xFu
+#define CLM_BLOOM_TOL_SHIFT       16
+#define CLM_BLOOM_TOL_MASK        0xFFu
+#define CLM_BLOOM_SRC_MIN_SHIFT   0
+#define CLM_BLOOM_SRC_MIN_MASK    0x1FFFFu
 
 /* FLASH */
 #define CLM_FLASH_MODE            (1u << 0)
