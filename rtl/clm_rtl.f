@@ -22,6 +22,7 @@ rtl/clm_seq.sv
 rtl/clm_regs_settings.sv
 rtl/clm_regs_usable.sv
 rtl/clm_regs.sv
+rtl/clm_bloom.sv
 rtl/clm_out.sv
 rtl/clm_dma.sv
 rtl/clm_chan.sv
