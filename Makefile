@@ -4,7 +4,7 @@
 
 include tools/tools.mk
 
-BUILDS_ALL := default ch1 ch4 ch32 spads4 spads12 win8 zones1 zones3 rows1 ch24z3
+BUILDS_ALL := default ch1 ch4 ch32 spads4 spads12 win8 zones1 zones3 rows1 ch21z3
 BUILDS ?= $(BUILDS_ALL)
 SIMS ?= sim verilator
 CI_OTHER_SIMS ?= sim
@@ -164,10 +164,18 @@ lint-refused:
 	@if slang --top clm_top -DCLM_NUM_CH=32 -DCLM_ZONES=3 -f $(RTL_LIST) \
 	  > $(OUT)/lint/slang_refused.log 2>&1; then \
 	  echo "lint-refused: FAILED, 32 channels with three zones elaborated"; exit 1; \
-	elif grep -q 'NUM_CH x ZONES is 96, above 72' $(OUT)/lint/slang_refused.log; then \
+	elif grep -q 'NUM_CH x ZONES is 96, above 64' $(OUT)/lint/slang_refused.log; then \
 	  echo "lint-refused: ok"; \
 	else \
 	  echo "lint-refused: FAILED, no refusal message, see $(OUT)/lint/slang_refused.log"; exit 1; \
+	fi
+	@if slang --top clm_top -DCLM_NUM_CH=24 -DCLM_ZONES=3 -f $(RTL_LIST) \
+	  > $(OUT)/lint/slang_refused_ch24.log 2>&1; then \
+	  echo "lint-refused: FAILED, 24 channels with three zones elaborated"; exit 1; \
+	elif grep -q 'NUM_CH x ZONES is 72, above 64' $(OUT)/lint/slang_refused_ch24.log; then \
+	  echo "lint-refused: ok (24 channels, three zones)"; \
+	else \
+	  echo "lint-refused: FAILED, no refusal message, see $(OUT)/lint/slang_refused_ch24.log"; exit 1; \
 	fi
 	@if slang --top clm_top -DCLM_ROWS=5 -f $(RTL_LIST) \
 	  > $(OUT)/lint/slang_refused_rows.log 2>&1; then \

@@ -18,12 +18,12 @@ from pathlib import Path
 
 BUILDS = [
     "default", "ch1", "ch4", "ch32", "spads4", "spads12", "win8", "zones1",
-    "zones3", "rows1", "ch24z3"
+    "zones3", "rows1", "ch21z3"
 ]
 
-# The builds that "all" names in the list. The build of 24 channels and
+# The builds that "all" names in the list. The build of 21 channels and
 # three zones runs only the tests that name it.
-ALL_BUILDS = [b for b in BUILDS if b != "ch24z3"]
+ALL_BUILDS = [b for b in BUILDS if b != "ch21z3"]
 
 # Any of these in a log fails the run, whatever the exit code
 FAIL_LINE = re.compile(r"TEST FAILED|%Error|^\W*error:|assertion failed",

@@ -33,6 +33,7 @@ module clm_top
     input  logic              i_tready,
     output logic [BEAT_W-1:0] o_tdata,
     output logic              o_tlast,
+    output logic              o_tuser,
 
     // AXI4 histogram write master
     output logic                    o_awvalid,
@@ -58,8 +59,10 @@ module clm_top
   // Supported builds
   // A lane ranges one zone every 16 cycles and serves half the channels, so
   // the last record of a line leaves about 16 * ceil(NUM_CH / 2) * ZONES + 36
-  // cycles after the last fine gate. Up to 72 channel zones keep that inside
-  // the 640-cycle bound, and the coincidence loop has been timed at 16 SPADs.
+  // cycles after the last fine gate. With blooming suppression on, a pixel
+  // also waits for the BL_RADIUS pixels after it to be ranged. Up to 64
+  // channel zones keep both inside the 640-cycle bound, and the coincidence
+  // loop has been timed at 16 SPADs.
   if (NUM_CH < 1 || NUM_CH > 32) begin : g_refuse_num_ch
     $error("clm_top: NUM_CH is %0d, and a build takes 1 to 32", NUM_CH);
   end
@@ -75,9 +78,9 @@ module clm_top
   if (ROWS < 1 || ROWS > 4) begin : g_refuse_rows
     $error("clm_top: ROWS is %0d, and a build takes 1 to 4", ROWS);
   end
-  if (NUM_CH * ZONES > 72) begin : g_refuse_load
+  if (NUM_CH * ZONES > LOAD_MAX) begin : g_refuse_load
     $error(
-        "clm_top: NUM_CH x ZONES is %0d, above 72, so the last record would miss the 640-cycle bound",
+        "clm_top: NUM_CH x ZONES is %0d, above 64, so the last record would miss the 640-cycle bound",
         NUM_CH * ZONES
     );
   end
@@ -166,6 +169,9 @@ module clm_top
   logic                                                        credit;
   logic                                                        line_written;
   logic                                                        line_sent;
+  logic                                                        bl_final_valid;
+  bl_final_t                                                   bl_final;
+  logic                                                        bloom_idle;
 
   clm_regs u_regs (
       .i_clk            (i_clk),
@@ -223,6 +229,7 @@ module clm_top
       .i_credit      (credit),
       .i_line_written(line_written),
       .i_gates_idle  (gates_idle),
+      .i_bloom_idle  (bloom_idle),
       .o_shot        (shot),
       .o_laser_fire  (o_laser_fire),
       .o_laser_phase (o_laser_phase),
@@ -318,6 +325,18 @@ module clm_top
       .o_res      (res)
   );
 
+  clm_bloom u_bloom (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_port_rst_n (port_rst_n),
+      .i_cfg        (cfg),
+      .i_res_valid  (res_valid),
+      .i_res        (res),
+      .o_final_valid(bl_final_valid),
+      .o_final      (bl_final),
+      .o_idle       (bloom_idle)
+  );
+
   clm_out u_out (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
@@ -325,13 +344,16 @@ module clm_top
       .i_cfg         (cfg),
       .i_res_valid   (res_valid),
       .i_res         (res),
+      .i_final_valid (bl_final_valid),
+      .i_final       (bl_final),
       .o_credit      (credit),
       .o_line_written(line_written),
       .o_line_sent   (line_sent),
       .o_tvalid      (o_tvalid),
       .i_tready      (i_tready),
       .o_tdata       (o_tdata),
-      .o_tlast       (o_tlast)
+      .o_tlast       (o_tlast),
+      .o_tuser       (o_tuser)
   );
 
   clm_dma u_dma (

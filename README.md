@@ -87,21 +87,21 @@ shared source list `rtl/clm_rtl.f`.
 | zones1  | 16     | 16    | 32      | 1     | 4    |
 | zones3  | 16     | 16    | 32      | 3     | 4    |
 | rows1   | 16     | 16    | 32      | 2     | 1    |
-| ch24z3  | 24     | 16    | 32      | 3     | 4    |
+| ch21z3  | 21     | 16    | 32      | 3     | 4    |
 
-The `rows1` build has no flash mode and none of its storage. The `ch24z3`
-build is the largest legal number of channels times zones (72), where the
-last record of a line comes closest to its bound. In `dv/tests.txt` the
-builds value `all` names the first ten builds, and `ch24z3` is listed by
+The `rows1` build has no flash mode and none of its storage. The `ch21z3`
+build is the largest legal build with three zones (63 channel zones), where
+the last record of a line comes closest to its bound. In `dv/tests.txt` the
+builds value `all` names the first ten builds, and `ch21z3` is listed by
 name.
 
 Other builds are possible within the ranges of the interface specification
 (Build parameters): 1 to 32 channels, 1 to 16 SPADs, a window of 2 to 32
-fine bins, 1 to 3 zones, 1 to 4 rows, and at most 72 channels times zones,
+fine bins, 1 to 3 zones, 1 to 4 rows, and at most 64 channels times zones,
 which keeps the last record of a line inside its 640-cycle bound. `clm_top`
 stops at elaboration with a plain error for any build outside them, and
-`make lint` checks that 32 channels with three zones and five rows are
-refused.
+`make lint` checks that 32 and 24 channels with three zones and five rows
+are refused.
 
 A new RTL file must be added to `rtl/clm_rtl.f` in dependency order, because
 `make lint` fails on any `rtl/*.sv` or `rtl/macros/*.sv` file that the list
@@ -182,7 +182,7 @@ the coincidence detector and the spatial stage, so they leave out the record
 and backpressure tests of both modes and `top_flash_random`, and keep the
 line, zone, dense and random tests that drive those units. Of the spatial tests, ch1 (no neighbour at all)
 runs `top_spatial_line`, `top_spatial_edge` and `top_spatial_random`, rows1
-runs `top_spatial_flash` and `top_spatial_random`, and ch24z3 runs only
+runs `top_spatial_flash` and `top_spatial_random`, and ch21z3 runs only
 `top_record_latency` and `top_record_latency_sp1`. The `ci-builds` column of `dv/tests.txt` names the
 builds of each test, and the test plan (Run time) gives the reasons. The
 other top-level tests run outside the default build only in `make test` and
