@@ -69,11 +69,13 @@ bind clm_seq clm_cover_seq u_cover (
 );
 
 bind clm_out clm_cover_out u_cover (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
     .i_tvalid(o_tvalid),
     .i_tready(i_tready),
-    .i_tlast (o_tlast)
+    .i_tlast(o_tlast),
+    .i_final_wait(written_all[rd_slot_r] && !final_all[rd_slot_r]
+        && (32'(queue_cnt_r) + 32'(inflight_r) < QUEUE_DEPTH))
 );
 
 bind clm_regs clm_cover_regs u_cover (
@@ -85,6 +87,7 @@ bind clm_regs clm_cover_regs u_cover (
     .i_pstrb     (i_pstrb),
     .i_pslverr   (o_pslverr),
     .i_apply     (i_apply),
+    .i_cfg       (o_cfg),
     .i_irq_event (i_irq_event),
     .i_dma_status(i_dma_status)
 );

@@ -10,6 +10,7 @@ module clm_cover_regs
     input logic        [APB_DATA_W/8-1:0] i_pstrb,
     input logic                           i_pslverr,
     input logic                           i_apply,
+    input cfg_t                           i_cfg,
     input logic        [       IRQ_W-1:0] i_irq_event,
     input dma_status_t                    i_dma_status
 );
@@ -27,6 +28,22 @@ module clm_cover_regs
   endgroup
 
   cg_regs cg_regs_inst = new();
+
+  // Blooming settings taken by an apply, sampled in the cycle after it
+  logic   applied_r;
+
+  always_ff @(posedge i_clk) begin
+    applied_r <= i_rst_n && i_apply;
+  end
+
+  covergroup cg_bloom @(posedge i_clk);
+    cp_bl_mode: coverpoint i_cfg.bl_mode iff (applied_r) {
+      bins off = {2'd0}; bins mark = {2'd1}; bins clear = {2'd2};
+    }
+    cp_bl_radius: coverpoint i_cfg.bl_radius iff (applied_r) {bins one = {2'd1}; bins two = {2'd2};}
+  endgroup
+
+  cg_bloom cg_bloom_inst = new();
 
   c_pslverr :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_pslverr);

@@ -13,6 +13,7 @@ module tb_netlist_reset;
   logic [ROW_W-1:0] row;
   logic pready;
   logic tvalid;
+  logic tuser;
   logic awvalid;
   logic wvalid;
   logic bready;
@@ -41,6 +42,7 @@ module tb_netlist_reset;
       .i_tready     (1'b1),
       .o_tdata      (),
       .o_tlast      (),
+      .o_tuser      (tuser),
       .o_awvalid    (awvalid),
       .i_awready    (1'b1),
       .o_awaddr     (),
@@ -65,13 +67,13 @@ module tb_netlist_reset;
     return {row, laser_fire, pready, tvalid, awvalid, wvalid, bready};
   endfunction
 
-  function automatic logic [ROW_W+6:0] control_outputs();
-    return {closed_ports(), irq};
+  function automatic logic [ROW_W+7:0] control_outputs();
+    return {closed_ports(), tuser, irq};
   endfunction
 
   function automatic string show();
     return $sformatf(
-        "row %b fire %b pready %b tvalid %b awvalid %b wvalid %b bready %b irq %b",
+        "row %b fire %b pready %b tvalid %b awvalid %b wvalid %b bready %b tuser %b irq %b",
         row,
         laser_fire,
         pready,
@@ -79,6 +81,7 @@ module tb_netlist_reset;
         awvalid,
         wvalid,
         bready,
+        tuser,
         irq
     );
   endfunction

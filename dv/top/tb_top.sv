@@ -16,6 +16,7 @@ module tb_top;
   logic tready;
   logic [BEAT_W-1:0] tdata;
   logic tlast;
+  logic tuser;
   logic awvalid;
   logic awready;
   logic [AXI_ADDR_W-1:0] awaddr;
@@ -73,6 +74,7 @@ module tb_top;
       .i_tready     (tready),
       .o_tdata      (tdata),
       .o_tlast      (tlast),
+      .o_tuser      (tuser),
       .o_awvalid    (awvalid),
       .i_awready    (awready),
       .o_awaddr     (awaddr),

@@ -6,7 +6,10 @@
 // channels of the oldest open line in echo order, and the sink stalls at
 // will. One slot, free but constant, has its payload followed end to end.
 // Every line is a line-mode line, so results carry row 0 and the settings
-// are free apart from the mode.
+// are free apart from the mode. BL_MODE is free but held for the whole
+// trace. Above 0, final pixels are handed over in pixel order, each no
+// earlier than the cycle in which its last result is written, with free
+// marks and clear bit.
 module clm_out_stream_proof
   import clm_pkg::*;
 (
@@ -16,6 +19,8 @@ module clm_out_stream_proof
     input logic                  i_line_start,
     input logic      [LANES-1:0] i_res_valid,
     input lane_res_t [LANES-1:0] i_res,
+    input logic                  i_final_valid,
+    input bl_final_t             i_final,
     input logic                  i_tready,
     input logic      [ CH_W-1:0] i_track_chan,
     input logic      [      1:0] i_track_echo
@@ -66,6 +71,7 @@ module clm_out_stream_proof
   logic               tvalid;
   logic  [BEAT_W-1:0] tdata;
   logic               tlast;
+  logic               tuser;
   beat_t              head;
 
   clm_out u_dut (
@@ -75,24 +81,29 @@ module clm_out_stream_proof
       .i_cfg         (i_cfg),
       .i_res_valid   (i_res_valid),
       .i_res         (i_res),
+      .i_final_valid (i_final_valid),
+      .i_final       (i_final),
       .o_credit      (credit),
       .o_line_written(line_written),
       .o_line_sent   (line_sent),
       .o_tvalid      (tvalid),
       .i_tready      (i_tready),
       .o_tdata       (tdata),
-      .o_tlast       (tlast)
+      .o_tlast       (tlast),
+      .o_tuser       (tuser)
   );
 
   assign head = beat_t'(tdata);
 
-  // Tracked slot, constant after the first step
-  logic [CH_W-1:0] track_chan_r;
-  logic [     1:0] track_echo_r;
+  // Tracked slot and blooming mode, constant after the first step
+  logic [     CH_W-1:0] track_chan_r;
+  logic [          1:0] track_echo_r;
+  logic [BL_MODE_W-1:0] bl_mode_r;
 
   always_ff @(posedge i_clk) begin
     track_chan_r <= i_track_chan;
     track_echo_r <= i_track_echo;
+    bl_mode_r    <= i_cfg.bl_mode;
   end
 
   always_comb begin
@@ -101,6 +112,7 @@ module clm_out_stream_proof
     end else begin
       assume (i_track_chan == track_chan_r);
       assume (i_track_echo == track_echo_r);
+      assume (i_cfg.bl_mode == bl_mode_r);
     end
     assume (32'(i_track_chan) < NUM_CH);
     assume (32'(i_track_echo) < ZONES);
@@ -168,15 +180,76 @@ module clm_out_stream_proof
     end
   end
 
-  // Payload of the tracked slot in each line parity
+  // Final pixels in pixel order. A pixel is ready once its last result is
+  // written, which may be in the cycle of its hand-over.
+  logic [     1:0][NUM_CH-1:0] ready_r;
+  logic [     1:0][NUM_CH-1:0] ready_now;
+  logic                        final_parity_r;
+  logic [CH_W-1:0]             final_chan_r;
+  logic                        final_chan_last;
+
+  assign final_chan_last = (32'(final_chan_r) + 1 >= NUM_CH);
+
+  always_comb begin
+    ready_now = ready_r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (i_res_valid[lane] && i_res[lane].echo == 2'(ZONES - 1)
+          && 32'(i_res[lane].chan) < NUM_CH) begin
+        ready_now[i_res[lane].parity][i_res[lane].chan] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_final_valid) begin
+      assume (rst_n);
+      assume (i_cfg.bl_mode != '0);
+      assume (i_final.parity == final_parity_r);
+      assume (i_final.chan == final_chan_r);
+      assume (i_final.row == '0);
+      assume (ready_now[final_parity_r][final_chan_r]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      ready_r        <= '0;
+      final_parity_r <= 1'b0;
+      final_chan_r   <= '0;
+    end else begin
+      ready_r <= ready_now;
+      if (i_final_valid) begin
+        ready_r[final_parity_r][final_chan_r] <= 1'b0;
+        final_chan_r <= final_chan_last ? '0 : final_chan_r + 1'b1;
+        if (final_chan_last) begin
+          final_parity_r <= ~final_parity_r;
+        end
+      end
+    end
+  end
+
+  // Payload, mark and clear of the tracked slot in each line parity. Its
+  // pixel is final at the write with BL_MODE 0 and at its hand-over else.
   beat_t [1:0] track_beat_r;
+  logic  [1:0] track_final_r;
+  logic  [1:0] track_mark_r;
+  logic  [1:0] track_clear_r;
+  beat_t       track_sent;
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (i_res_valid[lane] && i_res[lane].chan == track_chan_r
           && i_res[lane].echo == track_echo_r) begin
-        track_beat_r[i_res[lane].parity] <= beat_of(i_res[lane]);
+        track_beat_r[i_res[lane].parity]  <= beat_of(i_res[lane]);
+        track_final_r[i_res[lane].parity] <= (i_cfg.bl_mode == '0);
+        track_mark_r[i_res[lane].parity]  <= 1'b0;
+        track_clear_r[i_res[lane].parity] <= 1'b0;
       end
+    end
+    if (i_final_valid && i_final.chan == track_chan_r) begin
+      track_final_r[i_final.parity] <= 1'b1;
+      track_mark_r[i_final.parity]  <= i_final.mark[track_echo_r];
+      track_clear_r[i_final.parity] <= i_final.clear;
     end
   end
 
@@ -200,17 +273,25 @@ module clm_out_stream_proof
       .o_inside    ()
   );
 
+  // Tracked beat as it should leave, VALID cleared for a mark with clear
+  always_comb begin
+    track_sent = track_beat_r[out_parity];
+    track_sent.valid = track_sent.valid && !(track_mark_r[out_parity] && track_clear_r[out_parity]);
+  end
+
   // Stream state of the previous cycle
   logic              stall_r = 1'b0;
   logic              port_rst_q = 1'b1;
   logic [BEAT_W-1:0] tdata_r;
   logic              tlast_r;
+  logic              tuser_r;
 
   always_ff @(posedge i_clk) begin
     stall_r    <= port_rst_n && tvalid && !i_tready;
     port_rst_q <= port_rst_n;
     tdata_r    <= tdata;
     tlast_r    <= tlast;
+    tuser_r    <= tuser;
   end
 
   // Checks
@@ -219,6 +300,7 @@ module clm_out_stream_proof
       assert (tvalid);
       assert (tdata == tdata_r);
       assert (tlast == tlast_r);
+      assert (tuser == tuser_r);
     end
     if (!port_rst_q) begin
       assert (!tvalid);
@@ -235,7 +317,9 @@ module clm_out_stream_proof
       assert (head.echo == out_echo);
       assert (tlast == out_last);
       if (out_chan == track_chan_r && out_echo == track_echo_r) begin
-        assert (head == track_beat_r[out_parity]);
+        assert (track_final_r[out_parity]);
+        assert (head == track_sent);
+        assert (tuser == track_mark_r[out_parity]);
       end
     end
   end

@@ -1,4 +1,5 @@
-// Record output testbench: scrambled lane results of line and flash lines, random-ready sink
+// Record output testbench: scrambled lane results of line and flash lines, random-ready sink,
+// and with +final a model of blooming suppression that hands over final pixels
 module tb_clm_out;
   import clm_pkg::*;
 
@@ -32,6 +33,9 @@ module tb_clm_out;
   logic                   tready;
   logic      [BEAT_W-1:0] tdata;
   logic                   tlast;
+  logic                   tuser;
+  logic                   final_valid;
+  bl_final_t              final_pixel;
   cfg_t                   cfg;
 
   clm_out u_dut (
@@ -41,13 +45,16 @@ module tb_clm_out;
       .i_cfg         (cfg),
       .i_res_valid   (res_valid),
       .i_res         (res),
+      .i_final_valid (final_valid),
+      .i_final       (final_pixel),
       .o_credit      (credit),
       .o_line_written(line_written),
       .o_line_sent   (line_sent),
       .o_tvalid      (tvalid),
       .i_tready      (tready),
       .o_tdata       (tdata),
-      .o_tlast       (tlast)
+      .o_tlast       (tlast),
+      .o_tuser       (tuser)
   );
 
   int unsigned cycle = 0;
@@ -72,6 +79,23 @@ module tb_clm_out;
 
   // Expected beats in stream order, packed from the record table
   logic [BEAT_W-1:0] expected[ALL_LINES][ROWS][NUM_CH][ZONES];
+
+  // Blooming suppression of each line. With +final the lines take random
+  // modes, and every pixel of a line with BL_MODE above 0 is handed over as
+  // final in pixel order, at a random delay after its last result, with
+  // random marks and clear bit.
+  bit final_test = 0;
+  logic [BL_MODE_W-1:0] line_mode[ALL_LINES];
+  logic [ZONES-1:0] pixel_mark[ALL_LINES][ROWS][NUM_CH];
+  bit pixel_clear[ALL_LINES][ROWS][NUM_CH];
+  int ready_cycle[ALL_LINES][ROWS][NUM_CH];
+  int echoes_driven[ALL_LINES][ROWS][NUM_CH];
+  int handed_cycle[ALL_LINES][ROWS][NUM_CH];
+  int finals_due = 0;
+  int finals_done = 0;
+  int marked_beats = 0;
+  int cleared_beats = 0;
+  int waited_beats = 0;
 
   function automatic bit line_flash(int line);
     return line >= int'(LINES);
@@ -121,8 +145,17 @@ module tb_clm_out;
         free_credits += 2 * records - 2 * line_rows(line - 1) * int'(NUM_CH);
         @(posedge clk);
       end
+      // A new BL_MODE is applied only once every started line has been
+      // written and handed over, as the sequencer's apply waits for
+      if (line > 0 && line_mode[line] != line_mode[line-1]) begin
+        while (lines_driven < line || finals_done < finals_due) @(posedge clk);
+        @(posedge clk);
+        cfg.bl_mode <= line_mode[line];
+        @(posedge clk);
+      end
       while (free_credits < records) @(posedge clk);
       @(posedge clk);
+      if (line_mode[line] != '0) finals_due += records;
       free_credits -= records;
       lines_started++;
     end
@@ -165,6 +198,8 @@ module tb_clm_out;
           r.width                       = WIDTH_W'($urandom());
           r.conf                        = CONF_W'($urandom());
           expected[line][row][ch][echo] = pack(r);
+          echoes_driven[line][row][ch]++;
+          if (echoes_driven[line][row][ch] == int'(ZONES)) ready_cycle[line][row][ch] = cycle;
           res_valid[lane] <= 1'b1;
           res[lane]       <= r;
           gap = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 12) : 0;
@@ -187,6 +222,60 @@ module tb_clm_out;
     end
   end
 
+  // Final pixels in pixel order, one a cycle at most, each at a random
+  // delay after its last result. A delay of zero hands the pixel over in the
+  // cycle that its last result is written.
+  int final_line = 0;
+  int final_row = 0;
+  int final_ch = 0;
+  int final_delay = -1;
+
+  always @(posedge clk) begin
+    final_valid <= 1'b0;
+    final_pixel <= bl_final_t'($urandom());
+    while (final_line < int'(ALL_LINES) && final_line < lines_started &&
+           line_mode[final_line] == '0) begin
+      final_line++;
+    end
+    if (out_of_reset && final_line < int'(ALL_LINES) && final_line < lines_started &&
+        ready_cycle[final_line][final_row][final_ch] >= 0) begin
+      if (final_delay < 0) begin
+        final_delay = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 40) : $urandom_range(0, 2);
+      end
+      if (cycle >= ready_cycle[final_line][final_row][final_ch] + final_delay) begin
+        bl_final_t f;
+        f.parity = final_line[0];
+        f.row = ROW_W'(final_row);
+        f.chan = CH_W'(final_ch);
+        f.mark = ZONES'($urandom());
+        f.clear = 1'($urandom());
+        pixel_mark[final_line][final_row][final_ch] = f.mark;
+        pixel_clear[final_line][final_row][final_ch] = f.clear;
+        handed_cycle[final_line][final_row][final_ch] = cycle;
+        final_valid <= 1'b1;
+        final_pixel <= f;
+        finals_done++;
+        final_delay = -1;
+        final_ch++;
+        if (final_ch == int'(NUM_CH)) begin
+          final_ch = 0;
+          final_row++;
+          if (final_row == line_rows(final_line)) begin
+            final_row = 0;
+            final_line++;
+          end
+        end
+      end
+    end
+  end
+
+  // Beat expected at the head, VALID cleared for a marked echo with clear
+  function automatic logic [BEAT_W-1:0] expected_beat(int line, int row, int ch, int echo);
+    logic [BEAT_W-1:0] beat = expected[line][row][ch][echo];
+    if (pixel_mark[line][row][ch][echo] && pixel_clear[line][row][ch]) beat[54] = 1'b0;
+    return beat;
+  endfunction
+
   // Sink with its checks
   int out_line = 0;
   int out_row = 0;
@@ -195,6 +284,7 @@ module tb_clm_out;
   int out_echo = 0;
   logic [BEAT_W-1:0] held_data;
   logic held_last;
+  logic held_user;
   bit held = 0;
   bit credit_due = 0;
   bit sent_due = 0;
@@ -206,7 +296,8 @@ module tb_clm_out;
       // Stability while not accepted
       if (held) begin
         if (tvalid !== 1'b1) fail("o_tvalid dropped before acceptance");
-        else if (tdata !== held_data || tlast !== held_last) fail("beat changed while stalled");
+        else if (tdata !== held_data || tlast !== held_last || tuser !== held_user)
+          fail("beat changed while stalled");
       end
       held = 1'b0;
 
@@ -230,12 +321,50 @@ module tb_clm_out;
 
       if (burst_phase && burst_beats > 0 && tvalid !== 1'b1 && out_line < ALL_LINES) burst_gaps++;
 
+      // A beat of a line with blooming suppression shows only after its
+      // pixel was handed over, and carries the stored mark
+      if (tvalid === 1'b1 && out_line < ALL_LINES) begin
+        bit bloom_line;
+        bloom_line = line_mode[out_line] != '0;
+        if (bloom_line && !(handed_cycle[out_line][out_row][out_ch] >= 0 &&
+                            handed_cycle[out_line][out_row][out_ch] < int'(cycle))) begin
+          fail($sformatf(
+               "line %0d row %0d chan %0d echo %0d left before its pixel was final",
+               out_line,
+               out_row,
+               out_ch,
+               out_echo
+               ));
+        end
+        if (tuser !== pixel_mark[out_line][out_row][out_ch][out_echo]) begin
+          fail($sformatf(
+               "line %0d row %0d chan %0d echo %0d: o_tuser %0b, expected %0b",
+               out_line,
+               out_row,
+               out_ch,
+               out_echo,
+               tuser,
+               pixel_mark[out_line][out_row][out_ch][out_echo]
+               ));
+        end
+      end
+
       if (tvalid === 1'b1 && tready === 1'b1) begin
         bit last_expected;
         if (out_line >= ALL_LINES) begin
           fail("beat after the last line");
         end else begin
-          if (tdata !== expected[out_line][out_row][out_ch][out_echo]) begin
+          if (tuser === 1'b1) marked_beats++;
+          if (expected_beat(
+                  out_line, out_row, out_ch, out_echo
+              ) != expected[out_line][out_row][out_ch][out_echo]) begin
+            cleared_beats++;
+          end
+          if (line_mode[out_line] != '0 &&
+              handed_cycle[out_line][out_row][out_ch] > ready_cycle[out_line][out_row][out_ch]) begin
+            waited_beats++;
+          end
+          if (tdata !== expected_beat(out_line, out_row, out_ch, out_echo)) begin
             fail($sformatf(
                  "line %0d row %0d chan %0d echo %0d: 0x%016h, expected 0x%016h",
                  out_line,
@@ -243,7 +372,9 @@ module tb_clm_out;
                  out_ch,
                  out_echo,
                  tdata,
-                 expected[out_line][out_row][out_ch][out_echo]
+                 expected_beat(
+                     out_line, out_row, out_ch, out_echo
+                 )
                  ));
           end
           if (out_row != 0) flash_beats_seen++;
@@ -280,6 +411,7 @@ module tb_clm_out;
         held      = 1'b1;
         held_data = tdata;
         held_last = tlast;
+        held_user = tuser;
       end
 
       tready <= ($urandom_range(0, 99) < ready_percent);
@@ -300,12 +432,34 @@ module tb_clm_out;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    rst_pin   = 1'b0;
-    res_valid = '0;
-    res       = '0;
-    tready    = 1'b0;
-    cfg       = '0;
+    final_test  = $test$plusargs("final");
+    rst_pin     = 1'b0;
+    res_valid   = '0;
+    res         = '0;
+    final_valid = 1'b0;
+    final_pixel = '0;
+    tready      = 1'b0;
+    cfg         = '0;
     for (int lane = 0; lane < LANES; lane++) lanes_done[lane] = 0;
+
+    // Modes in runs of lines, BL_MODE 0 throughout without +final
+    for (int line = 0; line < ALL_LINES; line++) begin
+      if (!final_test) line_mode[line] = '0;
+      else if (line == 0 || $urandom_range(0, 2) == 0)
+        line_mode[line] = BL_MODE_W'($urandom_range(0, 2));
+      else line_mode[line] = line_mode[line-1];
+      for (int row = 0; row < ROWS; row++) begin
+        for (int ch = 0; ch < NUM_CH; ch++) begin
+          pixel_mark[line][row][ch] = '0;
+          pixel_clear[line][row][ch] = 1'b0;
+          ready_cycle[line][row][ch] = -1;
+          echoes_driven[line][row][ch] = 0;
+          handed_cycle[line][row][ch] = -1;
+        end
+      end
+    end
+    cfg.bl_mode = line_mode[0];
+    $display("BL_MODE of the lines: %p", line_mode);
     repeat (5) @(posedge clk);
     rst_pin <= 1'b1;
     wait (port_rst_n === 1'b1);
@@ -316,6 +470,7 @@ module tb_clm_out;
     wait (out_line >= ALL_LINES - 2);
     ready_percent = 0;
     wait (lines_driven >= ALL_LINES);
+    wait (finals_done >= finals_due);
     repeat (10) @(posedge clk);
     ready_percent = 100;
     burst_phase   = 1'b1;
@@ -332,6 +487,13 @@ module tb_clm_out;
     if (burst_gaps != 0) fail($sformatf("%0d bubbles with a ready sink", burst_gaps));
     if (burst_beats <= int'((FLASH_LINES > 0) ? FLASH_BEATS : LINE_BEATS))
       fail($sformatf("burst of %0d beats", burst_beats));
+    if (finals_done != finals_due)
+      fail($sformatf("%0d of %0d pixels final", finals_done, finals_due));
+    $display("%0d pixels handed over, %0d beats marked, %0d with VALID cleared, %0d waited",
+             finals_done, marked_beats, cleared_beats, waited_beats);
+    if (final_test && (marked_beats == 0 || cleared_beats == 0 || waited_beats == 0))
+      fail("final pixels never marked, cleared or waited for");
+    if (!final_test && (marked_beats != 0 || finals_done != 0)) fail("beats marked with BL_MODE 0");
     if (FLASH_LINES > 0 && flash_beats_seen != int'(FLASH_LINES * (ROWS - 1) * NUM_CH * ZONES))
       fail($sformatf("%0d beats of rows above 0", flash_beats_seen));
 

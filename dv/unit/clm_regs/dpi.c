@@ -25,6 +25,8 @@ int clm_off_stat_period(void) { return CLM_STAT_PERIOD; }
 int clm_off_stat_status(void) { return CLM_STAT_STATUS; }
 int clm_off_alarm_noret(void) { return CLM_ALARM_NORET; }
 int clm_off_alarm_sat(void) { return CLM_ALARM_SAT; }
+int clm_off_bloom(void) { return CLM_BLOOM; }
+int clm_off_bloom_src(void) { return CLM_BLOOM_SRC; }
 int clm_off_dma_base(void) { return CLM_DMA_BASE; }
 int clm_off_dma_mask(void) { return CLM_DMA_MASK; }
 int clm_off_dma_ctrl(void) { return CLM_DMA_CTRL; }
@@ -83,6 +85,16 @@ int clm_spatial_n_shift(void) { return CLM_SPATIAL_N_SHIFT; }
 unsigned clm_spatial_n_mask(void) { return CLM_SPATIAL_N_MASK; }
 int clm_spatial_win_shift(void) { return CLM_SPATIAL_WIN_SHIFT; }
 unsigned clm_spatial_win_mask(void) { return CLM_SPATIAL_WIN_MASK; }
+int clm_bloom_mode_shift(void) { return CLM_BLOOM_MODE_SHIFT; }
+unsigned clm_bloom_mode_mask(void) { return CLM_BLOOM_MODE_MASK; }
+int clm_bloom_radius_shift(void) { return CLM_BLOOM_RADIUS_SHIFT; }
+unsigned clm_bloom_radius_mask(void) { return CLM_BLOOM_RADIUS_MASK; }
+int clm_bloom_shift_shift(void) { return CLM_BLOOM_SHIFT_SHIFT; }
+unsigned clm_bloom_shift_mask(void) { return CLM_BLOOM_SHIFT_MASK; }
+int clm_bloom_tol_shift(void) { return CLM_BLOOM_TOL_SHIFT; }
+unsigned clm_bloom_tol_mask(void) { return CLM_BLOOM_TOL_MASK; }
+int clm_bloom_src_min_shift(void) { return CLM_BLOOM_SRC_MIN_SHIFT; }
+unsigned clm_bloom_src_min_mask(void) { return CLM_BLOOM_SRC_MIN_MASK; }
 int clm_line_kc_shift(void) { return CLM_LINE_KC_SHIFT; }
 int clm_line_kf_shift(void) { return CLM_LINE_KF_SHIFT; }
 int clm_dither_seed_shift(void) { return CLM_DITHER_SEED_SHIFT; }

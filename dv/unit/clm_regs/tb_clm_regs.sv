@@ -22,6 +22,8 @@ module tb_clm_regs;
   import "DPI-C" function int clm_off_stat_status();
   import "DPI-C" function int clm_off_alarm_noret();
   import "DPI-C" function int clm_off_alarm_sat();
+  import "DPI-C" function int clm_off_bloom();
+  import "DPI-C" function int clm_off_bloom_src();
   import "DPI-C" function int clm_off_dma_base();
   import "DPI-C" function int clm_off_dma_mask();
   import "DPI-C" function int clm_off_dma_ctrl();
@@ -76,6 +78,16 @@ module tb_clm_regs;
   import "DPI-C" function int unsigned clm_spatial_n_mask();
   import "DPI-C" function int clm_spatial_win_shift();
   import "DPI-C" function int unsigned clm_spatial_win_mask();
+  import "DPI-C" function int clm_bloom_mode_shift();
+  import "DPI-C" function int unsigned clm_bloom_mode_mask();
+  import "DPI-C" function int clm_bloom_radius_shift();
+  import "DPI-C" function int unsigned clm_bloom_radius_mask();
+  import "DPI-C" function int clm_bloom_shift_shift();
+  import "DPI-C" function int unsigned clm_bloom_shift_mask();
+  import "DPI-C" function int clm_bloom_tol_shift();
+  import "DPI-C" function int unsigned clm_bloom_tol_mask();
+  import "DPI-C" function int clm_bloom_src_min_shift();
+  import "DPI-C" function int unsigned clm_bloom_src_min_mask();
   import "DPI-C" function int clm_line_kc_shift();
   import "DPI-C" function int clm_line_kf_shift();
   import "DPI-C" function int clm_dither_seed_shift();
@@ -88,7 +100,7 @@ module tb_clm_regs;
   import "DPI-C" function int clm_peak_min_sep_shift();
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
-  localparam int unsigned MAX_FIELDS = 52 + 3 * ROWS * NUM_CH;
+  localparam int unsigned MAX_FIELDS = 57 + 3 * ROWS * NUM_CH;
   localparam int unsigned MAX_PLAINS = 40;
   localparam int unsigned HISTORY = 8;
 
@@ -315,6 +327,11 @@ module tb_clm_regs;
   int sp_mode_field = -1;
   int sp_n_field = -1;
   int sp_win_field = -1;
+  int bl_mode_field = -1;
+  int bl_radius_field = -1;
+  int bl_shift_field = -1;
+  int bl_tol_field = -1;
+  int bl_src_min_field = -1;
   int model_pix_row = 0;
 
   function automatic void add_field(string name, int offset, int shift, int width, longint low,
@@ -366,6 +383,21 @@ module tb_clm_regs;
     sp_win_field = num_fields;
     add_field("SP_WIN", clm_off_spatial(), clm_spatial_win_shift(), $countones(
               clm_spatial_win_mask()), 0, 8, 4);
+    bl_mode_field = num_fields;
+    add_field("BL_MODE", clm_off_bloom(), clm_bloom_mode_shift(), $countones(clm_bloom_mode_mask()),
+              0, 2, 0);
+    bl_radius_field = num_fields;
+    add_field("BL_RADIUS", clm_off_bloom(), clm_bloom_radius_shift(), $countones(
+              clm_bloom_radius_mask()), 1, 2, 1);
+    bl_shift_field = num_fields;
+    add_field("BL_SHIFT", clm_off_bloom(), clm_bloom_shift_shift(), $countones(
+              clm_bloom_shift_mask()), 1, 8, 2);
+    bl_tol_field = num_fields;
+    add_field("BL_TOL", clm_off_bloom(), clm_bloom_tol_shift(), $countones(clm_bloom_tol_mask()), 0,
+              255, 4);
+    bl_src_min_field = num_fields;
+    add_field("BL_SRC_MIN", clm_off_bloom_src(), clm_bloom_src_min_shift(), $countones(
+              clm_bloom_src_min_mask()), 0, 131071, 'h8000);
     first_walk = num_fields;
     for (int entry = 0; entry < clm_walk_entries(); entry++) begin
       add_field($sformatf("WALK[%0d]", entry), clm_off_walk(entry), 0, 16, 0, 65535, 0);
@@ -670,6 +702,11 @@ module tb_clm_regs;
       "SP_MODE": return longint'(cfg.sp_mode);
       "SP_N": return longint'(cfg.sp_n);
       "SP_WIN": return longint'(cfg.sp_win);
+      "BL_MODE": return longint'(cfg.bl_mode);
+      "BL_RADIUS": return longint'(cfg.bl_radius);
+      "BL_SHIFT": return longint'(cfg.bl_shift);
+      "BL_TOL": return longint'(cfg.bl_tol);
+      "BL_SRC_MIN": return longint'(cfg.bl_src_min);
       default: return -1;
     endcase
   endfunction
@@ -1119,6 +1156,11 @@ module tb_clm_regs;
     // SP_MODE 0, SP_N 2, SP_WIN 4, written out rather than taken from the field table
     apb_transfer(0, clm_off_spatial(), '0, '0, rdata, err);
     if (err || rdata !== 32'h0004_0200) fail($sformatf("SPATIAL reset 0x%08h", rdata));
+    // BL_MODE 0, BL_RADIUS 1, BL_SHIFT 2, BL_TOL 4 and BL_SRC_MIN 0x8000
+    apb_transfer(0, clm_off_bloom(), '0, '0, rdata, err);
+    if (err || rdata !== 32'h0004_0210) fail($sformatf("BLOOM reset 0x%08h", rdata));
+    apb_transfer(0, clm_off_bloom_src(), '0, '0, rdata, err);
+    if (err || rdata !== 32'h0000_8000) fail($sformatf("BLOOM_SRC reset 0x%08h", rdata));
     check_usable("reset values");
   endtask
 
@@ -1699,6 +1741,32 @@ module tb_clm_regs;
     end
     reg_check(offset);
 
+    // The same on BLOOM, every field at its top before the apply. The active
+    // copy takes the clamped old word, and staging the written lane over it.
+    offset = clm_off_bloom();
+    reg_write(offset, 32'hFFFF_FFFF);
+    data = 32'h0033_0F00;
+    apb_transfer(1, offset, data, 4'b0101, rdata, err, 1'b1);
+    model_apply();
+    model_write_staged(offset, data, 4'b0101);
+    @(negedge clk);
+    check_active("BLOOM written in the apply cycle");
+    if (cfg.bl_mode !== 2'd2 || cfg.bl_radius !== 2'd2 || cfg.bl_shift !== 4'd8 ||
+        cfg.bl_tol !== 8'hFF) begin
+      fail($sformatf(
+           "BLOOM active %0d %0d %0d %0d after a write in the apply cycle",
+           cfg.bl_mode,
+           cfg.bl_radius,
+           cfg.bl_shift,
+           cfg.bl_tol
+           ));
+    end
+    apb_transfer(0, offset, '0, '0, rdata, err);
+    if (err || rdata !== 32'h0033_0800) begin
+      fail($sformatf("BLOOM staging 0x%08h after a write in the apply cycle", rdata));
+    end
+    reg_check(offset);
+
     // UPDATE in the apply cycle stays pending
     reg_write(clm_off_ctrl(), clm_ctrl_update());
     apb_transfer(1, clm_off_ctrl(), clm_ctrl_update(), 4'hF, rdata, err, 1'b1);
@@ -1861,6 +1929,81 @@ module tb_clm_regs;
                expected
                ));
         end
+      end
+    end
+  endtask
+
+  // Every value of BL_MODE, BL_RADIUS and BL_SHIFT through an apply, and
+  // random and extreme values of BL_TOL and BL_SRC_MIN, which take any value
+  task automatic test_bloom_clamp();
+    int bl_fields[5] = '{
+        bl_mode_field,
+        bl_radius_field,
+        bl_shift_field,
+        bl_tol_field,
+        bl_src_min_field
+    };
+    foreach (bl_fields[k]) begin
+      int i = bl_fields[k];
+      int offset = fields[i].offset;
+      longint values[$];
+      if (fields[i].width <= 4) begin
+        for (longint value = 0; value <= field_mask(i); value++) values.push_back(value);
+      end else begin
+        values = '{0, 1, field_mask(i) - 1, field_mask(i)};
+        repeat (4) values.push_back(longint'($urandom()) & field_mask(i));
+      end
+      foreach (values[n]) begin
+        longint value = values[n];
+        longint expected = value;
+        bit [31:0] word = staged_word(offset);
+        word &= ~32'(field_mask(i) << fields[i].shift);
+        word |= 32'(value << fields[i].shift);
+        reg_write(offset, word);
+        reg_check(offset);
+        update_and_apply();
+        reg_check(offset);
+        // Legal ranges of the interface, written out
+        case (fields[i].name)
+          "BL_MODE": if (expected > 2) expected = 2;
+          "BL_RADIUS": begin
+            if (expected < 1) expected = 1;
+            if (expected > 2) expected = 2;
+          end
+          "BL_SHIFT": begin
+            if (expected < 1) expected = 1;
+            if (expected > 8) expected = 8;
+          end
+          "BL_TOL", "BL_SRC_MIN": ;
+          default: fail($sformatf("no range for %s", fields[i].name));
+        endcase
+        if (dut_active(i) != expected) begin
+          fail($sformatf(
+               "%s written %0d: active %0d, expected %0d",
+               fields[i].name,
+               value,
+               dut_active(
+                   i
+               ),
+               expected
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Byte strobes of BLOOM and BLOOM_SRC one lane at a time, over staging
+  // with every defined bit set
+  task automatic test_bloom_strobes();
+    int offsets[2] = '{clm_off_bloom(), clm_off_bloom_src()};
+    foreach (offsets[k]) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        reg_write(offsets[k], 32'hFFFF_FFFF);
+        reg_check(offsets[k]);
+        reg_write(offsets[k], 32'h0000_0000, 4'(1 << lane));
+        reg_check(offsets[k]);
+        update_and_apply();
+        check_all($sformatf("BLOOM strobe %0d at 0x%03h", lane, offsets[k]));
       end
     end
   endtask
@@ -2118,6 +2261,8 @@ module tb_clm_regs;
     test_new_after_reset();
     test_pixels();
     test_spatial_clamp();
+    test_bloom_clamp();
+    test_bloom_strobes();
     test_usable();
     test_flash();
 

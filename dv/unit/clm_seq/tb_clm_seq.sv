@@ -34,6 +34,7 @@ module tb_clm_seq;
   logic              credit;
   logic              line_written;
   logic              gates_idle;
+  logic              bloom_idle;
   shot_t             shot;
   logic              laser_fire;
   logic  [SUB_W-1:0] laser_phase;
@@ -54,6 +55,7 @@ module tb_clm_seq;
       .i_credit      (credit),
       .i_line_written(line_written),
       .i_gates_idle  (gates_idle),
+      .i_bloom_idle  (bloom_idle),
       .o_shot        (shot),
       .o_laser_fire  (laser_fire),
       .o_laser_phase (laser_phase),
@@ -85,8 +87,15 @@ module tb_clm_seq;
   // Stimulus knobs, driven with nonblocking assignments
   bit   hold_credits = 0;
   cfg_t next_cfg;
-  int   t0_of_row        [ROWS];
+  int   t0_of_row             [ROWS];
   int   idle_noise = 0;
+
+  // Blooming suppression stays busy for bloom_tail cycles after each line is
+  // written, and is idle throughout while bloom_tail is 0
+  int   bloom_tail = 0;
+  int   bloom_busy_until = -1;
+  int   bloom_waits = 0;
+  int   bloom_busy_cycles = 0;
 
   // The register block flags a staged MODE that differs from the active one
   assign mode_change = (ROWS > 1) && (next_cfg.flash != cfg.flash);
@@ -139,6 +148,7 @@ module tb_clm_seq;
   int held_zero = 0;
   int mode_waits = 0;
   bit holding = 0;
+  bit bloom_idle_last = 1;
 
   function automatic bit flash_mode();
     return (ROWS > 1) && cfg.flash;
@@ -266,7 +276,10 @@ module tb_clm_seq;
         bit all_back;
         bit expect_apply;
         all_back = free_credits == 2 * line_records(flash_mode());
-        expect_apply = pending && !in_line && open_lines == 0 && (!mode_change || all_back);
+        expect_apply = pending && !in_line && open_lines == 0 && (!mode_change || all_back)
+            && bloom_idle;
+        if (pending && !in_line && open_lines == 0 && (!mode_change || all_back) && !bloom_idle)
+          bloom_waits++;
         if (pending && !in_line && open_lines == 0 && mode_change && !all_back) mode_waits++;
         if (apply !== expect_apply) fail($sformatf("cycle %0d: o_apply %0b", c, apply));
         apply_last = apply;
@@ -318,8 +331,18 @@ module tb_clm_seq;
       end
       if (done) dones_seen++;
 
+      // BUSY follows every cycle in which blooming suppression is busy
+      if (c > 0 && !bloom_idle_last && busy !== 1'b1) begin
+        fail($sformatf("cycle %0d: BUSY low after blooming suppression was busy", c));
+      end
+      if (!bloom_idle) bloom_busy_cycles++;
+      bloom_idle_last = bloom_idle;
+
       // Lines reach the buffer, records leave later
-      if (line_written) open_lines--;
+      if (line_written) begin
+        open_lines--;
+        if (bloom_tail > 0) bloom_busy_until = c + bloom_tail;
+      end
       if (credit) free_credits++;
       line_written <= 1'b0;
       if (write_due.size() > 0 && write_due[0] == c) begin
@@ -332,6 +355,7 @@ module tb_clm_seq;
         credit <= 1'b1;
       end
       gates_idle <= model_idle(c + 1);
+      bloom_idle <= !(c + 1 <= bloom_busy_until);
       enable_last = enable;
     end
   end
@@ -386,6 +410,7 @@ module tb_clm_seq;
     credit         = 1'b0;
     line_written   = 1'b0;
     gates_idle     = 1'b1;
+    bloom_idle     = 1'b1;
     rst_pin        = 1'b0;
     draw_t0();
 
@@ -537,6 +562,46 @@ module tb_clm_seq;
            flash_lines_seen
            ));
     end
+    // Blooming suppression still busy after the last line of a counted run
+    // is written: the apply and BUSY wait for it, and DONE follows it
+    begin
+      int dones_before;
+      int done_cycle;
+      enable <= 1'b0;
+      wait_idle();
+      next_cfg            = cfg;
+      next_cfg.line_count = 16'd2;
+      request_update();
+      bloom_tail = 700;
+      applies_before = applies_seen;
+      lines_before = lines_seen;
+      enable <= 1'b1;
+      wait (clears_seen == 2);
+      while (open_lines != 0 || write_due.size() != 0) @(posedge clk);
+      @(posedge clk);
+      dones_before = dones_seen;
+      if (bloom_idle !== 1'b0) fail("blooming suppression idle at the last write");
+      next_cfg = cfg;
+      next_cfg.line_count = '0;
+      @(posedge clk);
+      pending <= 1'b1;
+      wait (applies_seen == applies_before + 1);
+      if (cyc <= bloom_busy_until) fail("apply while blooming suppression was busy");
+      while (dones_seen == dones_before) @(posedge clk);
+      done_cycle = cyc;
+      if (done_cycle <= bloom_busy_until)
+        fail($sformatf(
+             "DONE in cycle %0d, blooming suppression busy to %0d", done_cycle, bloom_busy_until));
+      if (lines_seen != lines_before + 2)
+        fail($sformatf("counted run with a bloom tail gave %0d lines", lines_seen - lines_before));
+      if (bloom_waits == 0) fail("no apply waited for blooming suppression");
+      $display("apply waited %0d cycles for blooming suppression, %0d cycles busy, DONE at %0d",
+               bloom_waits, bloom_busy_cycles, done_cycle);
+      bloom_tail = 0;
+      wait_idle();
+      enable <= 1'b1;
+    end
+
     $display("%0d lines, %0d in flash mode, %0d row changes, %0d held slots (%0d line starts)",
              lines_seen, flash_lines_seen, row_changes, held_slots, held_starts);
     $display("%0d cycles held, %0d slots held with no settle, %0d cycles of a mode change waiting",

@@ -36,6 +36,7 @@ module tb_mutant_seq;
       .i_credit      (credit),
       .i_line_written(line_written),
       .i_gates_idle  (1'b1),
+      .i_bloom_idle  (1'b1),
       .o_shot        (shot),
       .o_laser_fire  (laser_fire),
       .o_laser_phase (laser_phase),
