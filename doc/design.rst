@@ -59,6 +59,8 @@ u_regs                          clm_regs          1           APB slave, decode,
                                                               readout and statistics registers, read data
 u_regs.u_settings               clm_regs_settings 1           Staging and active settings, clamps, walk
                                                               table, PIX_ROW, per-pixel settings
+u_settings.u_bloom              clm_regs_bloom    1           Staging words and clamps of BLOOM and
+                                                              BLOOM_SRC
 u_regs.u_usable                 clm_regs_usable   1           Usable-neighbour bits of every pixel
 u_seq                           clm_seq           1           Shot timer, line and row state, dither, fire
                                                               delay, row select, credits
@@ -72,6 +74,7 @@ u_rng.g_lane[l].g_used.u_lane   clm_rng_lane      1 or 2      Ranging lane, u_st
 u_lane.u_stage_a                clm_rng_stage_a   1 per lane  Issue, rates with eight clm_ln_table instances,
                                                               zone summary
 u_lane.u_stage_b                clm_rng_stage_b   1 per lane  Summary queue, zone buffer, ranging steps
+u_bloom                         clm_bloom         1           Blooming suppression of the row being ranged
 u_out.g_bank[b].u_ram           clm_ram_1r1w      1 or 2      Record buffer, one bank per lane
 u_dma                           clm_dma           1           Histogram readout, AXI4 write master
 u_dma.u_buf                     clm_ram_1r1w      1           Burst buffer, 64 x 128 bits, two macros
@@ -172,8 +175,13 @@ Fine read      zone, two        lane, clm_fhist         Address in one cycle, fo
                                                         leaving the dead-time window.
 Done           pulse            lane, clm_fhist         In the cycle the lane's last read of the channel
                                                         returns, which releases the buffer.
-Lane result    lane_res_t       lane, clm_out           One valid cycle per zone slot, zones of a channel in
-                                                        order and channels in lane order, with the row.
+Lane result    lane_res_t       lane, clm_out and       One valid cycle per zone slot, zones of a channel in
+                                clm_bloom               order and channels in lane order, with the row.
+Final pixel    bl_final_t with  clm_bloom, clm_out      At most one pixel a cycle, in pixel order, with
+               a valid                                  ``{parity, row, channel}``, a mark bit per echo and
+                                                        the clear bit. Never with ``BL_MODE`` 0.
+Bloom idle     level            clm_bloom, clm_seq      High while clm_bloom holds no echo and no row is in
+                                                        progress. Always high with ``BL_MODE`` 0.
 Credit         pulse            clm_out, clm_seq        The cycle after the last beat of a record is accepted.
 Line written   pulse            clm_out, clm_seq        The cycle after the last result of a line is written
                                                         to the record buffer.
@@ -293,6 +301,15 @@ marked at its start. The sequencer pulses ``o_enable_clr`` in the cycle
 after that line's last fine shot fires, and clm_regs clears ``CTRL.EN`` at
 the end of that cycle. ``BUSY`` is high while a line runs or any credit is
 out, and ``DONE`` marks its falling edge.
+
+Blooming suppression adds one more term to the drain. clm_bloom holds the
+echoes of a row until every pixel of it is final, and its ``o_idle`` is low
+while it holds an echo or a row is in progress. Every apply, including the
+immediate one of an idle block, waits for ``i_bloom_idle`` as well as for
+the open-line count, and ``BUSY`` is also high while ``i_bloom_idle`` is
+low. So the apply and ``BUSY`` agree, and a line is never marked with
+settings other than its own. With ``BL_MODE`` 0 clm_bloom is always idle and
+neither changes.
 
 Front end
 ---------
@@ -777,6 +794,30 @@ The line length and the last row, which place the line-written pulse and
 buffer holds a record, because the sequencer applies a mode change only
 with every credit back, and an assertion checks it.
 
+Each slot also has three flag bits beside its written flag: final, mark and
+clear. The read pointer issues a slot only once it is both written and
+final. A slot written while the active ``BL_MODE`` is 0 becomes final in the
+same cycle, with mark and clear 0, so its timing is exactly that of a
+packer without blooming suppression. Otherwise the slot waits for clm_bloom
+to hand over its pixel as final (``bl_final_valid`` and ``bl_final`` in
+clm_top). The hand-over names ``{parity, row, channel}`` and is registered
+once, like the lane results, and then sets final on the pixel's ``ZONES``
+slots, with one mark bit per echo and the pixel's clear bit. A pixel may be
+handed over in the cycle its last result arrives, because both paths take
+one register stage.
+
+Mark and clear are read with the slot at the issue and travel beside the
+beat through the registered read and the output queue. On the way into the
+queue ``VALID`` (bit 54) is cleared when both are set, and the mark becomes
+the entry's ``o_tuser`` bit, which is reset so that ``o_tuser`` is known from
+the first reset cycle. Nothing on the read side looks at the active
+``BL_MODE``, so a beat queued before an apply leaves with the mark and
+``VALID`` of its own line. For example, a line ranged with ``BL_MODE`` 2
+whose beats are still queued when an apply sets ``BL_MODE`` 0 still leaves
+with its marked beats' ``VALID`` clear. Assertions check that a hand-over
+names written slots that are not yet final, that no hand-over comes with
+``BL_MODE`` 0 and that no slot is issued before it is final.
+
 Histogram readout
 -----------------
 
@@ -963,8 +1004,11 @@ so reads are decoded combinationally. It holds the address decode, ``CTRL``,
 the status and interrupt registers, the readout and statistics registers
 and the read data. The staged settings are kept in clm_regs_settings, which
 takes the write strobe and the decoded walk and channel selects from
-clm_regs and returns its staging copies for reads. clm_regs_usable registers
-the usable-neighbour bits from the active pixel settings.
+clm_regs and returns its staging copies for reads. The staging words of
+``BLOOM`` and ``BLOOM_SRC`` and their clamps sit in clm_regs_bloom below it,
+which hands the clamped fields to the active settings at the apply.
+clm_regs_usable registers the usable-neighbour bits from the active pixel
+settings.
 
 Each staged register has a staging word that APB writes and reads, masked to
 its defined bits, and an active copy that the units see. The clamp of each
@@ -1068,10 +1112,13 @@ last row's fine gates by the same estimate.
 Limits
 ------
 
-* With three zones and more than 24 channels, the record estimate exceeds
-  the 640-cycle budget (804 cycles at 32 channels), because each lane needs
-  16 cycles per zone. clm_top refuses such builds at elaboration, together
-  with every build outside the ranges of the interface specification (Build
+* A build with more than 64 channel zones (``NUM_CH * ZONES``) is refused,
+  because the record estimate and the wait of blooming suppression for the
+  ``BL_RADIUS`` pixels after the last one would come too close to the
+  640-cycle budget (804 cycles at 32 channels and three zones), since each
+  lane needs 16 cycles per zone. With three zones that allows up to 21
+  channels. clm_top refuses such builds at elaboration, together with every
+  build outside the ranges of the interface specification (Build
   parameters).
 * The decision budget assertion in clm_peak counts from the tap of word 95
   and allows 3 cycles from the end of the gate to that tap. The tap comes 8

@@ -101,9 +101,10 @@ the coverage runs. Each other build runs these tests in the simulator alone:
   modes and ``top_flash_random``, which run there in ``make test`` and
   ``make regress`` only. This saved about 800 CPU-s of CI
 * ``rng_lane_ranging`` and ``regs_apb``
-* in ``ch24z3``, the build of 24 channels and three zones, only
+* in ``ch21z3``, the build of 21 channels and three zones, only
   ``top_record_latency`` and ``top_record_latency_sp1``, since that build is
-  there to measure the record bound at its largest ``NUM_CH * ZONES``
+  there to measure the record bound at the largest ``NUM_CH * ZONES`` with
+  three zones
 * the tests of each unit testbench whose unit changes with the build's
   parameters, as in the next table
 
@@ -127,7 +128,7 @@ from this. The other top-level tests run outside the default build only in
 ``make test`` and ``make regress``. There, ``dma_unit`` and the top-level tests
 that read histograms through the readout (``top_dma_*``, ``top_dense``,
 ``top_w1c_collide``, ``top_flash_dense``, ``top_flash_dma`` and
-``top_spatial_skew``) also run in ``ch24z3``, the one build whose channel
+``top_spatial_skew``) also run in ``ch21z3``, the one build whose channel
 count is not a power of two. The earlier selection ran every test in
 every build, the top-level tests of the other builds mostly in Verilator, and
 needed a Verilator build of the top-level testbench in each of the ten
@@ -183,9 +184,10 @@ clm_peak_random           clm_peak             Random histograms against the mod
 fhist_counting            clm_fhist            Overlapping and clipped zones, guard sums, clear, read and release
 fhist_release_collide     clm_fhist            A buffer released in the cycle in which the next flash row completes, which must then take the queue head
 rng_lane_ranging          clm_rng              2,000 synthetic line-mode pixels and four flash lines of new pixels with a calibration each, whose accuracy is printed apart and held to 99 % once 200 flash pixels count, saturation, clipped zones, empty and invalid zones, zone rate
-seq_schedule              clm_seq              Slot timing after reset, dither sequence, line count, credit hold, apply timing
-out_stream                clm_out              Lane results in scrambled order, beat order, TLAST, stability, credits
-regs_apb                  clm_regs             Every register, reset values, strobes, clamping at apply, PSLVERR, W1C, first access after reset, the usable-neighbour bits in every cycle
+seq_schedule              clm_seq              Slot timing after reset, dither sequence, line count, credit hold, apply timing, apply, BUSY and DONE held while blooming suppression is busy after the last write of a run
+out_stream                clm_out              Lane results in scrambled order, beat order, TLAST, stability, credits, TUSER 0 with BL_MODE 0
+out_final                 clm_out              As out_stream with final pixels handed over in pixel order at random delays, random marks and clear bits and BL_MODE changed between lines with beats queued
+regs_apb                  clm_regs             Every register, reset values, strobes, clamping at apply, PSLVERR, W1C, first access after reset, the usable-neighbour bits in every cycle, every BL_MODE, BL_RADIUS and BL_SHIFT value through an apply, BLOOM written in the apply cycle
 mutant_seq_final          clm_seq              End of a counted run, added for a surviving mutant
 stat_unit                 clm_stat             Periods, snapshots, alarms and their clear against the statistics model, and a flash line at the worst rate whose singles and accepts pass the 26 and 19 bits of a line-mode line count in every channel
 stat_limits               clm_stat             A period of 65535 lines with every pixel dark and every echo saturated, alarm thresholds up to 65535, PERIODS through its wrap
@@ -211,6 +213,24 @@ the last bin of the gate in the second and near neither end in the third.
 The first bins of every channel are then refused, so a confirmation there
 would have come from the wrong beat of the neighbour or from its previous
 gate.
+
+``out_final`` stands in for clm_bloom with a small model. Each line takes a
+random ``BL_MODE``, which changes only once every started line is written
+and handed over, as the sequencer's apply waits for. Every pixel of a line
+with ``BL_MODE`` above 0 is handed over in pixel order at a random delay
+after its last result, between zero (the same cycle) and 40 cycles, with
+random marks and a random clear bit. The sink checks that no beat shows
+before its pixel was handed over, that beats leave in order, that
+``o_tuser`` is the pixel's mark of that echo and that ``VALID`` is cleared
+exactly when mark and clear are both set. Beats of a line with ``BL_MODE``
+0 must carry ``o_tuser`` 0 whatever the mode when they leave. The run fails
+if no beat was marked, cleared or made to wait.
+
+In ``seq_schedule`` the testbench holds ``i_bloom_idle`` at 1 except in one
+counted run of two lines, after whose line writes it stays 0 for 700
+cycles. The model then expects the apply of an update requested meanwhile
+only once it is 1 again, ``BUSY`` high in every cycle after one with
+``i_bloom_idle`` at 0, and ``DONE`` only after that.
 
 ``regs_apb`` compares the usable-neighbour bits in every cycle from the
 first clock edge that samples reset low. They must show the reset values
@@ -756,7 +776,7 @@ Zone decision within 160 cycles of the gate end   top_zone_latency_sp1,   defaul
 with ``SP_MODE`` 1 and 2, and 9 cycles later than _sp2
 with ``SP_MODE`` 0
 Last record within 640 cycles of the gate end     top_record_latency_sp1  default,
-with ``SP_MODE`` 1                                                        ch24z3
+with ``SP_MODE`` 1                                                        ch21z3
 Last record within 640 cycles of the gate end     top_record_latency_sp2  default
 with ``SP_MODE`` 2
 Zone decision and last record in flash mode       top_flash_latency_sp1,  default
@@ -787,7 +807,8 @@ and decision, in the simulator and in Verilator. The lemmas that only an
 induction needs, such as the detector's stage registers against the model, are
 not repeated in the binds. The packer's bind compares the payload of every
 slot, where the proof follows one tracked slot, and it also checks that no
-beat leaves before its result has been written. The readout properties are
+beat leaves before its result has been written or before its pixel is
+final, and that ``VALID`` and ``o_tuser`` follow the marks handed over. The readout properties are
 bound into the readout's unit testbench only. There they check every channel
 of every build and both read streams, with the same tracker of accepted bursts
 as the proof (``dv/sva/clm_dma_track.sv``). In the same way the detector's
@@ -826,7 +847,8 @@ Proof                            ROWS  Mode and rows
 ================================ ===== ===============================================================
 clm_coinc, clm_spatial            4     no row at the unit's ports, usable bits of every row free
 clm_spatial_confirm              2     row of each shot free, usable bits of each row free
-clm_out_stream, clm_out_order    4     line mode assumed, every result of row 0, other settings free
+clm_out_stream, clm_out_order    4     line mode assumed, every result of row 0, BL_MODE free but held,
+                                       final pixels in pixel order, other settings free
 clm_fe_gate, clm_tap_timing      4     row of each shot free, T0 and mask from the pixel of that row
 clm_chist_incr                   4     line mode assumed, every shot of row 0, tracked word in row 0's
                                        region
@@ -851,10 +873,12 @@ clm_spatial_confirm Confirmation of each position by the rule of Spatial coincid
                     each usable neighbour's gate 0 to 4 cycles early or late at each
                     shot, any flags, a neighbour that is not usable sending anything,
                     2 SPADs. Depth 17 reaches the first two beats of a gate
-clm_out_stream      Stream held stable while not ready, closed after a port reset, 2   unbounded (PDR)
-                    channels
+clm_out_stream      Stream held stable while not ready, TUSER included, closed after a  unbounded (PDR)
+                    port reset, 2 channels, final pixels handed over with free marks
+                    no earlier than their last result
 clm_out_order       Beats in channel and echo order with row 0, TLAST on the last      bounded, 12
-                    beat, payload of one tracked slot
+                    beat, payload of one tracked slot, which leaves only once final,
+                    with VALID cleared for mark and clear and TUSER equal to its mark
 clm_fe_gate         Beat j of a gate leaves the front end in cycle n0 + 3 + j, for j   k-induction, 4
                     from 0 to 767, with its index, flags and phase, and carries input
                     fine bins 8 n0 + 8j + shift onward of the SPADs that the mask of
@@ -1373,12 +1397,16 @@ cg_seq.cp_last_fine                      Each row's last fine shot of a flash li
 clm_cover_out.c_stall                    The stream held with TVALID high and TREADY low          clm_out
 clm_cover_out.c_stall_last               The last beat of a line held                             clm_out
 clm_cover_out.c_stall_long               Four stalled cycles followed by a transfer               clm_out
+clm_cover_out.c_final_wait_ready         The next slot written but not final, with queue room and clm_out
+                                         the sink ready
 clm_cover_regs.c_pslverr                 An access answered with PSLVERR                          clm_regs
 clm_cover_regs.c_write_in_apply          A register write in the apply cycle                      clm_regs
 clm_cover_regs.c_w1c_clear_collide       An IRQ_STATUS clear in the cycle of the event it clears  clm_regs
 cg_regs.cp_w1c_collide                   An IRQ_STATUS write in the cycle of a LINE, DONE, DMA or clm_regs
                                          STAT event
 clm_cover_regs.c_arm_busy                An ARM written while the readout is busy, and ignored    clm_regs
+cg_bloom.cp_bl_mode                      BL_MODE 0, 1 and 2 taken by an apply                     clm_regs
+cg_bloom.cp_bl_radius                    BL_RADIUS 1 and 2 taken by an apply                      clm_regs
 cg_dma.cp_end                            A capture ending done, with SLVERR, with DECERR and with clm_dma
                                          an overrun
 cg_dma.cp_len                            Bursts of 1, of 2 to 15 and of 16 beats                  clm_dma
