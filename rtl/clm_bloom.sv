@@ -431,6 +431,42 @@ module clm_bloom
     end
   end
 
+  // Window of the next pixel as seen from the arrivals and the echoes still
+  // in the queue or the compare
+  localparam int unsigned HAND_BOUND = NUM_CH + 5;
+
+  logic window_arrived;
+  logic window_quiet;
+  logic row_arrived;
+
+  function automatic logic in_window(logic [CH_W-1:0] chan, logic [CH_W-1:0] pixel);
+    int distance;
+    distance = int'(chan) - int'(pixel);
+    return (distance <= int'(i_cfg.bl_radius)) && (-distance <= int'(i_cfg.bl_radius));
+  endfunction
+
+  always_comb begin
+    window_arrived = 1'b1;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (in_window(CH_W'(c), next_r) && arrived_r[c] != '1) begin
+        window_arrived = 1'b0;
+      end
+    end
+    window_quiet = 1'b1;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (32'(queue_cnt_r) > entry && in_window(queue_r[entry].chan, next_r)) begin
+        window_quiet = 1'b0;
+      end
+    end
+    if (cmp_valid_r && in_window(cmp_r.chan, next_r)) begin
+      window_quiet = 1'b0;
+    end
+    if (mark_valid_r && in_window(mark_chan_r, next_r)) begin
+      window_quiet = 1'b0;
+    end
+    row_arrived = (arrived_r == '1);
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_sva
     a_res_slot :
     assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
@@ -484,8 +520,15 @@ module clm_bloom
   else $error("clm_bloom: pixel %0d handed over out of order", o_final.chan);
 
   a_hand_final :
-  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) hand |-> arrived_r[next_r] == '1)
-  else $error("clm_bloom: pixel %0d handed over before its echoes arrived", next_r);
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      hand |-> window_arrived && window_quiet)
+  else $error("clm_bloom: pixel %0d handed over before it is final", next_r);
+
+  a_row_handed :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) $rose(
+      row_arrived
+  ) |-> ##[0:HAND_BOUND] o_final_valid && o_final.chan == CH_W'(NUM_CH - 1))
+  else $error("clm_bloom: row not handed over within %0d cycles of its last echo", HAND_BOUND);
 
   a_cfg_stable :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n) !o_idle |=> $stable(
