@@ -777,6 +777,55 @@ The line length and the last row, which place the line-written pulse and
 buffer holds a record, because the sequencer applies a mode change only
 with every credit back, and an assertion checks it.
 
+Blooming suppression
+--------------------
+
+clm_bloom holds the echoes of the row being ranged in flops, one entry per
+channel and zone slot with the echo's valid and source flags, its range and
+intensity, a sticky mark and a delivered bit. Each valid lane result passes a
+two-entry queue and then a three-step compare, one echo a cycle. In the
+first step the echo is written into the table and the entries of the
+channels up to two away are read through channel muxes. An entry of a
+channel outside the row or beyond the active ``BL_RADIUS`` reads as invalid.
+The second step tests every pair both ways (the entering echo against a held
+source, and a held echo against the entering one if it is a source) and
+registers the results, and the third ORs them into the marks. The table
+already holds every echo that entered earlier, so each pair is compared
+once, by the later of its two echoes. With three zones that is 12 range tests
+and 24 intensity tests. Marks never feed back into the rule, so the order in
+which the lanes deliver does not matter. An invalid echo can neither mark nor
+be marked, so it skips the queue and only sets its delivered bit. We need
+this because stage B hands out invalid zones one a cycle, while a lane's
+valid echoes are at least 16 cycles apart, and two queue entries cover both
+lanes in one cycle.
+
+A pointer walks the channels of the row. The pointer's pixel is final when
+every pixel from ``c - BL_RADIUS`` to ``c + BL_RADIUS`` that exists has all
+its delivered bits set, and it is then handed to the record packer with its
+marks and the clear flag of ``BL_MODE`` 2, one pixel a cycle. Handing over
+channel ``NUM_CH - 1`` clears the flags, marks and delivered bits for the
+next row, whose first echo may arrive in that same cycle. With ``BL_MODE`` 0
+nothing is taken in and ``o_idle`` stays high.
+
+====== ========================================================= =========
+Step   Work                                                      Cycle
+====== ========================================================= =========
+Input  Lane result on ``i_res``, source flag, queue write        *n*
+C0     Queue head written into the table, neighbour entries read *n* + 1
+C1     Range and intensity tests of every pair, both ways        *n* + 2
+C2     Pair results ORed into the marks, delivered bit set       *n* + 3
+H0     Final test of the pointer's pixel, its marks read         *n* + 4
+H1     ``o_final_valid`` with the pixel                          *n* + 5
+====== ========================================================= =========
+
+A pixel whose last needed echo is valid is therefore handed over 5 cycles
+after that echo is on ``i_res``, or 6 if the echo waited in the queue behind
+the other lane's echo of the same cycle. If the last needed echo is invalid
+it takes 2 cycles. Pixels that become final together leave one a cycle. With
+the lanes' channel order the last echo of a row frees at most
+``BL_RADIUS + 2`` pixels, and since the record packer sends ``ZONES`` beats
+per pixel, only the first of them adds to the stream's latency.
+
 Histogram readout
 -----------------
 
