@@ -540,11 +540,58 @@ def flash_beats(row_results, zones):
     return beats
 
 
+# Blooming suppression
+
+
+def bloom_source(echo, src_min):
+    return echo.valid and (echo.sat or echo.intensity >= src_min)
+
+
+def bloom_marks(echoes, radius, shift, tol, src_min):
+    """Marks of one row, per channel and echo slot, from the echoes as
+    ranged. Valid, SAT and intensity are never those after a mark, so the
+    marks do not depend on any order."""
+    chans = len(echoes)
+    marks = [[False] * len(slots) for slots in echoes]
+    for c, slots in enumerate(echoes):
+        for z, echo in enumerate(slots):
+            if not echo.valid:
+                continue
+            for other in range(c - radius, c + radius + 1):
+                if other == c or not 0 <= other < chans:
+                    continue
+                for source in echoes[other]:
+                    if (bloom_source(source, src_min) and
+                            abs(echo.range - source.range) <= 256 * tol and
+                            (echo.intensity << shift) < source.intensity):
+                        marks[c][z] = True
+    return marks
+
+
+def bloom_beats(beats, echoes, cfg):
+    """Beats of one row as they leave, with o_tuser, from the ranged beats
+    in pixel order. BL_MODE 2 clears VALID of a marked beat and keeps every
+    other field."""
+    if cfg["bl_mode"] == 0:
+        return [(beat, 0) for beat in beats]
+    marks = bloom_marks(echoes, cfg["bl_radius"], cfg["bl_shift"], cfg["bl_tol"],
+                        cfg["bl_src_min"])
+    zones = len(echoes[0]) if echoes else 0
+    out = []
+    for i, beat in enumerate(beats):
+        marked = marks[i // zones][i % zones]
+        if marked and cfg["bl_mode"] == 2:
+            beat &= ~(1 << VALID_SHIFT)
+        out.append((beat, int(marked)))
+    return out
+
+
 # Whole line
 
 CFG_NAMES = ("num_ch", "spads", "win_max", "zones", "kc", "kf", "period", "n",
              "window", "holdoff", "blank", "boxcar", "cfar_k", "min_sep")
-CFG_OPTIONAL = {"row": 0, "sp_mode": 0, "sp_n": 2, "sp_win": 4}
+CFG_OPTIONAL = {"row": 0, "sp_mode": 0, "sp_n": 2, "sp_win": 4, "bl_mode": 0, "bl_radius": 1,
+                "bl_shift": 2, "bl_tol": 4, "bl_src_min": 0x8000}
 
 
 def _clamp(value, low, high):
@@ -567,6 +614,12 @@ def clamp_config(cfg):
     out["sp_mode"] = _clamp(cfg["sp_mode"] & 3, 0, 2)
     out["sp_n"] = _clamp(cfg["sp_n"] & 31, 1, cfg["spads"])
     out["sp_win"] = _clamp(cfg["sp_win"] & 15, 0, 8)
+    bloom = dict(CFG_OPTIONAL, **cfg)
+    out["bl_mode"] = _clamp(bloom["bl_mode"] & 3, 0, 2)
+    out["bl_radius"] = _clamp(bloom["bl_radius"] & 3, 1, 2)
+    out["bl_shift"] = _clamp(bloom["bl_shift"] & 15, 1, 8)
+    out["bl_tol"] = bloom["bl_tol"] & 0xFF
+    out["bl_src_min"] = bloom["bl_src_min"] & ((1 << INTEN_BITS) - 1)
     return out
 
 
@@ -659,6 +712,9 @@ def read_events(path):
                      written into the ROW field of every beat
     cfg sp_mode V    optional, as are sp_n and sp_win, with the reset
                      values 0, 2 and 4 as defaults
+    cfg bl_mode V    optional, as are bl_radius, bl_shift, bl_tol and
+                     bl_src_min, with the reset values 0, 1, 2, 4 and 0x8000
+                     (given in decimal) as defaults
     ch C MASK T0 CAL every channel 0 to num_ch - 1, MASK in hex, CAL signed
     walk I VALUE     every entry 0 to 31
     shot K           starts shot K, 0 to kc + kf - 1, coarse shots first
@@ -823,7 +879,9 @@ def run_line(event_file_path, out_path):
     chist C W WORD                   coarse word W, bin 8W + k in bits 8k+7:8k, hex
     guard C Z SUM                    guard sum of zone slot Z
     fhist C Z I COUNT                nonzero fine bins of valid zones
-    beat BEAT                        record beats in stream order, 64-bit hex
+    beat BEAT                        record beats as ranged, in stream order, 64-bit hex
+    out BEAT TUSER                   the same beats as they leave, after blooming
+                                     suppression, with their o_tuser bit
     singles C N / accepts C N        passed hits and accepts over the line
     range_float C Z VALUE            double-precision range, or nan
 
@@ -854,9 +912,11 @@ def run_line(event_file_path, out_path):
                 continue
             for i in np.flatnonzero(res["h"][z]):
                 out.append("fhist %d %d %d %d" % (c, z, i, res["h"][z][i]))
-    for c, res in enumerate(results):
-        for z in range(zones):
-            out.append("beat %016x" % pack_beat(c, z, res["echoes"][z], cfg["row"]))
+    beats = [pack_beat(c, z, res["echoes"][z], cfg["row"]) for c, res in enumerate(results)
+             for z in range(zones)]
+    out.extend("beat %016x" % beat for beat in beats)
+    echoes = [res["echoes"] for res in results]
+    out.extend("out %016x %d" % pair for pair in bloom_beats(beats, echoes, cfg))
     for c, res in enumerate(results):
         out.append("singles %d %d" % (c, res["singles"]))
         out.append("accepts %d %d" % (c, res["accepts"]))

@@ -73,7 +73,7 @@ def read_row_results(path, num_ch, zones, row=None):
                     words[c][w] = int(line[3], 16)
                 elif kind == "beat" and len(line) == 2:
                     beats.append(int(line[1], 16))
-                elif kind not in ("zone", "guard", "fhist", "range_float"):
+                elif kind not in ("zone", "guard", "fhist", "range_float", "out"):
                     raise ValueError("unknown line")
             except ValueError as exc:
                 raise ValueError("%s: %s: %s" % (where, exc, raw.strip())) from None

@@ -537,11 +537,13 @@ def row_field_of_flash_row():
     assert row0 == plain
     assert len(row2) == len(plain)
     for a, b in zip(plain, row2):
-        if a.startswith("beat"):
+        if a.startswith("beat") or a.startswith("out"):
             assert int(b.split()[1], 16) == int(a.split()[1], 16) | (2 << 62)
+            assert a.split()[2:] == b.split()[2:]
         else:
             assert a == b
     assert sum(1 for line in row2 if line.startswith("beat")) == 1
+    assert sum(1 for line in row2 if line.startswith("out")) == 1
 
 
 @check
@@ -1376,6 +1378,273 @@ def saturated_bin_is_ln_2d():
     assert abs(r[18] - 4096 * math.log(40)) < 1
     echo = m.range_zone(h, 20, 8, 0, 0, True, ZERO_WALK, 0)
     assert echo.valid and echo.sat and echo.peak == 18
+
+
+# Blooming suppression
+
+
+def echo(inten, rng=0, sat=False, valid=True):
+    return m.Echo(valid=valid, sat=sat, range=rng, intensity=inten)
+
+
+def dark(zones=1):
+    return [m.Echo() for _ in range(zones)]
+
+
+def row_of(num_ch, placed, zones=1):
+    """Echoes of one row, dark except the channels given, each a list of
+    slots or one echo for slot 0."""
+    row = [dark(zones) for _ in range(num_ch)]
+    for c, slots in placed.items():
+        slots = slots if isinstance(slots, list) else [slots]
+        row[c] = slots + dark(zones - len(slots))
+    return row
+
+
+def marked(row, radius=1, shift=2, tol=4, src_min=0x8000):
+    marks = m.bloom_marks(row, radius, shift, tol, src_min)
+    return sorted((c, z) for c, slots in enumerate(marks) for z, mark in enumerate(slots) if mark)
+
+
+def bloom_cfg(mode, radius=1, shift=2, tol=4, src_min=0x8000):
+    return {"bl_mode": mode, "bl_radius": radius, "bl_shift": shift, "bl_tol": tol,
+            "bl_src_min": src_min}
+
+
+def ranged_beats(row):
+    return [m.pack_beat(c, z, e) for c, slots in enumerate(row) for z, e in enumerate(slots)]
+
+
+R = 1000 << 8
+
+
+@check
+def bloom_chain_of_the_spec():
+    # 8 saturated at 4000, then 600, 250 and 100, one radius, shift 1,
+    # source floor 200: 9 by 8 (1200 < 4000), 10 by 9 (500 < 600), 11 by 10
+    # (200 < 250); 11 is no source and 8 has no brighter neighbour
+    row = row_of(16, {8: echo(4000, R, sat=True), 9: echo(600, R), 10: echo(250, R),
+                      11: echo(100, R)})
+    assert marked(row, 1, 1, 4, 200) == [(9, 0), (10, 0), (11, 0)]
+    beats = ranged_beats(row)
+    valid = 1 << m.VALID_SHIFT
+    one = m.bloom_beats(beats, row, bloom_cfg(1, 1, 1, 4, 200))
+    assert [t for _, t in one] == [int(c in (9, 10, 11)) for c in range(16)]
+    assert [b for b, _ in one] == beats
+    two = m.bloom_beats(beats, row, bloom_cfg(2, 1, 1, 4, 200))
+    assert [t for _, t in two] == [int(c in (9, 10, 11)) for c in range(16)]
+    for c, (beat, _) in enumerate(two):
+        if c in (9, 10, 11):
+            assert beats[c] & valid and beat == beats[c] & ~valid
+        else:
+            assert beat == beats[c]
+    # range and intensity stay in a cleared beat
+    assert (two[9][0] >> m.INTEN_SHIFT) & 0x1FFFF == 600
+    assert m.wrap_signed(two[9][0] >> m.RANGE_SHIFT, 22) == R
+    off = m.bloom_beats(beats, row, bloom_cfg(0, 1, 1, 4, 200))
+    assert off == [(b, 0) for b in beats]
+
+
+@check
+def bloom_edge_channels():
+    # the edge channels have neighbours on one side, and channels do not wrap
+    row = row_of(16, {0: echo(10, R), 1: echo(50000, R), 14: echo(50000, R), 15: echo(10, R)})
+    assert marked(row) == [(0, 0), (15, 0)]
+    row = row_of(16, {0: echo(50000, R), 15: echo(10, R)})
+    assert marked(row, radius=2) == []
+    row = row_of(16, {15: echo(50000, R), 0: echo(10, R), 1: echo(10, R)})
+    assert marked(row, radius=2) == []
+
+
+@check
+def bloom_radius_two():
+    row = row_of(16, {c: echo(100, R) for c in range(2, 9)})
+    row[5] = [echo(50000, R)]
+    assert marked(row, radius=1) == [(4, 0), (6, 0)]
+    assert marked(row, radius=2) == [(3, 0), (4, 0), (6, 0), (7, 0)]
+    # radius 2 on the edge: channel 0 is two away from 2, and 1 one away
+    row = row_of(4, {0: echo(100, R), 1: echo(100, R), 2: echo(50000, R), 3: echo(100, R)})
+    assert marked(row, radius=2) == [(0, 0), (1, 0), (3, 0)]
+    assert marked(row, radius=1) == [(1, 0), (3, 0)]
+
+
+@check
+def bloom_range_tolerance():
+    # 256 * BL_TOL apart is marked, one range fraction more is not, on
+    # either side
+    for tol in (0, 1, 4, 255):
+        for sign in (1, -1):
+            at = row_of(3, {1: echo(50000, R), 0: echo(10, R + sign * 256 * tol),
+                            2: echo(10, R + sign * (256 * tol + 1))})
+            assert marked(at, tol=tol) == [(0, 0)], (tol, sign)
+
+
+@check
+def bloom_signed_ranges():
+    # ranges are signed, so -128 and +128 are 256 apart, and the ends of
+    # the 22-bit range are far apart, not neighbours by wrapping
+    row = row_of(2, {0: echo(50000, -128), 1: echo(10, 128)})
+    assert marked(row, tol=1) == [(1, 0)]
+    assert marked(row, tol=0) == []
+    row = row_of(2, {0: echo(50000, -(1 << 21)), 1: echo(10, (1 << 21) - 1)})
+    assert marked(row, tol=255) == []
+    # through the beat fields as well
+    row = row_of(2, {0: echo(50000, -(1 << 21)), 1: echo(10, -(1 << 21) + 256)})
+    out = m.bloom_beats(ranged_beats(row), row, bloom_cfg(1, tol=1))
+    assert [t for _, t in out] == [0, 1]
+
+
+@check
+def bloom_intensity_ratio():
+    # exactly 2^BL_SHIFT times fainter is not marked, one count fainter is
+    for shift in (1, 2, 5, 8):
+        source = 300 << shift
+        row = row_of(3, {1: echo(source, R, sat=True), 0: echo(300, R), 2: echo(299, R)})
+        assert marked(row, shift=shift) == [(2, 0)], shift
+    # the product is not limited to 17 bits
+    row = row_of(2, {0: echo(0x1FFFF, R), 1: echo(0x1FF, R)})
+    assert marked(row, shift=8, src_min=0) == [(1, 0)]
+    row[1] = [echo(0x200, R)]
+    assert marked(row, shift=8, src_min=0) == []
+
+
+@check
+def bloom_source_floor_and_sat():
+    # a source needs SAT or BL_SRC_MIN, and a faint SAT echo is a source
+    row = row_of(2, {0: echo(999, R), 1: echo(10, R)})
+    assert marked(row, src_min=1000) == []
+    assert marked(row, src_min=999) == [(1, 0)]
+    row[0] = [echo(999, R, sat=True)]
+    assert marked(row, src_min=0x1FFFF) == [(1, 0)]
+    # an intensity of 0 is never fainter than 2^shift times anything
+    row = row_of(2, {0: echo(0, R, sat=True), 1: echo(0, R)})
+    assert marked(row, src_min=0) == []
+
+
+@check
+def bloom_equal_sources():
+    row = row_of(3, {0: echo(40000, R, sat=True), 1: echo(40000, R, sat=True), 2: echo(100, R)})
+    assert marked(row) == [(2, 0)]
+    row = row_of(2, {0: echo(40000, R), 1: echo(40000, R)})
+    assert marked(row, shift=1, src_min=0) == []
+
+
+@check
+def bloom_invalid_echoes():
+    # an invalid echo is never marked and never a source, SAT or not
+    row = row_of(3, {0: echo(0, 0, sat=True, valid=False), 1: echo(10, 0),
+                     2: echo(0, 0, sat=True, valid=False)})
+    assert marked(row, src_min=0) == []
+    row = row_of(3, {0: echo(0, 0, valid=False), 1: echo(50000, 0), 2: echo(0, 0, valid=False)})
+    assert marked(row, tol=255, src_min=0) == []
+    beats = ranged_beats(row)
+    assert [t for _, t in m.bloom_beats(beats, row, bloom_cfg(2, src_min=0))] == [0, 0, 0]
+
+
+@check
+def bloom_slots_and_own_pixel():
+    # every slot of the neighbour counts, and one pixel's slots never mark
+    # each other
+    row = row_of(2, {0: [echo(5, R + 8000), echo(50000, R)], 1: [echo(10, R + 8000), echo(10, R)]},
+                 zones=2)
+    assert marked(row) == [(1, 1)]
+    row = row_of(1, {0: [echo(50000, R), echo(10, R)]}, zones=2)
+    assert marked(row, src_min=0) == []
+    # the faint slot of a pixel is marked by a neighbour's source while its
+    # bright slot stays a source for the other side
+    row = row_of(3, {0: echo(50000, R), 1: [echo(10, R), echo(60000, R + 9000)], 2: echo(3, R + 9000)},
+                 zones=2)
+    assert marked(row) == [(1, 0), (2, 0)]
+
+
+@check
+def bloom_one_channel():
+    row = row_of(1, {0: [echo(50000, R, sat=True), echo(1, R)]}, zones=2)
+    assert marked(row, radius=2, src_min=0) == []
+    beats = ranged_beats(row)
+    assert m.bloom_beats(beats, row, bloom_cfg(2, 2, 1, 255, 0)) == [(b, 0) for b in beats]
+
+
+@check
+def bloom_clamp():
+    cfg = dict(m.CFG_OPTIONAL, num_ch=1, spads=4, win_max=32, zones=1, kc=1, kf=1, period=960, n=1,
+               window=8, holdoff=8, blank=0, boxcar=1, cfar_k=0, min_sep=16)
+    for raw, want in (((3, 0, 0, 0x100, 0x20000), (2, 1, 1, 0, 0)),
+                      ((2, 3, 9, 255, 0x1FFFF), (2, 2, 8, 255, 0x1FFFF)),
+                      ((1, 2, 15, 7, 5), (1, 2, 8, 7, 5)),
+                      ((0, 1, 8, 4, 0x8000), (0, 1, 8, 4, 0x8000))):
+        cfg.update(zip(("bl_mode", "bl_radius", "bl_shift", "bl_tol", "bl_src_min"), raw))
+        out = m.clamp_config(cfg)
+        assert tuple(out[k] for k in ("bl_mode", "bl_radius", "bl_shift", "bl_tol",
+                                      "bl_src_min")) == want, raw
+    assert (m.CFG_OPTIONAL["bl_mode"], m.CFG_OPTIONAL["bl_radius"], m.CFG_OPTIONAL["bl_shift"],
+            m.CFG_OPTIONAL["bl_tol"], m.CFG_OPTIONAL["bl_src_min"]) == (0, 1, 2, 4, 0x8000)
+
+
+def bloom_events(num_ch, fine, settings, row=None):
+    """Event file of one line with KC 2 and KF 8, one SPAD a channel and
+    coincidence of one: channel c has a coarse hit at gate bin 1000 in both
+    coarse shots, and in fine shot k a hit at 1000 + fine[c][k], or none
+    for None."""
+    lines = ["cfg num_ch %d" % num_ch, "cfg spads 1", "cfg win_max 32", "cfg zones 1",
+             "cfg kc 2", "cfg kf 8", "cfg period 960", "cfg n 1", "cfg window 8", "cfg holdoff 8",
+             "cfg blank 0", "cfg boxcar 2", "cfg cfar_k 48", "cfg min_sep 16"]
+    if row is not None:
+        lines.append("cfg row %d" % row)
+    lines += ["cfg %s %d" % item for item in settings.items()]
+    lines += ["ch %d 1 0 0" % c for c in range(num_ch)]
+    lines += ["walk %d 0" % i for i in range(32)]
+    for k in range(10):
+        lines.append("shot %d" % k)
+        for c in range(num_ch):
+            if k < 2:
+                if fine[c] is not None:
+                    lines.append("hit %d 0 1000" % c)
+            elif fine[c] is not None and fine[c][k - 2] is not None:
+                lines.append("hit %d 0 %d" % (c, 1000 + fine[c][k - 2]))
+    return "\n".join(lines) + "\n"
+
+
+def outs(lines):
+    return [(int(x.split()[1], 16), int(x.split()[2])) for x in lines if x.startswith("out")]
+
+
+@check
+def bloom_through_the_event_file():
+    # channel 1 saturated (a hit in every fine shot), 0 and 2 with one fine
+    # hit at the same bin: both are marked, and only the out lines change
+    fine = [[0] + [None] * 7, [0] * 8, [0] + [None] * 7, None]
+    with tempfile.TemporaryDirectory() as tmp:
+        off = run_model(tmp, bloom_events(4, fine, {}), "off")
+        on = run_model(tmp, bloom_events(4, fine, {"bl_mode": 2, "bl_shift": 1}), "on")
+        raw = run_model(tmp, bloom_events(4, fine, {"bl_mode": 3, "bl_radius": 0, "bl_shift": 0}),
+                        "raw")
+    plain = [x for x in off if not x.startswith("out")]
+    assert plain == [x for x in on if not x.startswith("out")]
+    beats = [int(x.split()[1], 16) for x in off if x.startswith("beat")]
+    assert outs(off) == [(b, 0) for b in beats]
+    valid = 1 << m.VALID_SHIFT
+    assert [b & valid != 0 for b in beats] == [True, True, True, False]
+    assert (beats[1] >> m.SAT_SHIFT) & 1
+    assert outs(on) == [(beats[0] & ~valid, 1), (beats[1], 0), (beats[2] & ~valid, 1), (beats[3], 0)]
+    # mode 3 is mode 2, and radius and shift 0 are 1
+    assert outs(raw) == outs(on)
+
+
+@check
+def bloom_rows_apart():
+    # a flash line is modelled one row at a time, so the source of row 0
+    # never marks row 1's pixel on the next channel
+    with tempfile.TemporaryDirectory() as tmp:
+        row0 = run_model(tmp, bloom_events(2, [[0] * 8, None], {"bl_mode": 1}, row=0), "row0")
+        row1 = run_model(tmp, bloom_events(2, [None, [0] + [None] * 7], {"bl_mode": 1}, row=1),
+                         "row1")
+        both = run_model(tmp, bloom_events(2, [[0] * 8, [0] + [None] * 7], {"bl_mode": 1}, row=1),
+                         "both")
+    assert [t for _, t in outs(row0)] == [0, 0]
+    assert [t for _, t in outs(row1)] == [0, 0]
+    assert [t for _, t in outs(both)] == [0, 1]
+    assert all((b >> m.ROW_SHIFT) == 1 for b, _ in outs(row1) + outs(both))
 
 
 def main():
