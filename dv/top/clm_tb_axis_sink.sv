@@ -9,7 +9,8 @@ module clm_tb_axis_sink
     input  logic                i_tvalid,
     output logic                o_tready,
     input  logic   [BEAT_W-1:0] i_tdata,
-    input  logic                i_tlast
+    input  logic                i_tlast,
+    input  logic                i_tuser
 );
   typedef enum int {
     READY_ALWAYS,
@@ -27,6 +28,7 @@ module clm_tb_axis_sink
   bit held = 0;
   logic [BEAT_W-1:0] held_data;
   logic held_last;
+  logic held_user;
 
   function void set_always();
     mode = READY_ALWAYS;
@@ -64,18 +66,24 @@ module clm_tb_axis_sink
     if (i_rst_n !== 1'b1) begin
       held = 0;
     end else if (i_tvalid === 1'b1) begin
-      if (held && (i_tdata !== held_data || i_tlast !== held_last))
+      if (held && (i_tdata !== held_data || i_tlast !== held_last || i_tuser !== held_user))
         fail($sformatf(
-             "cycle %0d: beat changed while waiting (%016h to %016h)", i_cycle, held_data, i_tdata
+             "cycle %0d: beat changed while waiting (%016h tuser %b to %016h tuser %b)",
+             i_cycle,
+             held_data,
+             held_user,
+             i_tdata,
+             i_tuser
              ));
       if (o_tready === 1'b1) begin
         held = 0;
         accepted++;
-        sb.beat(i_cycle, i_tdata, i_tlast);
+        sb.beat(i_cycle, i_tdata, i_tlast, i_tuser);
       end else begin
         held = 1;
         held_data = i_tdata;
         held_last = i_tlast;
+        held_user = i_tuser;
       end
     end else begin
       if (i_tvalid !== 1'b0) fail($sformatf("cycle %0d: tvalid is %b", i_cycle, i_tvalid));

@@ -32,6 +32,11 @@ package clm_tb_cfg_pkg;
     int sp_mode = RST_SP_MODE;
     int sp_n = RST_SP_N;
     int sp_win = RST_SP_WIN;
+    int bl_mode = RST_BL_MODE;
+    int bl_radius = RST_BL_RADIUS;
+    int bl_shift = RST_BL_SHIFT;
+    int bl_tol = RST_BL_TOL;
+    int bl_src_min = RST_BL_SRC_MIN;
     int walk[WALK_ENTRIES];
     // Per pixel, p = row * NUM_CH + channel, so that line mode uses entries
     // 0 to NUM_CH - 1
@@ -68,6 +73,11 @@ package clm_tb_cfg_pkg;
       copy.sp_mode = sp_mode;
       copy.sp_n = sp_n;
       copy.sp_win = sp_win;
+      copy.bl_mode = bl_mode;
+      copy.bl_radius = bl_radius;
+      copy.bl_shift = bl_shift;
+      copy.bl_tol = bl_tol;
+      copy.bl_src_min = bl_src_min;
       copy.walk = walk;
       copy.mask = mask;
       copy.t0 = t0;
@@ -91,6 +101,11 @@ package clm_tb_cfg_pkg;
       sp_mode = clamp(sp_mode & 'h3, 0, 2);
       sp_n = clamp(sp_n & 'h1F, 1, SPADS);
       sp_win = clamp(sp_win & 'hF, 0, SP_WIN_MAX);
+      bl_mode = clamp(bl_mode & 'h3, 0, 2);
+      bl_radius = clamp(bl_radius & 'h3, 1, BL_RADIUS_MAX);
+      bl_shift = clamp(bl_shift & 'hF, 1, BL_SHIFT_MAX);
+      bl_tol = bl_tol & 'hFF;
+      bl_src_min = bl_src_min & ((1 << INTENSITY_W) - 1);
       if (ROWS == 1) flash = 0;
     endfunction
 

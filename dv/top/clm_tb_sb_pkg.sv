@@ -99,6 +99,9 @@ package clm_tb_sb_pkg;
     int guard[PIXELS][ZONES];
     int fhist[PIXELS][ZONES][ZONE_BINS];
     logic [BEAT_W-1:0] beats[$];
+    // The beats as they leave after blooming suppression, and o_tuser
+    logic [BEAT_W-1:0] out_beats[$];
+    bit out_tuser[$];
     // Line counts of each channel input, every row included
     longint singles[NUM_CH];
     longint accepts[NUM_CH];
@@ -171,6 +174,11 @@ package clm_tb_sb_pkg;
       clm_tb_events_line(file, $sformatf("cfg sp_mode %0d", cfg.sp_mode));
       clm_tb_events_line(file, $sformatf("cfg sp_n %0d", cfg.sp_n));
       clm_tb_events_line(file, $sformatf("cfg sp_win %0d", cfg.sp_win));
+      clm_tb_events_line(file, $sformatf("cfg bl_mode %0d", cfg.bl_mode));
+      clm_tb_events_line(file, $sformatf("cfg bl_radius %0d", cfg.bl_radius));
+      clm_tb_events_line(file, $sformatf("cfg bl_shift %0d", cfg.bl_shift));
+      clm_tb_events_line(file, $sformatf("cfg bl_tol %0d", cfg.bl_tol));
+      clm_tb_events_line(file, $sformatf("cfg bl_src_min %0d", cfg.bl_src_min));
       if (cfg.flash) clm_tb_events_line(file, $sformatf("cfg row %0d", row));
       for (int c = 0; c < NUM_CH; c++) begin
         int p;
@@ -195,11 +203,13 @@ package clm_tb_sb_pkg;
     function string read_expected(string path, int row);
       int fd;
       int beats_read;
+      int outs_read;
       string text;
       string kind;
       fd = $fopen(path, "r");
       if (fd == 0) return {"cannot open ", path};
       beats_read = 0;
+      outs_read  = 0;
       while ($fgets(
           text, fd
       ) > 0) begin
@@ -237,6 +247,12 @@ package clm_tb_sb_pkg;
           if ($sscanf(text, "beat %h", word) != 1) return {"bad line: ", text};
           beats.push_back(word);
           beats_read++;
+        end else if (kind == "out") begin
+          if ($sscanf(text, "out %h %d", word, value) != 2 || value < 0 || value > 1)
+            return {"bad line: ", text};
+          out_beats.push_back(word);
+          out_tuser.push_back(value[0]);
+          outs_read++;
         end else if (kind != "range_float") begin
           return {"unknown line: ", text};
         end
@@ -244,6 +260,8 @@ package clm_tb_sb_pkg;
       $fclose(fd);
       if (beats_read != LINE_BEATS)
         return $sformatf("%0d beats, expected %0d", beats_read, LINE_BEATS);
+      if (outs_read != LINE_BEATS)
+        return $sformatf("%0d out beats, expected %0d", outs_read, LINE_BEATS);
       for (int c = 0; c < NUM_CH; c++) begin
         int p;
         p = row * NUM_CH + c;
@@ -280,6 +298,7 @@ package clm_tb_sb_pkg;
     int fine_row_q[NUM_CH][$];
     clm_tb_line beat_line_q[$];
     logic [BEAT_W-1:0] beat_q[$];
+    bit tuser_q[$];
     int beat_index = 0;
     int started = 0;
     int reserved = 0;
@@ -335,6 +354,7 @@ package clm_tb_sb_pkg;
         for (int w = 0; w < CH_WORDS; w++) tap_seen[c][w] = 0;
       end
       beat_q.delete();
+      tuser_q.delete();
       beat_line_q.delete();
       beat_index = 0;
       started = 0;
@@ -442,7 +462,10 @@ package clm_tb_sb_pkg;
           beat.chan = 5'(c);
           beat.echo = 2'(z);
           line.beats.push_back(beat);
+          line.out_beats.push_back(beat);
+          line.out_tuser.push_back(1'b0);
           $fdisplay(fd, "beat %016h", beat);
+          $fdisplay(fd, "out %016h 0", beat);
         end
         $fclose(fd);
         line.results.push_back(path);
@@ -501,8 +524,9 @@ package clm_tb_sb_pkg;
             fine_q[c].push_back(line);
             fine_row_q[c].push_back(r);
           end
-        foreach (line.beats[i]) begin
-          beat_q.push_back(line.beats[i]);
+        foreach (line.out_beats[i]) begin
+          beat_q.push_back(line.out_beats[i]);
+          tuser_q.push_back(line.out_tuser[i]);
           beat_line_q.push_back(line);
         end
       end
@@ -770,9 +794,12 @@ package clm_tb_sb_pkg;
     endfunction
 
     // Records leave in pixel order: row, channel, echo
-    function void beat(longint cycle, logic [BEAT_W-1:0] data, logic last);
+    int tuser_marked = 0;
+
+    function void beat(longint cycle, logic [BEAT_W-1:0] data, logic last, logic tuser);
       clm_tb_line line;
       logic [BEAT_W-1:0] expected;
+      bit expected_tuser;
       beat_t seen;
       bit line_end;
       int row;
@@ -784,6 +811,7 @@ package clm_tb_sb_pkg;
         return;
       end
       expected = beat_q.pop_front();
+      expected_tuser = tuser_q.pop_front();
       line = beat_line_q.pop_front();
       line_end = beat_index == line.cfg.line_beats() - 1;
       seen = beat_t'(data);
@@ -816,6 +844,26 @@ package clm_tb_sb_pkg;
              ));
       if (last !== line_end)
         fail($sformatf("line %0d beat %0d: tlast %0b", line.index, beat_index, last));
+      if (line.cfg.bl_mode == 0 && tuser !== 1'b0)
+        fail($sformatf(
+             "line %0d beat %0d: tuser %b in a line ranged with BL_MODE 0",
+             line.index,
+             beat_index,
+             tuser
+             ));
+      else if (tuser !== expected_tuser)
+        fail($sformatf(
+             "line %0d beat %0d: tuser %b, model %0b (BL_MODE %0d), beat %s",
+             line.index,
+             beat_index,
+             tuser,
+             expected_tuser,
+             line.cfg.bl_mode,
+             beat_text(
+                 data
+             )
+             ));
+      if (tuser === 1'b1) tuser_marked++;
       if (beat_index % ZONES == ZONES - 1) returned++;
       if (line_end) begin
         lines_done++;
@@ -842,6 +890,8 @@ package clm_tb_sb_pkg;
     function void final_check();
       if (drive_q.size() != 0) fail($sformatf("%0d lines never fired", drive_q.size()));
       if (beat_q.size() != 0) fail($sformatf("%0d expected beats never arrived", beat_q.size()));
+      if (tuser_q.size() != beat_q.size())
+        fail("testbench: tuser queue out of step with the beats");
       foreach (zone_q[c]) begin
         if (zone_q[c].size() != 0)
           fail($sformatf("channel %0d: %0d zone loads missing", c, zone_q[c].size()));

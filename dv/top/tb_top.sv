@@ -16,6 +16,7 @@ module tb_top;
   logic tready;
   logic [BEAT_W-1:0] tdata;
   logic tlast;
+  logic tuser;
   logic awvalid;
   logic awready;
   logic [AXI_ADDR_W-1:0] awaddr;
@@ -101,6 +102,10 @@ module tb_top;
       .i_row  (row)
   );
 
+  // The block has no o_tuser port yet, so the mark reads 0 until it is
+  // connected
+  assign tuser = 1'b0;
+
   clm_tb_axis_sink u_sink (
       .i_clk   (clk),
       .i_rst_n (rst_n),
@@ -108,7 +113,8 @@ module tb_top;
       .i_tvalid(tvalid),
       .o_tready(tready),
       .i_tdata (tdata),
-      .i_tlast (tlast)
+      .i_tlast (tlast),
+      .i_tuser (tuser)
   );
 
   // SPAD hits, placed after each fire is seen in the middle of its cycle
@@ -534,6 +540,17 @@ clm_cover_flash u_cover_flash (
     ));
   endfunction
 
+  // BLOOM fields
+  localparam int BLOOM_RADIUS_SHIFT = 4;
+  localparam int BLOOM_SHIFT_SHIFT = 8;
+  localparam int BLOOM_TOL_SHIFT = 16;
+
+  function automatic logic [31:0] bloom_word(clm_tb_cfg c);
+    /* verilator no_inline_task */
+    return 32'(c.bl_mode) | (32'(c.bl_radius) << BLOOM_RADIUS_SHIFT) |
+        (32'(c.bl_shift) << BLOOM_SHIFT_SHIFT) | (32'(c.bl_tol) << BLOOM_TOL_SHIFT);
+  endfunction
+
   function automatic void staged_words(clm_tb_cfg c, ref reg_word_t words[$]);
     /* verilator no_inline_task */
     words.delete();
@@ -547,6 +564,8 @@ clm_cover_flash u_cover_flash (
     words.push_back('{clm_tb_reg("PEAK", 0), c.boxcar | (c.cfar_k << 8) | (c.min_sep << 16), 0});
     words.push_back('{int'(REG_FLASH), flash_word(c), 0});
     words.push_back('{clm_tb_reg("SPATIAL", 0), spatial_word(c), 0});
+    words.push_back('{int'(REG_BLOOM), bloom_word(c), 0});
+    words.push_back('{int'(REG_BLOOM_SRC), c.bl_src_min, 0});
     foreach (c.walk[i]) words.push_back('{clm_tb_reg("WALK", i), c.walk[i] & 'hFFFF, 0});
     for (int r = 0; r < ROWS; r++) begin
       words.push_back('{int'(REG_PIX_ROW), r, 1});
