@@ -69,6 +69,9 @@ package clm_tb_spad_pkg;
     int fixed_fine[$];
     // Fixed hits on the first fine shot of a line only
     int fixed_first_fine[$];
+    // Fixed hits on one fine shot of a line, counted from 1
+    int fixed_shot[$];
+    int fixed_shot_hit[$];
     int fine_shot = 0;
     bit solid = 0;
     // Hot SPADs see hot_rate on top of the ambient
@@ -90,6 +93,8 @@ package clm_tb_spad_pkg;
       fixed_fine.delete();
       hot.delete();
       fixed_first_fine.delete();
+      fixed_shot.delete();
+      fixed_shot_hit.delete();
       solid = 0;
       case ($urandom_range(
           0, 9
@@ -253,6 +258,12 @@ package clm_tb_spad_pkg;
         fixed = coarse ? sc.fixed_coarse[i] : sc.fixed_fine[i];
         raw[fixed>>OFFSET_BITS].push_back(fixed & ((1 << OFFSET_BITS) - 1));
       end
+      foreach (sc.fixed_shot[i]) begin
+        int fixed;
+        fixed = sc.fixed_shot_hit[i];
+        if (!coarse && sc.fixed_shot[i] == sc.fine_shot)
+          raw[fixed>>OFFSET_BITS].push_back(fixed & ((1 << OFFSET_BITS) - 1));
+      end
       if (!coarse && sc.fine_shot == 1) begin
         foreach (sc.fixed_first_fine[i]) begin
           int fixed;
@@ -302,6 +313,24 @@ package clm_tb_spad_pkg;
         if (c < 0 || c >= NUM_CH) continue;
         p = row * NUM_CH + c;
         scene[p].add_return(real'(cfg.t0[p]) + gate, sigma, photons);
+      end
+    endfunction
+
+    // A retroreflector on pixel (row, chan) at gate bin gate, bright enough
+    // to saturate it. Stray light of the same time of flight reaches the
+    // channels of the same row up to stray.size() away, at the same range
+    // once each pixel's T0 is taken off, those at distance d with
+    // stray[d - 1] of its photons.
+    function void add_retro(clm_tb_cfg cfg, int row, int chan, real gate, real photons,
+                            real stray[$], real sigma = 0.5);
+      scene[row*NUM_CH+chan].add_return(real'(cfg.t0[row*NUM_CH+chan]) + gate, sigma, photons);
+      foreach (stray[i])
+      for (int side = -1; side <= 1; side += 2) begin
+        int c;
+        c = chan + side * (i + 1);
+        if (c >= 0 && c < NUM_CH)
+          scene[row*NUM_CH+c].add_return(real'(cfg.t0[row*NUM_CH+c]) + gate, sigma,
+                                         photons * stray[i]);
       end
     endfunction
 
