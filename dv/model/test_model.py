@@ -1647,6 +1647,44 @@ def bloom_rows_apart():
     assert all((b >> m.ROW_SHIFT) == 1 for b, _ in outs(row1) + outs(both))
 
 
+@check
+def bloom_cases_file_matches_the_model():
+    # every pixel of the generated case file gives its stated echo, and
+    # the relations and marks of each case hold
+    import bloom_cases as b
+    cases = {}
+    with open(b.CASES) as f:
+        for line in f:
+            words = line.split()
+            if not words or words[0].startswith("#"):
+                continue
+            if words[0] == "case":
+                name = words[1]
+                cases[name] = (int(words[2]), int(words[3]), [])
+                assert int(words[4]) > 0
+            else:
+                assert words[0] == "pixel" and len(words) == 6 + b.KF
+                cases[name][2].append([int(w) for w in words[1:]])
+    assert sorted(cases) == ["chain", "ratio1", "ratio2"]
+    for name, (shift, floor, pixels) in cases.items():
+        row = []
+        for inten, sat, rng, _, ambient, *offsets in pixels:
+            e = b.echo_of(ambient, offsets)
+            assert (e.valid, e.intensity, int(e.sat), e.range) == (True, inten, sat, rng), name
+            row.append([e])
+        want = [(c, 0) for c, p in enumerate(pixels) if p[3]]
+        if name.startswith("ratio"):
+            source, exact, fainter = (p[0] for p in pixels)
+            assert source == exact << shift and fainter == exact - 1 and floor == source
+            # the source sits between the two others
+            row = [row[1], row[0], row[2]]
+            want = [(2, 0)]
+        else:
+            assert pixels[0][1] == 1 and floor == pixels[2][0] > pixels[3][0]
+            assert all(pixels[i + 1][0] << shift < pixels[i][0] for i in range(3))
+        assert marked(row, 1, shift, 4, floor) == want, name
+
+
 def main():
     passed = 0
     failed = 0
