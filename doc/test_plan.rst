@@ -728,6 +728,69 @@ undefined bit set, then every bit set, then SP_MODE 3, SP_N ``SPADS + 1``
 and SP_WIN 9. The undefined bits read zero before the apply and the fields
 read clamped after it.
 
+Blooming suppression
+--------------------
+
+The model applies the rule of blooming suppression to the echoes of each
+row as ranged, with the line's active ``BL_MODE``, ``BL_RADIUS``,
+``BL_SHIFT``, ``BL_TOL`` and ``BL_SRC_MIN``, and writes every beat twice:
+once as ranged, which the statistics model counts, and once as it leaves,
+with VALID cleared where ``BL_MODE`` 2 marks it and the ``o_tuser`` bit. The
+stream sink compares both with every beat it takes, checks that
+``o_tuser`` holds with ``o_tdata`` while the beat waits, and fails any beat
+of a line ranged with ``BL_MODE`` 0 whose ``o_tuser`` is not 0, so every
+existing test checks that as well. The testbench stages ``BLOOM`` and
+``BLOOM_SRC`` with the other settings and checks their read-back after each
+apply.
+
+The SPAD array model has a retroreflector: a return of 300 photons on one
+pixel, which saturates it, and stray light at the same range on the pixels
+one and two channels away in the same row, at 0.7 and 0.5 photons a shot.
+With ``N`` 1, ``KC`` 8 and ``KF`` 16 such a ghost is valid and more than
+twice as faint as its source in nearly every draw. Each test checks that
+the model's marks are the ones the scene is meant to give, so a draw that
+misses the case fails the test instead of passing it unseen. Where an
+intensity must stand in an exact relation, the pixels have fixed hits on
+chosen fine shots. ``dv/model/bloom_cases.py`` searches such patterns with
+the model and writes them to ``dv/tests/cases/bloom_cases.txt``, and
+``make model-test`` checks every pixel of that file against the model.
+
+======================= =========================================================================
+Test                    What it shows
+======================= =========================================================================
+top_bloom_retro         Retroreflectors on both edge channels and mid-row in line mode, at
+                        BL_MODE 1 and 2 and BL_RADIUS 1 and 2. Every ghost within the radius is
+                        marked, the retroreflector is not
+top_bloom_flash         Flash mode at BL_MODE 1 with BL_RADIUS 1 and at BL_MODE 2 with
+                        BL_RADIUS 2. A retroreflector on one row and faint real targets at the
+                        same range on the same channels of the other rows, which stay unmarked
+top_bloom_neighbours    Two retroreflectors side by side, neither marked, with their ghosts
+                        marked. Then a retroreflector next to a real target of 60 % of its
+                        photons at the same range, which is not marked
+top_bloom_single        One retroreflector with nothing lit around it, at BL_MODE 2, BL_RADIUS 2,
+                        BL_SHIFT 1, BL_TOL 255 and BL_SRC_MIN 0. Nothing is marked, and in
+                        ``ch1`` every record leaves as ranged
+top_bloom_tolerance     A saturated source between two ghosts whose CH_CAL puts one exactly
+                        BL_TOL from the source's range (marked) and the other one range fraction
+                        further (not marked), on either side, at BL_TOL 0, 4 and 100. A first
+                        model run of the same hits with CH_CAL 0 gives the uncalibrated ranges
+top_bloom_ratio         Generated cases at BL_SHIFT 1 and 2: a source at BL_SRC_MIN exactly, a
+                        pixel exactly 2^BL_SHIFT times fainter (not marked) and one a count
+                        fainter still (marked)
+top_bloom_chain         The chain of the specification from a generated case: channels 8 to 11
+                        (0 to 3 below 12 channels), 8 saturated, 9 and 10 sources and 11 not,
+                        BL_RADIUS 1 and BL_SHIFT 1, in BL_MODE 1 and 2. The model must mark
+                        exactly 9, 10 and 11
+top_bloom_lanes         Bright and faint pixels in turn along the row, so that every pair of
+                        neighbours holds a source and its ghost. The test watches ``res_valid``
+                        of both lanes and fails unless the lanes deliver neighbouring pixels,
+                        one a source of the other, in the same cycle. Passes move the channels'
+                        readiness with T0 until they do
+======================= =========================================================================
+
+Every record is compared with the model, so the tests check the marks and
+VALID of every beat, not only the pixels named above.
+
 Targets
 -------
 

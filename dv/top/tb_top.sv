@@ -481,6 +481,7 @@ module tb_top;
   `include "tb_top_flash.svh"
   `include "tb_top_corner.svh"
   `include "tb_top_spatial.svh"
+  `include "tb_top_bloom.svh"
 
 clm_cover_flash u_cover_flash (
       .i_clk           (clk),
@@ -1800,4 +1801,13 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST_SP("top_flash_latency_sp1", test_flash_latency, 1)
   `CLM_TB_TEST_SP("top_flash_latency_sp2", test_flash_latency, 2)
   `CLM_TB_TEST("top_spatial_count_delay", test_spatial_count_delay)
+  `CLM_TB_TEST("top_bloom_retro_r1", test_bloom_retro_r1)
+  `CLM_TB_TEST("top_bloom_retro_r2", test_bloom_retro_r2)
+  `CLM_TB_TEST("top_bloom_flash", test_bloom_flash)
+  `CLM_TB_TEST("top_bloom_neighbours", test_bloom_neighbours)
+  `CLM_TB_TEST("top_bloom_single", test_bloom_single)
+  `CLM_TB_TEST("top_bloom_tolerance", test_bloom_tolerance)
+  `CLM_TB_TEST("top_bloom_ratio", test_bloom_ratio)
+  `CLM_TB_TEST("top_bloom_chain", test_bloom_chain)
+  `CLM_TB_TEST("top_bloom_lanes", test_bloom_lanes)
 endmodule
