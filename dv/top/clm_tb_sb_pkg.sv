@@ -45,7 +45,10 @@ package clm_tb_sb_pkg;
 
   function automatic string beat_text(logic [BEAT_W-1:0] data);
     beat_t beat;
+    logic signed [RANGE_W-1:0] range_value;
     beat = beat_t'(data);
+    // Verilator printed $signed of the field with the bits above it
+    range_value = beat.range;
     return $sformatf(
         "%016h (ROW %0d CHAN %0d ECHO %0d VALID %0b SAT %0b RANGE %0d INTEN %0d WIDTH %0d CONF %0d)",
         data,
@@ -54,9 +57,7 @@ package clm_tb_sb_pkg;
         beat.echo,
         beat.valid,
         beat.saturated,
-        $signed(
-            beat.range
-        ),
+        range_value,
         beat.intensity,
         beat.width,
         beat.conf
