@@ -407,7 +407,7 @@ endtask
 
 // The chain of the specification on channels 8 to 11 (0 to 3 in a narrow
 // build): 8 saturated, 9 and 10 sources, 11 not, each more than twice as
-// faint as the one before, in BL_MODE 1 and 2
+// faint as the one before, in BL_MODE 1 and 2, with the sink stalling
 task automatic test_bloom_chain();
   int shift;
   int src_min;
@@ -415,6 +415,8 @@ task automatic test_bloom_chain();
   bloom_pixel_t pixels[$];
   bloom_case("chain", shift, src_min, pixels);
   first = NUM_CH >= 12 ? 8 : 0;
+  // A sink that stalls often holds marked beats
+  u_sink.set_random(40);
   for (int mode = 1; mode <= 2; mode++) begin
     scene_clear();
     bloom_case_cfg(mode, shift, src_min);
