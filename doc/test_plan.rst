@@ -799,8 +799,8 @@ top_bloom_ratio         Generated cases at BL_SHIFT 1 and 2: a source at BL_SRC_
                         fainter still (marked)
 top_bloom_chain         The chain of the specification from a generated case: channels 8 to 11
                         (0 to 3 below 12 channels), 8 saturated, 9 and 10 sources and 11 not,
-                        BL_RADIUS 1 and BL_SHIFT 1, in BL_MODE 1 and 2. The model must mark
-                        exactly 9, 10 and 11
+                        BL_RADIUS 1 and BL_SHIFT 1, in BL_MODE 1 and 2, with the sink ready in
+                        40 % of cycles. The model must mark exactly 9, 10 and 11
 top_bloom_lanes         Bright and faint pixels in turn along the row, so that every pair of
                         neighbours holds a source and its ghost. The test watches ``res_valid``
                         of both lanes and fails unless the lanes deliver neighbouring pixels,
@@ -1531,6 +1531,27 @@ clm_cover_confirm.c_refused_hit           A beat into the detector with a refuse
 clm_cover_confirm.c_accept_beside_refused An accept of a beat in which another position with a hit was refused                      top_spatial_own_hit
 clm_cover_confirm.c_beat_all_refused      A beat with hits and every position refused                                               top_spatial_line
 ========================================= ========================================================================================= ===================
+
+The points of blooming suppression are taken on the ports of the record
+packer (``clm_cover_bloom`` bound into ``clm_out``): the lane results, the
+final pixels with their marks, the active settings and the stream. The
+module keeps the echoes of each pixel as the lanes deliver them, and
+judges each final pixel against its neighbours' echoes by the rule of the
+specification.
+
+========================================= ========================================================================================= ====================
+Point                                     What it shows                                                                             Expected from
+========================================= ========================================================================================= ====================
+cg_bloom.cp_mode                          An echo ranged at BL_MODE 0, 1 and 2                                                      top_bloom_retro_r1
+cg_bloom.cp_radius                        An echo ranged with blooming suppression on at BL_RADIUS 1 and 2                          top_bloom_retro_r2
+clm_cover_bloom.c_mark_edge               A final pixel on channel 0 or NUM_CH - 1 with a marked echo                               top_bloom_retro_r1
+clm_cover_bloom.c_tol_pair                A mark by a source exactly 256 * BL_TOL away in range                                     top_bloom_tolerance
+clm_cover_bloom.c_ratio_pair              A valid echo exactly 2^BL_SHIFT times fainter than a source within the tolerance          top_bloom_ratio
+clm_cover_bloom.c_chain                   A marked echo that is a source and marks a neighbour's echo                               top_bloom_chain
+clm_cover_bloom.c_lanes_together          Both lanes delivering in the same cycle with blooming suppression on                      top_bloom_lanes
+clm_cover_bloom.c_final_wait_ready        Every slot of a pixel delivered, the pixel not yet final, the sink ready and TVALID low   top_bloom_retro_r2
+clm_cover_bloom.c_tuser_stall             A marked beat held with TVALID high and TREADY low                                        top_bloom_chain
+========================================= ========================================================================================= ====================
 
 Planted faults
 --------------

@@ -78,6 +78,19 @@ bind clm_out clm_cover_out u_cover (
         && (32'(queue_cnt_r) + 32'(inflight_r) < QUEUE_DEPTH))
 );
 
+bind clm_out clm_cover_bloom u_cover_bloom (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_cfg        (i_cfg),
+    .i_res_valid  (i_res_valid),
+    .i_res        (i_res),
+    .i_final_valid(i_final_valid),
+    .i_final      (i_final),
+    .i_tvalid     (o_tvalid),
+    .i_tready     (i_tready),
+    .i_tuser      (o_tuser)
+);
+
 bind clm_regs clm_cover_regs u_cover (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),

@@ -7,6 +7,7 @@ dv/cover/clm_cover_peak_sel.sv
 dv/cover/clm_cover_lane.sv
 dv/cover/clm_cover_seq.sv
 dv/cover/clm_cover_out.sv
+dv/cover/clm_cover_bloom.sv
 dv/cover/clm_cover_regs.sv
 dv/cover/clm_cover_dma.sv
 dv/cover/clm_cover_stat.sv
