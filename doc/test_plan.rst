@@ -811,6 +811,12 @@ top_bloom_lanes         Bright and faint pixels in turn along the row, so that e
 Every record is compared with the model, so the tests check the marks and
 VALID of every beat, not only the pixels named above.
 
+``top_clamp_apply`` also writes BLOOM and BLOOM_SRC out of range: every
+undefined bit set with BL_RADIUS and BL_SHIFT 0, then every bit set
+(BL_MODE 3, BL_RADIUS 3, BL_SHIFT 15), then BL_SHIFT 9. The undefined bits
+read zero before the apply, the fields read clamped after it, and the line
+that follows is ranged and marked with the clamped values.
+
 Targets
 -------
 

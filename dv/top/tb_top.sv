@@ -1322,8 +1322,13 @@ clm_cover_flash u_cover_flash (
     )));
   endfunction
 
+  // BLOOM's and BLOOM_SRC's undefined bits read zero before the apply
+  localparam logic [31:0] BLOOM_FIELDS = 32'h00FF_0F33;
+  localparam logic [31:0] BLOOM_SRC_FIELDS = 32'h0001_FFFF;
+
   task automatic stage_raw(int line, int period, int dither, int coinc, int blank, int peak,
-                           int count, logic [31:0] spatial);
+                           int count, logic [31:0] spatial, logic [31:0] bloom = '0,
+                           logic [31:0] bloom_src = '0);
     stage(cfg);
     apb.write(clm_tb_reg("LINE", 0), line);
     apb.write(clm_tb_reg("PERIOD", 0), period);
@@ -1333,6 +1338,8 @@ clm_cover_flash u_cover_flash (
     apb.write(clm_tb_reg("BLANK", 0), blank);
     apb.write(clm_tb_reg("PEAK", 0), peak);
     apb.write(clm_tb_reg("SPATIAL", 0), spatial);
+    apb.write(int'(REG_BLOOM), bloom);
+    apb.write(int'(REG_BLOOM_SRC), bloom_src);
     apb.check(clm_tb_reg("LINE", 0), line);
     apb.check(clm_tb_reg("PERIOD", 0), period);
     apb.check(clm_tb_reg("DITHER", 0), dither);
@@ -1340,6 +1347,8 @@ clm_cover_flash u_cover_flash (
     apb.check(clm_tb_reg("BLANK", 0), blank);
     apb.check(clm_tb_reg("PEAK", 0), peak);
     apb.check(clm_tb_reg("SPATIAL", 0), spatial_fields(spatial));
+    apb.check(int'(REG_BLOOM), bloom & BLOOM_FIELDS);
+    apb.check(int'(REG_BLOOM_SRC), bloom_src & BLOOM_SRC_FIELDS);
     apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
   endtask
 
@@ -1355,6 +1364,8 @@ clm_cover_flash u_cover_flash (
     apb.check(clm_tb_reg("BLANK", 0), cfg.blank);
     apb.check(clm_tb_reg("PEAK", 0), cfg.boxcar | (cfg.cfar_k << 8) | (cfg.min_sep << 16));
     apb.check(clm_tb_reg("SPATIAL", 0), spatial_word(cfg));
+    apb.check(int'(REG_BLOOM), bloom_word(cfg));
+    apb.check(int'(REG_BLOOM_SRC), cfg.bl_src_min);
     check_status("after the apply", 0, 0);
     u_laser.apply(cfg.period, cfg.seed, cfg.dither_en, cfg.kc, cfg.kf);
     sb.make_line(cfg, spad);
@@ -1369,9 +1380,11 @@ clm_cover_flash u_cover_flash (
     cfg_random_channels();
 
     // Low side: KC 0, KF 0, P 100, SEED 0, N 0, WINDOW 1, HOLDOFF 3, BOXCAR 0,
-    // MIN_SEP 2, SP_N 0, and every undefined bit of SPATIAL set
+    // MIN_SEP 2, SP_N 0, BL_RADIUS 0, BL_SHIFT 0, and every undefined bit of
+    // SPATIAL, BLOOM and BLOOM_SRC set
     scene_returns(1, 10.0, 2.5, 2.0e-3);
-    stage_raw(0, 100, dither_en, 1 << 8 | 3 << 16, 20, 'h30 << 8 | 2 << 16, 1, ~spatial_fields('1));
+    stage_raw(0, 100, dither_en, 1 << 8 | 3 << 16, 20, 'h30 << 8 | 2 << 16, 1, ~spatial_fields('1),
+              ~BLOOM_FIELDS, ~BLOOM_SRC_FIELDS);
     cfg.kc = 1;
     cfg.kf = 1;
     cfg.period = 960;
@@ -1387,13 +1400,20 @@ clm_cover_flash u_cover_flash (
     cfg.sp_mode = 0;
     cfg.sp_n = 1;
     cfg.sp_win = 0;
+    cfg.bl_mode = 0;
+    cfg.bl_radius = 1;
+    cfg.bl_shift = 1;
+    cfg.bl_tol = 0;
+    cfg.bl_src_min = 0;
     run_clamped();
 
     // High side on solid hits: N 31, WINDOW 63, HOLDOFF 40, BOXCAR 7, and
-    // every bit of SPATIAL set (SP_MODE 3, SP_N 31, SP_WIN 15)
+    // every bit of SPATIAL, BLOOM and BLOOM_SRC set (SP_MODE 3, SP_N 31,
+    // SP_WIN 15, BL_MODE 3, BL_RADIUS 3, BL_SHIFT 15)
     scene_clear();
     for (int c = 0; c < NUM_CH; c++) spad.scene[c].solid = 1;
-    stage_raw(2 | 2 << 8, 960, 'h1234, 31 | 63 << 8 | 40 << 16, 0, 7 | 'h30 << 8 | 16 << 16, 1, '1);
+    stage_raw(2 | 2 << 8, 960, 'h1234, 31 | 63 << 8 | 40 << 16, 0, 7 | 'h30 << 8 | 16 << 16, 1, '1,
+              '1, '1);
     cfg.kc = 2;
     cfg.kf = 2;
     cfg.seed = 'h1234;
@@ -1407,10 +1427,15 @@ clm_cover_flash u_cover_flash (
     cfg.sp_mode = 2;
     cfg.sp_n = SPADS;
     cfg.sp_win = SP_WIN_MAX;
+    cfg.bl_mode = 2;
+    cfg.bl_radius = 2;
+    cfg.bl_shift = 8;
+    cfg.bl_tol = 255;
+    cfg.bl_src_min = 'h1FFFF;
     run_clamped();
 
-    // BLANK past the gate on bright ambient, and SPATIAL just past its
-    // maxima (SP_MODE 3, SP_N SPADS + 1, SP_WIN 9)
+    // BLANK past the gate on bright ambient, and SPATIAL and BLOOM just past
+    // their maxima (SP_MODE 3, SP_N SPADS + 1, SP_WIN 9, BL_SHIFT 9)
     scene_clear();
     for (int c = 0; c < NUM_CH; c++) begin
       spad.scene[c].ambient   = 0.25;
@@ -1418,7 +1443,9 @@ clm_cover_flash u_cover_flash (
     end
     stage_raw(1 | 1 << 8, 960, 'h0042, 1 | 8 << 8 | 8 << 16, 'h1FFF, 2 | 'h30 << 8 | 16 << 16, 1,
               3 | (SPADS + 1) << clm_tb_reg("SPATIAL_N_SHIFT", 0) | (SP_WIN_MAX + 1) << clm_tb_reg(
-              "SPATIAL_WIN_SHIFT", 0));
+              "SPATIAL_WIN_SHIFT", 0),
+              1 | 2 << BLOOM_RADIUS_SHIFT | 9 << BLOOM_SHIFT_SHIFT | 'h80 << BLOOM_TOL_SHIFT,
+              'h12345);
     cfg.kc = 1;
     cfg.kf = 1;
     cfg.seed = 'h42;
@@ -1430,6 +1457,11 @@ clm_cover_flash u_cover_flash (
     cfg.sp_mode = 2;
     cfg.sp_n = SPADS;
     cfg.sp_win = SP_WIN_MAX;
+    cfg.bl_mode = 1;
+    cfg.bl_radius = 2;
+    cfg.bl_shift = 8;
+    cfg.bl_tol = 'h80;
+    cfg.bl_src_min = 'h12345;
     run_clamped();
     if (sb.singles_total[0] == 0) sb.fail("no hit passed in the last gate bin");
   endtask
