@@ -47,7 +47,8 @@ package clm_tb_sb_pkg;
     beat_t beat;
     logic signed [RANGE_W-1:0] range_value;
     beat = beat_t'(data);
-    // Verilator printed $signed of the field with the bits above it
+    // Printed through $signed of the field, the range came out with the
+    // bits above it in one of the simulators
     range_value = beat.range;
     return $sformatf(
         "%016h (ROW %0d CHAN %0d ECHO %0d VALID %0b SAT %0b RANGE %0d INTEN %0d WIDTH %0d CONF %0d)",
