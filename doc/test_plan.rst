@@ -748,6 +748,75 @@ undefined bit set, then every bit set, then SP_MODE 3, SP_N ``SPADS + 1``
 and SP_WIN 9. The undefined bits read zero before the apply and the fields
 read clamped after it.
 
+Blooming suppression
+--------------------
+
+The model applies the rule of blooming suppression to the echoes of each
+row as ranged, with the line's active ``BL_MODE``, ``BL_RADIUS``,
+``BL_SHIFT``, ``BL_TOL`` and ``BL_SRC_MIN``, and writes every beat twice:
+once as ranged, which the statistics model counts, and once as it leaves,
+with VALID cleared where ``BL_MODE`` 2 marks it and the ``o_tuser`` bit. The
+stream sink compares both with every beat it takes, checks that
+``o_tuser`` holds with ``o_tdata`` while the beat waits, and fails any beat
+of a line ranged with ``BL_MODE`` 0 whose ``o_tuser`` is not 0, so every
+existing test checks that as well. The testbench stages ``BLOOM`` and
+``BLOOM_SRC`` with the other settings and checks their read-back after each
+apply.
+
+The SPAD array model has a retroreflector: a return of 300 photons on one
+pixel, which saturates it, and stray light at the same range on the pixels
+one and two channels away in the same row, at 0.7 and 0.5 photons a shot.
+With ``N`` 1, ``KC`` 8 and ``KF`` 16 such a ghost is valid and more than
+twice as faint as its source in nearly every draw. Each test checks that
+the model's marks are the ones the scene is meant to give, so a draw that
+misses the case fails the test instead of passing it unseen. Where an
+intensity must stand in an exact relation, the pixels have fixed hits on
+chosen fine shots. ``dv/model/bloom_cases.py`` searches such patterns with
+the model and writes them to ``dv/tests/cases/bloom_cases.txt``, and
+``make model-test`` checks every pixel of that file against the model.
+
+======================= =========================================================================
+Test                    What it shows
+======================= =========================================================================
+top_bloom_retro         Retroreflectors on both edge channels and mid-row in line mode, at
+                        BL_MODE 1 and 2 and BL_RADIUS 1 and 2. Every ghost within the radius is
+                        marked, the retroreflector is not
+top_bloom_flash         Flash mode at BL_MODE 1 with BL_RADIUS 1 and at BL_MODE 2 with
+                        BL_RADIUS 2. A retroreflector on one row and faint real targets at the
+                        same range on the same channels of the other rows, which stay unmarked
+top_bloom_neighbours    Two retroreflectors side by side, neither marked, with their ghosts
+                        marked. Then a retroreflector next to a real target of 60 % of its
+                        photons at the same range, which is not marked
+top_bloom_single        One retroreflector with nothing lit around it, at BL_MODE 2, BL_RADIUS 2,
+                        BL_SHIFT 1, BL_TOL 255 and BL_SRC_MIN 0. Nothing is marked, and in
+                        ``ch1`` every record leaves as ranged
+top_bloom_tolerance     A saturated source between two ghosts whose CH_CAL puts one exactly
+                        BL_TOL from the source's range (marked) and the other one range fraction
+                        further (not marked), on either side, at BL_TOL 0, 4 and 100. A first
+                        model run of the same hits with CH_CAL 0 gives the uncalibrated ranges
+top_bloom_ratio         Generated cases at BL_SHIFT 1 and 2: a source at BL_SRC_MIN exactly, a
+                        pixel exactly 2^BL_SHIFT times fainter (not marked) and one a count
+                        fainter still (marked)
+top_bloom_chain         The chain of the specification from a generated case: channels 8 to 11
+                        (0 to 3 below 12 channels), 8 saturated, 9 and 10 sources and 11 not,
+                        BL_RADIUS 1 and BL_SHIFT 1, in BL_MODE 1 and 2, with the sink ready in
+                        40 % of cycles. The model must mark exactly 9, 10 and 11
+top_bloom_lanes         Bright and faint pixels in turn along the row, so that every pair of
+                        neighbours holds a source and its ghost. The test watches ``res_valid``
+                        of both lanes and fails unless the lanes deliver neighbouring pixels,
+                        one a source of the other, in the same cycle. Passes move the channels'
+                        readiness with T0 until they do
+======================= =========================================================================
+
+Every record is compared with the model, so the tests check the marks and
+VALID of every beat, not only the pixels named above.
+
+``top_clamp_apply`` also writes BLOOM and BLOOM_SRC out of range: every
+undefined bit set with BL_RADIUS and BL_SHIFT 0, then every bit set
+(BL_MODE 3, BL_RADIUS 3, BL_SHIFT 15), then BL_SHIFT 9. The undefined bits
+read zero before the apply, the fields read clamped after it, and the line
+that follows is ranged and marked with the clamped values.
+
 Targets
 -------
 
@@ -1468,6 +1537,27 @@ clm_cover_confirm.c_refused_hit           A beat into the detector with a refuse
 clm_cover_confirm.c_accept_beside_refused An accept of a beat in which another position with a hit was refused                      top_spatial_own_hit
 clm_cover_confirm.c_beat_all_refused      A beat with hits and every position refused                                               top_spatial_line
 ========================================= ========================================================================================= ===================
+
+The points of blooming suppression are taken on the ports of the record
+packer (``clm_cover_bloom`` bound into ``clm_out``): the lane results, the
+final pixels with their marks, the active settings and the stream. The
+module keeps the echoes of each pixel as the lanes deliver them, and
+judges each final pixel against its neighbours' echoes by the rule of the
+specification.
+
+========================================= ========================================================================================= ====================
+Point                                     What it shows                                                                             Expected from
+========================================= ========================================================================================= ====================
+cg_bloom.cp_mode                          An echo ranged at BL_MODE 0, 1 and 2                                                      top_bloom_retro_r1
+cg_bloom.cp_radius                        An echo ranged with blooming suppression on at BL_RADIUS 1 and 2                          top_bloom_retro_r2
+clm_cover_bloom.c_mark_edge               A final pixel on channel 0 or NUM_CH - 1 with a marked echo                               top_bloom_retro_r1
+clm_cover_bloom.c_tol_pair                A mark by a source exactly 256 * BL_TOL away in range                                     top_bloom_tolerance
+clm_cover_bloom.c_ratio_pair              A valid echo exactly 2^BL_SHIFT times fainter than a source within the tolerance          top_bloom_ratio
+clm_cover_bloom.c_chain                   A marked echo that is a source and marks a neighbour's echo                               top_bloom_chain
+clm_cover_bloom.c_lanes_together          Both lanes delivering in the same cycle with blooming suppression on                      top_bloom_lanes
+clm_cover_bloom.c_final_wait_ready        Every slot of a pixel delivered, the pixel not yet final, the sink ready and TVALID low   top_bloom_retro_r2
+clm_cover_bloom.c_tuser_stall             A marked beat held with TVALID high and TREADY low                                        top_bloom_chain
+========================================= ========================================================================================= ====================
 
 Planted faults
 --------------
