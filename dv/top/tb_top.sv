@@ -481,6 +481,7 @@ module tb_top;
   `include "tb_top_flash.svh"
   `include "tb_top_corner.svh"
   `include "tb_top_spatial.svh"
+  `include "tb_top_bloom_flow.svh"
 
 clm_cover_flash u_cover_flash (
       .i_clk           (clk),
@@ -1451,6 +1452,7 @@ clm_cover_flash u_cover_flash (
     real hits;
     scene_clear();
     for (int ch = 0; ch < NUM_CH; ch++) spad.scene[ch].draw_random(c.t0[ch], ZONES + 1);
+    flow_random_reflector(c, 0);
     hits = line_hits(c);
     while (hits > RANDOM_LINE_HITS && c.kc + c.kf > 2) begin
       if (c.kc > c.kf) c.kc--;
@@ -1478,6 +1480,7 @@ clm_cover_flash u_cover_flash (
              c.period, c.line_count, c.seed, c.dither_en);
     $display("  N %0d WINDOW %0d HOLDOFF %0d BLANK %0d BOXCAR %0d CFAR_K %02h MIN_SEP %0d",
              c.coinc_n, c.window, c.holdoff, c.blank, c.boxcar, c.cfar_k, c.min_sep);
+    flow_print_bloom("  blooming", c);
     text = "  WALK";
     foreach (c.walk[i]) text = {text, $sformatf(" %0d", c.walk[i])};
     $display("%s", text);
@@ -1551,6 +1554,7 @@ clm_cover_flash u_cover_flash (
 
     // Settings and scene of the first lines
     cfg.draw_random();
+    flow_random_bloom(cfg);
     cfg.period = $urandom_range(960, 1100);
     cfg.line_count = endless ? 0 : lines;
     random_scene(cfg);
@@ -1563,6 +1567,7 @@ clm_cover_flash u_cover_flash (
       if (i == update_line + 1 && update_line >= 0) begin
         after = cfg.copy();
         after.draw_random();
+        flow_random_bloom(after);
         random_scene(after);
         after.clamp_all();
         print_random("settings after the update", after);
@@ -1800,4 +1805,27 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST_SP("top_flash_latency_sp1", test_flash_latency, 1)
   `CLM_TB_TEST_SP("top_flash_latency_sp2", test_flash_latency, 2)
   `CLM_TB_TEST("top_spatial_count_delay", test_spatial_count_delay)
+
+  // Tests with blooming suppression on, after every other process for the
+  // same reason
+  `define CLM_TB_TEST_BL(NAME, TASK, MODE, RADIUS) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_claimed = 1'b1; \
+      flow_bloom(cfg, MODE, RADIUS, 1, 8, 'h8000); \
+      TASK(); \
+      test_over = 1'b1; \
+    end \
+  end
+
+  `CLM_TB_TEST("top_record_latency_bl", test_record_latency_bl)
+  `CLM_TB_TEST("top_bloom_apply_idle", test_bloom_apply_idle)
+  `CLM_TB_TEST("top_bloom_apply_disable", test_bloom_apply_disable)
+  `CLM_TB_TEST("top_bloom_stall_apply", test_bloom_stall_apply)
+  `CLM_TB_TEST("top_bloom_dense", test_bloom_dense)
+  `CLM_TB_TEST_BL("top_bloom_flash_dense", test_flash_dense, 2, 2)
+  `CLM_TB_TEST("top_bloom_backpressure", test_bloom_backpressure)
+  `CLM_TB_TEST_BL("top_bloom_flash_backpressure", test_flash_backpressure, 1, 2)
+  `CLM_TB_TEST("top_bloom_mid_line", test_bloom_mid_line)
 endmodule

@@ -664,6 +664,7 @@ function automatic void flash_random_scene(clm_tb_cfg c, bit first_line, bit kee
       spad.scene[p].hot_rate = log_uniform(1.0e-3, 0.1);
     end
   end
+  for (int row = 0; row < c.rows(); row++) flow_random_reflector(c, row);
   hits = flash_line_hits(c);
   while (first_line && !keep_counts && hits > FLASH_LINE_HITS && c.kc + c.kf > 2) begin
     if (c.kc > c.kf) c.kc--;
@@ -681,6 +682,7 @@ endfunction
 
 function automatic void flash_draw(clm_tb_cfg c, int period);
   c.draw_random();
+  flow_random_bloom(c);
   c.flash = $urandom_range(0, 1);
   c.kc = $urandom_range(1, c.flash ? 2 : 4);
   c.kf = $urandom_range(1, c.flash ? 3 : 5);
