@@ -310,6 +310,70 @@ difference. It would fail if either counter kept its ``SP_MODE`` 0 timing
 with spatial coincidence on. A statistics period end cannot show the
 difference, because a line counts in the period of its last record.
 
+Blooming suppression through the block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run blooming suppression under the conditions that move its
+timing: the last record of a line, an apply while pixels still wait to
+become final, a stalled sink, dense input and reset. Most of them use a
+halo scene. A retroreflector on every third channel of a row saturates in
+every fine shot, and the channels between see a faint return (0.7 photons
+a shot) at the same gate bin, so most pixels of a line are marked. ``N`` is
+1 so that the faint returns pass the coincidence, and ``CH_CAL`` stays
+within one fine bin so that a faint echo lies within ``BL_TOL`` (8) of its
+bright neighbour. Every beat is compared with the model, ``o_tuser`` and
+``VALID`` included, and a test whose lines carry no mark fails in builds of
+two channels or more.
+
+============================ ==========================================================
+Test                         What it shows
+============================ ==========================================================
+top_record_latency_bl        ``top_record_latency_sp1`` run twice on the same hits,
+                             with ``BL_MODE`` 0 and then with ``BL_MODE`` 1 and
+                             ``BL_RADIUS`` 2. Each figure is printed
+                             (``record_latency_bl0`` and ``record_latency_bl1``) and
+                             must be 640 cycles or less
+top_bloom_apply_idle         An apply to ``BL_MODE`` 0 that also changes ``KF``,
+                             written right after the last shot of a counted run of
+                             two ``BL_MODE`` 2 lines with the sink stalled.
+                             ``UPD_PENDING`` and ``BUSY`` read 1 until the apply,
+                             which comes after the last gate and before the sink
+                             takes a beat. Both lines then leave under ``BL_MODE`` 2,
+                             and a line with the new settings follows
+top_bloom_apply_disable      The same apply written after ``EN`` was cleared in the
+                             second line of an endless run, with the sink ready in
+                             half the cycles
+top_bloom_stall_apply        Two lines each with ``BL_MODE`` 2, 0 and 1 in one run,
+                             the sink stalled across the applies from 2 to 0 and from
+                             0 to 1, so that two lines wait in the output FIFO at
+                             each. The applies come without the sink, the next line
+                             is held, and every beat leaves with the mark and
+                             ``VALID`` of its own line
+top_bloom_dense              ``top_dense`` with ``BL_MODE`` 2 and ``BL_SRC_MIN`` 0
+top_bloom_flash_dense        ``top_flash_dense`` with ``BL_MODE`` 2 and ``BL_RADIUS`` 2
+top_bloom_backpressure       ``top_backpressure`` with ``BL_MODE`` 1 or 2,
+                             ``BL_RADIUS`` 2 and the halo scene
+top_bloom_flash_backpressure ``top_flash_backpressure`` with ``BL_MODE`` 1 and
+                             ``BL_RADIUS`` 2
+top_bloom_mid_line           ``BLOOM`` and ``BLOOM_SRC`` written in a fine shot of a
+                             ``BL_MODE`` 1 line. Reads show the written values, and
+                             that line and the next are marked with the active
+                             settings. Then a reset in a fine gate of the fourth line
+                             with beats waiting on a stalled sink. ``BLOOM`` is read
+                             in the first cycle after reset (wait states, then the
+                             reset value) while ``o_tvalid`` must be low with the
+                             sink ready, and a line with blooming on follows
+============================ ==========================================================
+
+The random tests draw the blooming settings with every other setting,
+outside their legal ranges as well so that the apply clamps them:
+``BL_MODE`` 0 to 3, ``BL_RADIUS`` 0 to 3, ``BL_SHIFT`` 0 to 15, ``BL_TOL``
+0 to 255 (0 to 16 in two draws of three) and ``BL_SRC_MIN`` 0, 0x1FFFF,
+0x8000 or at random. In half the scenes of ``top_random``,
+``top_flash_random`` and ``top_spatial_random`` a row also has a
+retroreflector on one or two channels with a faint halo on up to three
+channels each side. The draws are printed with the other settings.
+
 Histogram readout
 -----------------
 
