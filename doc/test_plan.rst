@@ -328,9 +328,9 @@ two channels or more.
 ============================ ==========================================================
 Test                         What it shows
 ============================ ==========================================================
-top_record_latency_bl        ``top_record_latency_sp1`` run twice on the same hits,
-                             with ``BL_MODE`` 0 and then with ``BL_MODE`` 1 and
-                             ``BL_RADIUS`` 2. Each figure is printed
+top_record_latency_bl        Two lines of ``top_record_latency_sp1``, run with
+                             ``BL_MODE`` 0 and again on the same hits with
+                             ``BL_MODE`` 1 and ``BL_RADIUS`` 2. Each figure is printed
                              (``record_latency_bl0`` and ``record_latency_bl1``) and
                              must be 640 cycles or less
 top_bloom_apply_idle         An apply to ``BL_MODE`` 0 that also changes ``KF``,
@@ -357,9 +357,9 @@ top_bloom_flash_backpressure ``top_flash_backpressure`` with ``BL_MODE`` 1 and
                              ``BL_RADIUS`` 2
 top_bloom_mid_line           ``BLOOM`` and ``BLOOM_SRC`` written in a fine shot of a
                              ``BL_MODE`` 1 line. Reads show the written values, and
-                             that line and the next are marked with the active
-                             settings. Then a reset in a fine gate of the fourth line
-                             with beats waiting on a stalled sink. ``BLOOM`` is read
+                             the line is marked with the active settings. Then a
+                             reset in a fine gate of the third line with the second
+                             waiting on a stalled sink. ``BLOOM`` is read
                              in the first cycle after reset (wait states, then the
                              reset value) while ``o_tvalid`` must be low with the
                              sink ready, and a line with blooming on follows

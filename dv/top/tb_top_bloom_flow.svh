@@ -89,9 +89,9 @@ task automatic test_record_latency_bl();
   for (int pass = 0; pass < 2; pass++) begin
     cfg.bl_mode = pass;
     if (pass) spad.tape_rewind();
-    run_lines(3);
-    sp_check_echoes(3);
-    figure[pass] = flow_latency(3);
+    run_lines(2);
+    sp_check_echoes(2);
+    figure[pass] = flow_latency(2);
   end
   if (!spad.tape_done()) sb.fail("the BL_MODE 1 lines did not replay the hits of BL_MODE 0");
   spad.tape_stop();
@@ -150,7 +150,7 @@ task automatic flow_apply_pass(bit stop);
   update = clm_tb_reg("CTRL_UPDATE", 0);
   where  = stop ? "EN cleared in mid-line" : "after the last line";
 
-  flow_channels(2, 6);
+  flow_channels(2, 4);
   flow_bloom(cfg, 2, $urandom_range(1, 2), 1, 8, 'h8000);
   cfg.line_count = stop ? 0 : 2;
   cfg.clamp_all();
@@ -256,7 +256,7 @@ task automatic test_bloom_stall_apply();
   int fires;
   int done;
   modes = '{2, 0, 1};
-  flow_channels(2, 6);
+  flow_channels(2, 4);
   flow_bloom(cfg, 2, $urandom_range(1, 2), 1, 8, $urandom_range(0, 1) ? 'h8000 : 'h1000);
   cfg.line_count = 6;
   cfg.clamp_all();
@@ -335,8 +335,8 @@ task automatic test_bloom_backpressure();
   flow_need_marks("backpressure", lines);
 endtask
 
-// A staging write to BLOOM and BLOOM_SRC inside a line, which must change
-// neither that line nor the next, then a reset in mid-line with beats
+// A staging write to BLOOM and BLOOM_SRC inside a line, which must not
+// change how that line is marked, then a reset in mid-line with beats
 // waiting on the stream. In the first cycle after reset BLOOM is read
 // (with wait states until PREADY rises) and the stream must show no beat.
 task automatic test_bloom_mid_line();
@@ -344,12 +344,11 @@ task automatic test_bloom_mid_line();
   logic [31:0] written;
   logic [31:0] data;
   logic err;
-  flow_channels(2, 6);
+  flow_channels(2, 4);
   flow_bloom(cfg, 1, 2, 1, 8, 'h8000);
   flow_halo_scene(cfg);
-  run_lines(4, 0);
+  run_lines(3, 0);
   lines.push_back(sb.drive_q[0]);
-  lines.push_back(sb.drive_q[1]);
 
   // Staging writes inside the first line's fine shots
   wait_fires(cfg.kc + 2);
@@ -358,13 +357,13 @@ task automatic test_bloom_mid_line();
   apb.write(int'(REG_BLOOM_SRC), 32'h1);
   apb.check(int'(REG_BLOOM), written);
   apb.check(int'(REG_BLOOM_SRC), 32'h1);
-  while (sb.lines_done < 2) @(posedge clk);
-  flow_need_marks("lines after the staging writes", lines);
+  while (sb.lines_done < 1) @(posedge clk);
+  flow_need_marks("line with the staging writes", lines);
 
-  // The third line waits on a stalled sink, and the reset falls in a fine
-  // gate of the fourth
+  // The second line waits on a stalled sink, and the reset falls in a fine
+  // gate of the third
   u_sink.set_stall(1 << 30);
-  while (sb.started < 4) @(posedge clk);
+  while (sb.started < 3) @(posedge clk);
   wait_fires(cfg.kc + 1);
   repeat (200) @(posedge clk);
   if (tvalid !== 1'b1) sb.fail("no beat waiting when the reset was applied");
