@@ -74,6 +74,7 @@ module tb_top;
       .i_tready     (tready),
       .o_tdata      (tdata),
       .o_tlast      (tlast),
+      .o_tuser      (tuser),
       .o_awvalid    (awvalid),
       .i_awready    (awready),
       .o_awaddr     (awaddr),
