@@ -103,10 +103,6 @@ module tb_top;
       .i_row  (row)
   );
 
-  // The block has no o_tuser port yet, so the mark reads 0 until it is
-  // connected
-  assign tuser = 1'b0;
-
   clm_tb_axis_sink u_sink (
       .i_clk   (clk),
       .i_rst_n (rst_n),
