@@ -337,13 +337,16 @@ These tests run blooming suppression under the conditions that move its
 timing: the last record of a line, an apply while pixels still wait to
 become final, a stalled sink, dense input and reset. Most of them use a
 halo scene. A retroreflector on every third channel of a row saturates in
-every fine shot, and the channels between see a faint return (0.7 photons
-a shot) at the same gate bin, so most pixels of a line are marked. ``N`` is
-1 so that the faint returns pass the coincidence, and ``CH_CAL`` stays
-within one fine bin so that a faint echo lies within ``BL_TOL`` (8) of its
-bright neighbour. Every beat is compared with the model, ``o_tuser`` and
-``VALID`` included, and a test whose lines carry no mark fails in builds of
-two channels or more.
+every fine shot, and the channels beside it see 0.5 photons a shot at the
+same gate bin. At three coarse and five fine shots a faint echo is marked
+with ``BL_SHIFT`` 1 whenever one to three fine shots detect it, which is
+about two faint pixels in three. ``N`` is 1 so that the faint returns pass
+the coincidence, and ``CH_CAL`` stays within one fine bin so that a faint
+echo lies within ``BL_TOL`` (8) of its bright neighbour. Every beat is
+compared with the model, ``o_tuser`` and ``VALID`` included. In builds of
+eight channels or more a test whose lines carry no mark fails, and in the
+narrower builds the marks are only counted, because a row of a few
+channels can miss every faint echo.
 
 ============================ ==========================================================
 Test                         What it shows

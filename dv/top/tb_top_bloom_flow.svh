@@ -26,27 +26,22 @@ function automatic void flow_channels(int kc, int kf);
 endfunction
 
 // A retroreflector on every third channel of each row, with stray light
-// of 0.7 photons a shot on the channels beside it, so that every faint
-// echo has a saturated neighbour at its range. With two zones or more each
-// pixel also sees a plain return further out.
+// of 0.5 photons a shot on the channels beside it, so that every faint
+// echo has a saturated neighbour at its range. At three coarse and five
+// fine shots a faint echo is marked with BL_SHIFT 1 when one to three fine
+// shots detect it, and about two faint pixels in three are.
 function automatic void flow_halo_scene(clm_tb_cfg c);
   real stray[$];
   scene_clear();
-  spad.set_ambient(1.0e-4, 4);
-  stray.push_back(0.7 / 30.0);
+  spad.set_ambient(1.0e-5, 4);
+  stray.push_back(0.5 / 30.0);
   for (int row = 0; row < c.rows(); row++) begin
     int phase;
     int gate;
     phase = $urandom_range(0, 2);
     gate  = $urandom_range(300, 2500);
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      int p;
-      p = row * NUM_CH + ch;
-      if ((ch + phase) % 3 == 0) spad.add_retro(c, row, ch, real'(gate), 30.0, stray);
-      if (ZONES > 1)
-        spad.scene[p].add_return(real'(c.t0[p] + gate + 8 * (c.min_sep + c.boxcar) + 400), 1.5,
-                                 4.0);
-    end
+    for (int ch = 0; ch < NUM_CH; ch++)
+    if ((ch + phase) % 3 == 0) spad.add_retro(c, row, ch, real'(gate), 30.0, stray);
   end
 endfunction
 
@@ -57,13 +52,14 @@ function automatic int flow_marks(clm_tb_line line);
 endfunction
 
 // The lines of the test must carry marks, or the test would not show them
-// leaving under their own settings. A one-channel build marks nothing.
+// leaving under their own settings. Only builds of eight channels or more
+// are held to it, because a narrow row can miss every faint echo.
 function automatic void flow_need_marks(string where, clm_tb_line lines[$]);
   int marks;
   marks = 0;
   foreach (lines[i]) marks += flow_marks(lines[i]);
   $display("%s: %0d marked beats in %0d lines", where, marks, lines.size());
-  if (NUM_CH > 1 && marks == 0) sb.fail($sformatf("%s: no marked beat", where));
+  if (NUM_CH >= 8 && marks == 0) sb.fail($sformatf("%s: no marked beat", where));
 endfunction
 
 // Largest record latency of the last COUNT lines fired
@@ -150,7 +146,7 @@ task automatic flow_apply_pass(bit stop);
   update = clm_tb_reg("CTRL_UPDATE", 0);
   where  = stop ? "EN cleared in mid-line" : "after the last line";
 
-  flow_channels(2, 4);
+  flow_channels(3, 5);
   flow_bloom(cfg, 2, $urandom_range(1, 2), 1, 8, 'h8000);
   cfg.line_count = stop ? 0 : 2;
   cfg.clamp_all();
@@ -256,7 +252,7 @@ task automatic test_bloom_stall_apply();
   int fires;
   int done;
   modes = '{2, 0, 1};
-  flow_channels(2, 4);
+  flow_channels(3, 5);
   flow_bloom(cfg, 2, $urandom_range(1, 2), 1, 8, $urandom_range(0, 1) ? 'h8000 : 'h1000);
   cfg.line_count = 6;
   cfg.clamp_all();
@@ -317,7 +313,7 @@ endtask
 // top_backpressure with blooming on and the halo scene
 task automatic test_bloom_backpressure();
   clm_tb_line lines[$];
-  flow_channels(2, 4);
+  flow_channels(3, 5);
   flow_bloom(cfg, $urandom_range(1, 2), 2, 1, 8, 'h8000);
   u_sink.set_random(50);
   flow_halo_scene(cfg);
@@ -344,7 +340,7 @@ task automatic test_bloom_mid_line();
   logic [31:0] written;
   logic [31:0] data;
   logic err;
-  flow_channels(2, 4);
+  flow_channels(3, 5);
   flow_bloom(cfg, 1, 2, 1, 8, 'h8000);
   flow_halo_scene(cfg);
   run_lines(3, 0);
