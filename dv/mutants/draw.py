@@ -128,6 +128,33 @@ LATER_DRAWS = {
             "rtl/clm_spatial.sv": "spatial_directed,spatial_random",
         },
     },
+    # Only lines that blooming suppression added or rewrote since the commit
+    # it was branched from. The register block's changed lines only select
+    # and copy words, and those of the top level are ports, instances and
+    # the text of its elaboration check, so neither has an eligible line.
+    # The shares follow the pools, and clm_seq gets one control row of its
+    # own. This draw also leaves out the logic under "// Assertions".
+    "bloom": {
+        "seed": "bloom",
+        "first": 89,
+        "since": "e62dd92",
+        "revised": True,
+        "check_labels": ("// Checks", "// Assertions"),
+        "counts": {
+            "rtl/clm_bloom.sv": (7, 4),
+            "rtl/clm_regs_bloom.sv": (1, 3),
+            "rtl/clm_out.sv": (1, 3),
+            "rtl/clm_seq.sv": (1, 0),
+            "rtl/clm_regs.sv": (0, 0),
+            "rtl/clm_regs_settings.sv": (0, 0),
+            "rtl/clm_top.sv": (0, 0),
+        },
+        "tests": {
+            "rtl/clm_bloom.sv": "bloom_directed,bloom_random",
+            "rtl/clm_regs_bloom.sv": "regs_apb",
+            "rtl/clm_out.sv": "out_final,out_stream",
+        },
+    },
 }
 
 HEADER = """\
@@ -414,6 +441,13 @@ def mutate(text, split):
                     end = j + 1
                     if toks[j] == "(":
                         end = operand_end(toks, j + 1, ()) + 1
+                    else:
+                        # a field or an index belongs to the amount
+                        while end < len(toks) and toks[end] in (".", "["):
+                            if toks[end] == "[":
+                                end = operand_end(toks, end + 1, ()) + 1
+                            else:
+                                end += 2
                     amount = "".join(toks[j:end])
                     new = "".join(toks[:j]) + f"({amount} + 1)" + \
                         "".join(toks[end:])
@@ -436,12 +470,14 @@ def changed_lines(unit, since):
     return numbers
 
 
-def candidates(unit, block_build=None, revised=False):
+def candidates(unit, block_build=None, revised=False,
+               check_labels=("// Checks",)):
     """Eligible lines of a unit. The revised rules, which later draws may
     choose, also leave out the port reset's assignments and the logic under
-    a "Checks" label, which only feeds assertions, and keep the condition
-    of an "end else if" that closes a reset branch. The first rules stay as
-    they were, so that the earlier draws can be repeated."""
+    a "Checks" label (or the other labels given), which only feeds
+    assertions, and keep the condition of an "end else if" that closes a
+    reset branch. The first rules stay as they were, so that the earlier
+    draws can be repeated."""
     block_build = BLOCK_BUILD if block_build is None else block_build
     reset = "i_rst_n|i_port_rst_n" if revised else "i_rst_n"
     path = ROOT / unit
@@ -454,7 +490,7 @@ def candidates(unit, block_build=None, revised=False):
     blocks = []
     in_checks = False
     for number, (raw, (text, skipped)) in enumerate(zip(lines, clean), 1):
-        if revised and raw.strip() == "// Checks":
+        if revised and raw.strip() in check_labels:
             in_checks = True
         words = [t for t in tokens(text) if not t.isspace()]
         if skipped or not words:
@@ -551,6 +587,36 @@ def shuf(keys, count, seed=SEED_WORD):
     return result.stdout.split()
 
 
+def draw_pool(draw, unit):
+    """Eligible lines of a unit under the rules of a later draw."""
+    pool = candidates(unit,
+                      dict(BLOCK_BUILD, **draw.get("blocks", {}).get(unit, {})),
+                      draw.get("revised", False),
+                      draw.get("check_labels", ("// Checks",)))
+    if "since" in draw:
+        # An elaboration check is not logic, and with the assertion labels
+        # neither is the text of its message on a line of its own
+        texts = ("$", '"') if "check_labels" in draw else ("$",)
+        changed = changed_lines(unit, draw["since"])
+        pool = [r for r in pool
+                if r["line"] in changed and not r["old"].startswith(texts)]
+    return pool
+
+
+def list_draw(name):
+    """Prints the eligible lines of a later draw, unit by unit."""
+    draw = LATER_DRAWS[name]
+    for unit in draw["counts"]:
+        pool = draw_pool(draw, unit)
+        counts = [sum(r["class"] == c for r in pool)
+                  for c in ("control", "data")]
+        print(f"{unit}: {counts[0]} control, {counts[1]} data")
+        for row in pool:
+            print(f"  {row['class']:7} {row['line']:4} {row['build']} "
+                  f"{row['operator']:12} {row['old']}  ->  {row['new']}")
+    return 0
+
+
 def add_rows(name, write):
     """Appends the rows of a later draw, leaving every existing row alone."""
     draw = LATER_DRAWS[name]
@@ -566,14 +632,7 @@ def add_rows(name, write):
 
     out = [marker]
     for unit, per_class in draw["counts"].items():
-        pool = candidates(unit,
-                          dict(BLOCK_BUILD, **draw.get("blocks", {}).get(unit, {})),
-                          draw.get("revised", False))
-        if "since" in draw:
-            # an elaboration check is not logic
-            changed = changed_lines(unit, draw["since"])
-            pool = [r for r in pool
-                    if r["line"] in changed and not r["old"].startswith("$")]
+        pool = draw_pool(draw, unit)
         by_key = {f"{r['unit']}:{r['line']}": r for r in pool}
         for cls, count in zip(("control", "data"), per_class):
             keys = [k for k, r in by_key.items() if r["class"] == cls]
@@ -608,6 +667,8 @@ def main():
     parser.add_argument("--add", choices=sorted(LATER_DRAWS),
                         help="append the rows of a later draw")
     opts = parser.parse_args()
+    if opts.add and opts.list:
+        return list_draw(opts.add)
     if opts.add:
         return add_rows(opts.add, opts.write)
 
