@@ -495,12 +495,16 @@ def prove_miter(row, build, top, wrap, timeout, depth):
                           flags=re.MULTILINE)
     if count != 1:
         return "not proved", f"module {module} found {count} times"
+    # The reader refuses concurrent assertions outside `ifndef SYNTHESIS, so
+    # both copies are read without them, as in the eqy proofs
     mutant = work / f"{module}_mutant.sv"
-    mutant.write_text(text)
+    mutant.write_text(strip_assertions(text))
+    original = work / Path(row["unit"]).name
+    original.write_text(strip_assertions((ROOT / row["unit"]).read_text()))
     packages = [ROOT / name
                 for name in (ROOT / "rtl/clm_rtl.f").read_text().split()
                 if name.endswith("_pkg.sv")]
-    files = packages + [ROOT / row["unit"], mutant, (ROOT / wrap).resolve()]
+    files = packages + [original, mutant, (ROOT / wrap).resolve()]
     defines = " ".join("-D " + d for d in build_defines(build))
     names = " ".join(path.name for path in files)
     # bitwuzla decides the induction of m85 in seconds, where yices gave no
