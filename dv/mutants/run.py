@@ -38,6 +38,8 @@ EQUIVALENT = {
            "least 1",
     "m83": "channel 0 never uses its lower neighbour, whose usable bit is a "
            "constant zero",
+    "m108": "in a line the last row's credits are still out, so busy never "
+            "rests on the line term alone",
 }
 
 # Equivalent rows whose proof is quick enough to repeat on every run: the
@@ -46,6 +48,7 @@ EQUIVALENT = {
 REPROVE = {
     "m61": ("same", "clm_rng"),
     "m81": ("equiv", "clm_coinc_legal", "dv/mutants/proofs/clm_coinc_legal.sv"),
+    "m108": ("miter", "clm_seq_miter", "dv/mutants/proofs/clm_seq_miter.sv"),
 }
 
 # Tests written for survivors, run with the row's own tests
