@@ -23,6 +23,10 @@ rtl/clm_regs_settings.sv
 rtl/clm_regs_usable.sv
 rtl/clm_regs.sv
 rtl/clm_out.sv
+rtl/clm_dma_pkg.sv
+rtl/clm_dma_read.sv
+rtl/clm_dma_burst.sv
+rtl/clm_dma_resp.sv
 rtl/clm_dma.sv
 rtl/clm_chan.sv
 rtl/clm_stat.sv

@@ -98,8 +98,8 @@ bind clm_dma clm_cover_dma u_cover (
     .i_awready         (i_awready),
     .i_awaddr          (o_awaddr),
     .i_awlen           (o_awlen),
-    .i_outstanding_full(issued_r == ISSUE_W'(DMA_OUTSTANDING)),
-    .i_zero_mask_end   ((state_r == S_WAIT) && (cfg_r.mask == '0))
+    .i_outstanding_full(32'(u_burst.issued_r) == DMA_OUTSTANDING),
+    .i_zero_mask_end   (empty)
 );
 
 bind clm_stat clm_cover_stat u_cover (
