@@ -30,6 +30,9 @@ UNITS = {
     "rtl/clm_regs_settings.sv": "regs_apb",
     "rtl/clm_regs_usable.sv": "regs_apb",
     "rtl/clm_dma.sv": "dma_unit",
+    "rtl/clm_dma_read.sv": "dma_unit",
+    "rtl/clm_dma_burst.sv": "dma_unit",
+    "rtl/clm_dma_resp.sv": "dma_unit",
     "rtl/clm_stat.sv": "stat_unit",
 }
 
