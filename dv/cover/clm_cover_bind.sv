@@ -98,7 +98,7 @@ bind clm_dma clm_cover_dma u_cover (
     .i_awready         (i_awready),
     .i_awaddr          (o_awaddr),
     .i_awlen           (o_awlen),
-    .i_outstanding_full(32'(u_burst.issued_r) == DMA_OUTSTANDING),
+    .i_outstanding_full(32'(u_burst.issued_r) == clm_pkg::DMA_OUTSTANDING),
     .i_zero_mask_end   (empty)
 );
 
