@@ -73,13 +73,19 @@ u_lane.u_stage_a                clm_rng_stage_a   1 per lane  Issue, rates with 
                                                               zone summary
 u_lane.u_stage_b                clm_rng_stage_b   1 per lane  Summary queue, zone buffer, ranging steps
 u_out.g_bank[b].u_ram           clm_ram_1r1w      1 or 2      Record buffer, one bank per lane
-u_dma                           clm_dma           1           Histogram readout, AXI4 write master
-u_dma.u_buf                     clm_ram_1r1w      1           Burst buffer, 64 x 128 bits, two macros
+u_dma                           clm_dma           1           Histogram readout, AXI4 write master,
+                                                              u_read, u_burst and u_resp
+u_dma.u_read                    clm_dma_read      1           Capture control, pixel allocation, read
+                                                              streams, beats and burst cutting
+u_dma.u_burst                   clm_dma_burst     1           Burst queues, AW, accepted bursts, W
+u_dma.u_burst.u_buf             clm_ram_1r1w      1           Burst buffer, 64 x 128 bits, two macros
+u_dma.u_resp                    clm_dma_resp      1           B, faults, status and interrupt event
 u_stat                          clm_stat          1           Line and period counts, snapshots, alarms
 =============================== ================= =========== ==============================================
 
 The peak candidate type and the lane's zone summary are defined in the
-packages clm_peak_pkg and clm_rng_pkg, next to clm_pkg.
+packages clm_peak_pkg and clm_rng_pkg, next to clm_pkg. The sizes and pixel
+helpers that the readout's stages share are in clm_dma_pkg.
 
 The one-channel build has a single lane and a single record bank, because
 lane 1 has no channel to serve. The one-row build (``ROWS = 1``) has no
@@ -832,20 +838,45 @@ the list's entries in order, which also gives the address of a failing
 burst. The W data leaves from a three-entry queue behind the buffer's
 registered read port, as in clm_out, which keeps W at one beat a cycle.
 
-=========== ===================================================================
-Block       Work
-=========== ===================================================================
-Capture     Arm, choice of the line, its parity and mode, readable edges, lost
-            banks
-Allocator   Lowest pending pixel, its region base and 4 KB split point
-Streams     Two pixels at a time on different channels, one word a cycle each,
-            credit per stream
-Cutter      Beats from word pairs, burst ends at 16 beats, region end and 4 KB
-Buffer      64 x 128 bits, one half per stream, one write and one read a cycle
-AW          Complete bursts in turn, at most 8 outstanding
-W           Accepted bursts in AW order, three-entry output queue
-B           Response per accepted burst, first error and its address
-=========== ===================================================================
+=========== ============= =====================================================
+Block       Module        Work
+=========== ============= =====================================================
+Capture     clm_dma_read  Arm, choice of the line, its parity and mode, readable
+                          edges, lost banks
+Allocator   clm_dma_read  Lowest pending pixel, its region base and 4 KB split
+                          point
+Streams     clm_dma_read  Two pixels at a time on different channels, one word
+                          a cycle each, credit per stream
+Cutter      clm_dma_read  Beats from word pairs, burst ends at 16 beats, region
+                          end and 4 KB
+Buffer      clm_dma_burst 64 x 128 bits, one half per stream, one write and one
+                          read a cycle
+AW          clm_dma_burst Complete bursts in turn, at most 8 outstanding
+W           clm_dma_burst Accepted bursts in AW order, three-entry output queue
+B           clm_dma_resp  Response per accepted burst, first error and its
+                          address
+=========== ============= =====================================================
+
+clm_dma only connects its three stages. clm_dma_read holds the capture
+control, the allocator and the streams, and it packs the words into beats
+and cuts the bursts. Each stream offers its current beat to the burst stage
+with the burst it belongs to (region, first beat, length and last flag), and
+it gets back a write flag when the buffer takes the beat and a credit return
+when a beat of the stream is read out. It also tells the other stages of an
+arm taken, of a capture being copied and of the masked channels lost in the
+cycle.
+
+clm_dma_burst writes the beats into the buffer, keeps each stream's queue of
+complete bursts and drives AW and W. It gives the response stage the address
+of the oldest burst that waits for its response, a registered flag that
+everything taken has been handed to AW, and a flag that nothing will be
+outstanding once this cycle's response is taken.
+
+clm_dma_resp takes B, decides the first fault and keeps the status and the
+interrupt event. Its stop and its capture end are combinational, so the
+streams and AW stop in the cycle of the fault. The stages are therefore not
+separated by registers, and a path can run from one stage into the next,
+for example from a B response through the stop to the AW load.
 
 With free banks and a ready memory, the two streams fill the buffer at 128
 bits a cycle and W drains it as fast. The memory side adds only the drain
@@ -870,6 +901,19 @@ flops of clm_out. Everything else, including the status, takes the internal
 reset. A memory that never answers holds the capture with ``BUSY`` set, and
 ranging never waits for the readout, because the accumulator always wins
 the bank port.
+
+The three stages were proved equivalent to the single module that they
+replaced (``rtl/clm_dma.sv`` of commit e62dd92), both flattened, with
+Yosys's equivalence passes in the default, ch1, ch4, ch32, rows1 and ch24z3
+builds. The script pairs the registers of both sides by name and turns the
+buffer's macros into ports of both sides. For ch32, for example:
+
+::
+
+   git show e62dd92:rtl/clm_dma.sv > build/clm_dma_single.sv
+   python3 dv/formal/equiv_split.py --top clm_dma --single build/clm_dma_single.sv \
+       --split rtl/clm_dma_pkg.sv,rtl/clm_dma_read.sv,rtl/clm_dma_burst.sv,rtl/clm_dma_resp.sv,rtl/clm_dma.sv \
+       --blackbox fakeregfile_128x64 --build ch32 --work build/equiv_split/ch32
 
 Statistics
 ----------

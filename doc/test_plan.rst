@@ -948,7 +948,8 @@ Every queue entry (burst descriptors, accepted bursts, the W queue and the
 slave's own list of bursts) holds the burst or beat that the counts give, the
 buffer credit equals the room left, the tracked slot holds the tracked beat
 while it is buffered, and the readout is empty between captures. A probe
-module brings out the registers that the invariants name. With these
+module brings out the registers that the invariants name, by hierarchical
+names into the read, burst and response stages of the readout. With these
 invariants the step holds at depth 4 (2 is the least that passes), so the
 checks at the end of a capture hold for captures of any length. Only the one-
 channel build of one row is proved, in which one of the two read streams
