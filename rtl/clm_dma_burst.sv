@@ -352,8 +352,7 @@ module clm_dma_burst
   assign o_wlast   = wq_last_r[wq_head_r];
   assign o_wstrb   = '1;
 
-
-  // Bursts for the response stage
+  // Stage outputs
   assign o_write   = write;
   assign o_all_cut = all_cut_r;
   assign o_drained = (issued_r == ISSUE_W'(i_b_hs)) && !aw_load;

@@ -128,6 +128,7 @@ module clm_dma_resp
   assign o_status      = status_r;
   assign o_irq_event   = irq_event_r;
 
+  // Stage outputs
   assign o_b_hs        = b_hs;
   assign o_stop        = stop_now;
   assign o_stopped     = stop_r;
