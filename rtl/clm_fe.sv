@@ -205,6 +205,22 @@ module clm_fe
     o_gate.valid |-> (o_gate.first == (o_gate.coarse == '0)))
   else $error("clm_fe: first flag out of place");
 
+  // Beat of an open gate in the cycle before. The spatial stage counts its
+  // hit history only from a first beat on, so a gate must open with one.
+  logic open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+    end else begin
+      open_r <= o_gate.valid && !o_gate.last;
+    end
+  end
+
+  a_gate_opens_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gate.valid && !o_gate.first |-> open_r)
+  else $error("clm_fe: gate beat without an open gate before it");
+
   a_gate_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_gate.valid |-> (o_gate.last == (o_gate.coarse == COARSE_W'(GATE_CYCLES - 1))))

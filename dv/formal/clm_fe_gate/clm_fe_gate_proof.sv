@@ -129,10 +129,24 @@ module clm_fe_gate_proof
     end
   end
 
+  // Beat of an open gate in the cycle before, as a_gate_opens_first states
+  logic open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+    end else begin
+      open_r <= gate.valid && !gate.last;
+    end
+  end
+
   // Checks
   always_comb begin
     if (!init_r && i_rst_n) begin
       `CLM_CHECK(gate.valid == beat_out);
+      if (gate.valid && !gate.first) begin
+        `CLM_CHECK(open_r);
+      end
       `CLM_CHECK(idle == !(busy && (count <= wait_cycles + GATE_CYCLES)));
       if (beat_out) begin
         `CLM_CHECK(gate.coarse == COARSE_W'(beat));
