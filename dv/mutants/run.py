@@ -27,8 +27,6 @@ FIELDS = ["id", "unit", "line", "class", "operator", "old", "new", "test",
 WAIVED = {
     "m11": "one extra zero pad bin into a window cleared by the restart",
     "m25": "two more sort passes, still inside the zone decision bound",
-    "m85": "idle hit words never reach a window, because every gate starts "
-           "with a first beat that clears the history",
 }
 EQUIVALENT = {
     "m31": "both arms give the floor when the boundary sits one step above it",
@@ -38,6 +36,8 @@ EQUIVALENT = {
            "least 1",
     "m83": "channel 0 never uses its lower neighbour, whose usable bit is a "
            "constant zero",
+    "m85": "idle hit words never reach a flag, because every gate opens with "
+           "a first beat that masks the history",
 }
 
 # Equivalent rows whose proof is quick enough to repeat on every run: the
@@ -46,6 +46,8 @@ EQUIVALENT = {
 REPROVE = {
     "m61": ("same", "clm_rng"),
     "m81": ("equiv", "clm_coinc_legal", "dv/mutants/proofs/clm_coinc_legal.sv"),
+    "m85": ("miter", "clm_spatial_miter",
+            "dv/mutants/proofs/clm_spatial_miter.sv"),
 }
 
 # Tests written for survivors, run with the row's own tests
@@ -475,13 +477,72 @@ def prove_equiv(row, build, top, wrap, timeout, cut=""):
                       f"({work})")
 
 
+def prove_miter(row, build, top, wrap, timeout, depth):
+    """k-induction of a harness that runs the unit and its mutant side by
+    side on the same inputs and asserts that their outputs agree. The mutant
+    is the unit's module renamed with the suffix _mutant, and the harness
+    given by wrap instantiates both. The harness holds the inputs to the
+    unit's environment with its own assumptions and can state invariants
+    over both copies, so the induction needs only a few steps. It is read
+    with the packages and the unit, so the unit must not instantiate other
+    modules."""
+    work, error = fresh_copy(row, WORK / "miter" / f"{row['id']}_{build}")
+    if error:
+        return "not applied", error
+    if not wrap:
+        return "not proved", "--strategy miter needs a harness (--wrap)"
+    module = Path(row["unit"]).stem
+    text, count = re.subn(rf"^module {module}$", f"module {module}_mutant",
+                          (work / "tree" / row["unit"]).read_text(),
+                          flags=re.MULTILINE)
+    if count != 1:
+        return "not proved", f"module {module} found {count} times"
+    mutant = work / f"{module}_mutant.sv"
+    mutant.write_text(text)
+    packages = [ROOT / name
+                for name in (ROOT / "rtl/clm_rtl.f").read_text().split()
+                if name.endswith("_pkg.sv")]
+    files = packages + [ROOT / row["unit"], mutant, (ROOT / wrap).resolve()]
+    defines = " ".join("-D " + d for d in build_defines(build))
+    names = " ".join(path.name for path in files)
+    # bitwuzla decides the induction of m85 in seconds, where yices gave no
+    # answer in 23 minutes
+    (work / "miter.sby").write_text(
+        f"[options]\nmode prove\ndepth {depth}\n\n"
+        "[engines]\nsmtbmc bitwuzla\n\n"
+        f"[script]\nread_slang -D SYNTHESIS -D FORMAL {defines} {names} "
+        f"--top {top}\nprep -flatten -top {top}\nmemory_map\nopt_clean\n\n"
+        "[files]\n" + "".join(f"{path}\n" for path in files))
+    log = work / "sby.log"
+    with open(log, "w") as out:
+        process = subprocess.Popen(["sby", "-f", "miter.sby"], cwd=work,
+                                   stdout=out, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            kill_tree(process.pid)
+            process.wait()
+            return "undecided", f"time-out after {timeout} s ({log})"
+    text = log.read_text(errors="replace")
+    if code == 0 and re.search(r"DONE \(PASS, rc=0\)", text) and \
+            "successful proof by k-induction" in text:
+        return "proved", f"k-induction of {top}, depth {depth} ({log})"
+    status = re.search(r"DONE \((\w+), rc=\d+\)", text)
+    return "not proved", (f"{status.group(1) if status else 'no status'}, "
+                          f"exit {code} ({log})")
+
+
 def prove(row, build, strategy, nomatch, timeout, params="", jobs=1,
-          top="clm_top", confirm=False, wrap="", cut=""):
+          top="clm_top", confirm=False, wrap="", cut="", depth=2):
     """Equivalence of the unit against its mutant, in one build."""
     if strategy == "same":
         return prove_same(row, build, top, timeout, confirm)
     if strategy == "equiv":
         return prove_equiv(row, build, top, wrap, timeout, cut)
+    if strategy == "miter":
+        return prove_miter(row, build, top, wrap, timeout, depth)
     work, error = fresh_copy(row, WORK / "eqy" / f"{row['id']}_{build}")
     if error:
         return "not applied", error
@@ -564,14 +625,17 @@ def main():
     parser.add_argument("--check", action="store_true",
                         help="only report whether each row finds its text")
     parser.add_argument("--strategy", default="sat",
-                        choices=["sat", "sby", "same", "equiv"],
-                        help="eqy with SAT or sby, the same netlist, or "
-                        "Yosys's equivalence passes")
+                        choices=["sat", "sby", "same", "equiv", "miter"],
+                        help="eqy with SAT or sby, the same netlist, "
+                        "Yosys's equivalence passes, or k-induction of a "
+                        "harness with the unit and its mutant")
     parser.add_argument("--top", default="clm_top",
                         help="top that --strategy same or equiv elaborates")
     parser.add_argument("--wrap", default="",
                         help="wrapper read with the design for --strategy "
-                        "equiv")
+                        "equiv, or the harness of --strategy miter")
+    parser.add_argument("--depth", type=int, default=2,
+                        help="steps of the induction of --strategy miter")
     parser.add_argument("--cut", default="",
                         help="modules that --strategy equiv turns into ports "
                         "of the top")
@@ -642,7 +706,7 @@ def main():
             result, detail = prove(row, row["build"], opts.strategy,
                                    opts.nomatch, opts.timeout, opts.param,
                                    opts.jobs, opts.top, opts.equiv,
-                                   opts.wrap, opts.cut)
+                                   opts.wrap, opts.cut, opts.depth)
             print(f"{row['id']:8} {result:11} {row['build']} {detail}")
             status |= result != "proved"
         print(f"run time {time.time() - start:.0f} s")
