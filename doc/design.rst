@@ -625,13 +625,44 @@ sequential rule. Every compare keeps the earlier candidate on a tie, which
 gives the lower position as the rule requires.
 
 The ambient path runs beside the selection. Word sums come straight from the
-tap into a running total and an insertion list of the ``2 * ZONES`` largest.
-After word 95 we subtract the list from the total, multiply by the
-reciprocal, scale by the boxcar length and take the square root in ten
-bit-serial steps, which gives the threshold about 17 cycles after the tap
-of word 95. The picks are compared with the threshold, and an odd-even
-transposition sort over ``ZONES`` passes puts the valid zones first in range
-order. The zone set is loaded ``18 + ZONES`` cycles after that tap.
+tap into an insertion list of the ``2 * ZONES`` largest and a running
+remainder, the sum of the word sums that the list does not hold. When a new
+sum enters the list, the smallest sum of the list leaves it for the
+remainder, and otherwise the new sum goes to the remainder itself. Both
+additions are made beside the test that chooses between them. After word
+95 the remainder is therefore the trimmed total, which an earlier design
+got in two more steps by adding up the list and subtracting it from a
+running total of every word. The path then multiplies the remainder by the
+reciprocal ``AMB_RECIP`` in two steps, first the products of its low and
+high nine bits (each at most 9 by 15 bits) and then their sum, which gives
+``a8``. It scales ``a8`` by the boxcar length and takes the square root in
+ten bit-serial steps. The threshold takes two more steps, the product of
+``CFAR_K`` and the root and then its sum with the scaled ambient, and is
+ready 17 cycles after the tap of word 95, as it was before the steps were
+split. No step of the path is longer than a 16 x 16 multiply or a 32-bit
+add, and ``a8`` and the threshold are the same bit for bit as those of the
+one-step multiply and threshold.
+
+=========== ============ ================================================
+Step        Cycle        Work
+=========== ============ ================================================
+Word        t + 1        Insertion list and remainder take word 95
+Product     t + 2        Low and high products by ``AMB_RECIP``
+Ambient     t + 3        Sum of the products, shifted, into ``a8``
+Scale       t + 4        ``a8`` times the boxcar length, square root set up
+Root        t + 5 to 14  Ten bit-serial steps of the square root
+K product   t + 15       ``CFAR_K`` times the root
+Threshold   t + 16       Scaled ambient plus the product, threshold loaded
+=========== ============ ================================================
+
+Here *t* is the cycle of tap word 95. The threshold path is the later of the
+two paths by one cycle: the selection is ready in *t* + 16 and the
+threshold in *t* + 17, when the decision is taken. A step more on the
+threshold path would move every zone load and record by a cycle, which is
+why the two steps saved on the remainder pay for the two steps added to
+the multiplies. The picks are compared with the threshold, and an
+odd-even transposition sort over ``ZONES`` passes puts the valid zones first
+in range order. The zone set is loaded ``18 + ZONES`` cycles after that tap.
 
 In flash mode each row's last coarse shot gives a tap of its own, and the
 rows take the one decision path in turn. clm_peak takes the tap's row with

@@ -1229,6 +1229,29 @@ to about 40 jobs on eight cores. f29 is first seen by the lemma on the stage
 registers, because the harness computes the flag that marks a row's last
 region from the beat itself.
 
+When the ambient and threshold steps of ``clm_peak_amb`` were split (design
+description, Zone finder), the zone-bound proofs passed again for ZONES 1, 2
+and 3 (``make formal-clm_peak_bound/clm_peak_bound_zones1`` and the others,
+PDR, 74 s, 81 s and 131 s of wall time beside other jobs), and the six faults
+on ``clm_peak`` and ``clm_peak_amb`` were run again with the harness that
+takes passes 41 cycles apart (``run.py --jobs 2 --ids
+f14,f15,f16,f17,f32,f33``, 909 s of wall time, 1,455 CPU-s). f14 is now
+planted on ``mul_go_r``, the first of the two threshold steps, which took
+over the test of the last root step from ``thr_go_r``, with the same fault
+(the last step never seen, so no threshold and no decision). Every run ended
+as listed. The baseline ``clm_peak_bound_zones2`` bmc3 960 passed in 383 s.
+
+===== ==================================================================
+Fault Outcome on the split ambient and threshold steps
+===== ==================================================================
+f14   FAIL at step 802 in 191 s, load before the next pass
+f15   FAIL at step 780 in 182 s, load at no other time
+f16   escapes, PASS to step 960 in 535 s
+f17   FAIL at step 10 in 2 s, serialiser (lemma)
+f32   FAIL at step 802 in 249 s, load before the next pass
+f33   FAIL at step 781 in 172 s, row of the load
+===== ==================================================================
+
 Faults f36 to f45 sit on spatial coincidence in the detector, the spatial
 stage and the tap-timing chain, and f46 to f51 on the confirmation of the
 spatial stage. They were run with the runner (``run.py --ids``) after the

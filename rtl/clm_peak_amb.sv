@@ -1,9 +1,11 @@
 // Ambient level and detection threshold of one channel
 //
-// Word sums come straight from the final coarse-shot tap into a running total
-// and an insertion list of the 2 * ZONES largest. After the last word we take
-// the list off the total, scale by the reciprocal and the boxcar length, and
-// finish with a bit-serial square root for the threshold.
+// Word sums come straight from the final coarse-shot tap into an insertion
+// list of the 2 * ZONES largest and a running remainder of the sums that the
+// list does not hold, which is the trimmed total. After the last word we
+// scale it by the reciprocal in two steps (two half products, then their
+// sum) and by the boxcar length, and finish with a bit-serial square root
+// and the threshold in two steps (its product, then its sum).
 module clm_peak_amb
   import clm_pkg::*;
   import clm_peak_pkg::*;
@@ -22,19 +24,24 @@ module clm_peak_amb
   localparam int unsigned TOP = 2 * ZONES;
   localparam int unsigned ROOT_STEPS = THR_W / 2;
   localparam int unsigned PROD_W = TOTAL_W + AMB_SHIFT;
+  localparam int unsigned RECIP_W = $clog2(AMB_RECIP + 1);
+  localparam int unsigned REM_LO_W = TOTAL_W / 2;
+  localparam int unsigned REM_HI_W = TOTAL_W - REM_LO_W;
   localparam logic [CH_ADDR_W-1:0] LAST_WORD = CH_ADDR_W'(CH_WORDS - 1);
 
   logic [2:0] box_len;
 
   assign box_len = i_cfg.boxcar;
 
-  // Word sums and the largest of them
+  // Word sums, the largest of them and the remainder without them
   logic [WORD_SUM_W-1:0]                 wsum;
   logic [WORD_SUM_W-1:0]                 wsum_r;
   logic                                  wsum_valid_r;
   logic                                  wsum_first_r;
   logic                                  wsum_last_r;
-  logic [   TOTAL_W-1:0]                 total_r;
+  logic [   TOTAL_W-1:0]                 rem_r;
+  logic [   TOTAL_W-1:0]                 rem_keep;
+  logic [   TOTAL_W-1:0]                 rem_swap;
   logic [       TOP-1:0][WORD_SUM_W-1:0] top_r;
   logic [       TOP-1:0][WORD_SUM_W-1:0] top_base;
   logic [       TOP-1:0]                 above;
@@ -71,9 +78,15 @@ module clm_peak_amb
     end
   end
 
+  // The remainder gains the new sum if it stays out of the list, or the
+  // smallest sum of the list if the new one enters, both added beside the
+  // test. The list starts empty, so what leaves it at the first word is zero.
+  assign rem_keep = rem_r + TOTAL_W'(wsum_r);
+  assign rem_swap = rem_r + TOTAL_W'(top_r[TOP-1]);
+
   always_ff @(posedge i_clk) begin
     if (wsum_valid_r) begin
-      total_r <= (wsum_first_r ? '0 : total_r) + TOTAL_W'(wsum_r);
+      rem_r <= wsum_first_r ? '0 : (wsum_r > top_r[TOP-1]) ? rem_swap : rem_keep;
       for (int i = 0; i < TOP; i++) begin
         if (i > 0 && above[i-1]) begin
           top_r[i] <= top_base[i-1];
@@ -88,12 +101,10 @@ module clm_peak_amb
 
   // Ambient and threshold
   logic                            amb_go_r;
-  logic                            rem_go_r;
   logic                            a8_go_r;
   logic                            box_go_r;
-  logic [             TOTAL_W-1:0] top_sum_r;
-  logic [             TOTAL_W-1:0] top_sum;
-  logic [             TOTAL_W-1:0] rem_r;
+  logic [    REM_LO_W+RECIP_W-1:0] prod_lo_r;
+  logic [    REM_HI_W+RECIP_W-1:0] prod_hi_r;
   logic [              PROD_W-1:0] amb_prod;
   logic [               AMB_W-1:0] a8_r;
   logic [               THR_W-1:0] box_amb_r;
@@ -103,34 +114,31 @@ module clm_peak_amb
   logic [               THR_W-1:0] root_try;
   logic [$clog2(ROOT_STEPS+1)-1:0] root_left_r;
   logic                            root_busy_r;
+  logic                            mul_go_r;
+  logic [               THR_W-1:0] k_root_r;
   logic                            thr_go_r;
   logic [               THR_W-1:0] thr_r;
 
-  always_comb begin
-    top_sum = '0;
-    for (int i = 0; i < TOP; i++) begin
-      top_sum = top_sum + TOTAL_W'(top_r[i]);
-    end
-  end
-
-  assign amb_prod = PROD_W'(rem_r) * PROD_W'(AMB_RECIP);
+  // The product by the reciprocal from its two halves, each no wider than
+  // a 16 x 16 multiply
+  assign amb_prod = (PROD_W'(prod_hi_r) << REM_LO_W) + PROD_W'(prod_lo_r);
   assign root_try = root_res_r + root_one_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       amb_go_r    <= 1'b0;
-      rem_go_r    <= 1'b0;
       a8_go_r     <= 1'b0;
       box_go_r    <= 1'b0;
       root_busy_r <= 1'b0;
       root_left_r <= '0;
+      mul_go_r    <= 1'b0;
       thr_go_r    <= 1'b0;
     end else begin
       amb_go_r <= wsum_valid_r && wsum_last_r;
-      rem_go_r <= amb_go_r;
-      a8_go_r  <= rem_go_r;
+      a8_go_r  <= amb_go_r;
       box_go_r <= a8_go_r;
-      thr_go_r <= root_busy_r && (root_left_r == 1);
+      mul_go_r <= root_busy_r && (root_left_r == 1);
+      thr_go_r <= mul_go_r;
       if (box_go_r) begin
         root_busy_r <= 1'b1;
         root_left_r <= $bits(root_left_r)'(ROOT_STEPS);
@@ -145,10 +153,8 @@ module clm_peak_amb
 
   always_ff @(posedge i_clk) begin
     if (amb_go_r) begin
-      top_sum_r <= top_sum;
-    end
-    if (rem_go_r) begin
-      rem_r <= total_r - top_sum_r;
+      prod_lo_r <= (REM_LO_W + RECIP_W)'(rem_r[REM_LO_W-1:0]) * (REM_LO_W + RECIP_W)'(AMB_RECIP);
+      prod_hi_r <= (REM_HI_W + RECIP_W)'(rem_r[TOTAL_W-1:REM_LO_W]) * (REM_HI_W + RECIP_W)'(AMB_RECIP);
     end
     if (a8_go_r) begin
       a8_r <= AMB_W'(amb_prod >> AMB_SHIFT);
@@ -175,9 +181,13 @@ module clm_peak_amb
     end
   end
 
+  // Threshold, the product in one step and the sum in the next
   always_ff @(posedge i_clk) begin
+    if (mul_go_r) begin
+      k_root_r <= THR_W'(i_cfg.cfar_k) * root_res_r;
+    end
     if (thr_go_r) begin
-      thr_r <= box_amb_r + THR_W'(i_cfg.cfar_k) * root_res_r;
+      thr_r <= box_amb_r + k_root_r;
     end
   end
 
