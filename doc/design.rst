@@ -923,7 +923,17 @@ A line is dropped when ``STAT_PERIOD`` is 0, and when it is written in the
 cycle of a ``STAT_PERIOD`` write without completing the old period.
 
 The counted line is folded into the period counts in the next cycle, and
-its line counts are cleared in the same cycle. A 44-bit add of the singles
+its line counts are cleared in the same cycle. The clear and the fold select
+of each parity reach every line count of every channel, about a thousand
+inputs in the default build, so both are decoded in the decide step, from
+the line pulse, the decision and the parity of the line, into a register per
+parity (``clear_r`` and ``fold_sel_r``). In the fold step only these
+registers and their buffer trees come before the adds, and an assertion
+checks that they equal the decode of the fold step's own flags in every
+cycle, so the fold and clear happen in the same cycle as before. Decoded in
+the fold step itself, from ``fold_parity_r`` through the select into the
+line singles add, the path was the worst of the default build (+4.3 ps with
+an ideal clock). A 44-bit add of the singles
 would take most of the clock period at the slow corner, so singles and
 accepts are each kept as a low part as wide as the line count and a 16-bit
 high part. The fold adds the line count to the low part and registers the carry,
@@ -973,12 +983,15 @@ count holds ``ROWS * ZONES`` echoes, and the period widths are those of
 the interface specification, ``ROW_BITS`` wider than a line-mode line would
 need. In the default build each channel holds about 400 flops: 122 in the
 line counts, 121 in the period counts, 119 in the snapshot, 24 for the
-ambient and the rest in input and alarm registers. Synthesis of the unit
-alone gives 12,895 registers at 32 channels and meets 384 MHz with 59 ps of
-estimated slack there and 38 ps at 16 channels
-(``make synth-run-clm_stat-ch32`` and ``make synth-run-clm_stat-default``).
-At 32 channels the tightest path runs from the fold flags, which fan out to
-every channel, through the line count select into the low add.
+ambient and the rest in input and alarm registers, and two more flops
+hold the early clear and fold select of each parity. Synthesis of the unit
+alone gives 12,897 registers at 32 channels and meets 384 MHz with 28 ps of
+estimated slack and 413 ps with an ideal clock there, and 168 ps estimated
+and 351 ps ideal at 16 channels (``make synth-run-clm_stat-ch32`` and
+``make synth-run-clm_stat-default``). The tightest path of the unit runs
+into the low add of the period counts, at 32 channels from the snapshot
+flag that restarts them and at 16 from the fold select. No path of the unit
+is among the 200 worst of the default build (``make synth-full``).
 
 The unit relies on two properties of its inputs, and assertions check
 both. No gate beat or lane result of a line's parity arrives in the cycle

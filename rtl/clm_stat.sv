@@ -112,6 +112,10 @@ module clm_stat
   logic snap_r;
   logic restart_snap_r;
   logic period_zero;
+  // The clear and the fold select of each line parity, decoded a cycle
+  // early, so that only a register drives their wide fan-out
+  logic [1:0] clear_r;
+  logic [1:0] fold_sel_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -122,6 +126,8 @@ module clm_stat
       restart_r      <= 1'b0;
       snap_r         <= 1'b0;
       restart_snap_r <= 1'b0;
+      clear_r        <= '0;
+      fold_sel_r     <= '0;
     end else begin
       fold_end_r     <= i_line_written;
       fold_parity_r  <= line_parity_r;
@@ -130,6 +136,10 @@ module clm_stat
       restart_r      <= i_restart;
       snap_r         <= fold_done_r;
       restart_snap_r <= restart_r;
+      for (int parity = 0; parity < 2; parity++) begin
+        clear_r[parity]    <= i_line_written && (line_parity_r == parity[0]);
+        fold_sel_r[parity] <= line_counted && (line_parity_r == parity[0]);
+      end
     end
   end
 
@@ -156,7 +166,7 @@ module clm_stat
         logic [LINE_ACCEPTS_W-1:0] accepts;
 
         take  = cnt_r[ch].valid && (cnt_r[ch].parity == parity[0]);
-        clear = fold_end_r && (fold_parity_r == parity[0]);
+        clear = clear_r[parity];
 
         seen  = '0;
         echo  = '0;
@@ -223,18 +233,32 @@ module clm_stat
       logic [  LINE_NORET_W-1:0] line_noret;
       logic [  LINE_NORET_W-1:0] noret_rows;
       logic [    LINE_SAT_W-1:0] line_sat;
+      logic [LINE_SINGLES_W-1:0] fold_singles;
+      logic [LINE_ACCEPTS_W-1:0] fold_accepts;
+      logic [    LINE_SAT_W-1:0] fold_sat;
 
-      // Pixels of the line with results but no valid echo
+      // Pixels of the line with results but no valid echo, and the counts
+      // of the folding line, zero outside a fold (at most one select is set)
       noret_rows = '0;
-      for (int r = 0; r < ROWS; r++) begin
-        noret_rows = noret_rows + LINE_NORET_W'(line_seen_r[ch][fold_parity_r][r] &&
-                                                !line_echo_r[ch][fold_parity_r][r]);
+      fold_singles = '0;
+      fold_accepts = '0;
+      fold_sat = '0;
+      for (int parity = 0; parity < 2; parity++) begin
+        for (int r = 0; r < ROWS; r++) begin
+          noret_rows = noret_rows + LINE_NORET_W'(fold_sel_r[parity] &&
+              line_seen_r[ch][parity][r] && !line_echo_r[ch][parity][r]);
+        end
+        if (fold_sel_r[parity]) begin
+          fold_singles = fold_singles | line_singles_r[ch][parity];
+          fold_accepts = fold_accepts | line_accepts_r[ch][parity];
+          fold_sat     = fold_sat | line_sat_r[ch][parity];
+        end
       end
 
-      line_singles = fold_r ? line_singles_r[ch][fold_parity_r] : '0;
-      line_accepts = fold_r ? line_accepts_r[ch][fold_parity_r] : '0;
-      line_noret   = fold_r ? noret_rows : '0;
-      line_sat     = fold_r ? line_sat_r[ch][fold_parity_r] : '0;
+      line_singles = fold_singles;
+      line_accepts = fold_accepts;
+      line_noret   = noret_rows;
+      line_sat     = fold_sat;
 
       singles_sum  = {1'b0, period_zero ? '0 : singles_lo_r[ch]} + {1'b0, line_singles};
       accepts_sum  = {1'b0, period_zero ? '0 : accepts_lo_r[ch]} + {1'b0, line_accepts};
@@ -377,6 +401,14 @@ module clm_stat
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         fold_end_r && res_valid_r[lane] |-> res_parity_r[lane] != fold_parity_r)
     else $error("clm_stat: lane %0d result for the line being folded", lane);
+  end
+
+  for (genvar parity = 0; parity < 2; parity++) begin : g_parity_sva
+    a_early_decode :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (clear_r[parity] == (fold_end_r && (fold_parity_r == parity[0]))) &&
+        (fold_sel_r[parity] == (fold_r && (fold_parity_r == parity[0]))))
+    else $error("clm_stat: early clear or fold select of parity %0d wrong", parity);
   end
 
   a_line_parity :
