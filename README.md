@@ -269,9 +269,13 @@ SDC are our assumption of the integration, and the file gives the reasons.
 Every figure was printed by a test or a tool run. The test and proof
 figures were taken on the current RTL, spatial coincidence included, unless
 the row says otherwise. The rows of synthesis, layout, equivalence and the
-netlist tests of the default build and ch4 were taken on the current RTL
-(commit 2e741eb), those of rows1 and of the statistics unit on earlier
-RTL, as their rows say. The latency figures are the largest over the
+netlist tests of the default build and ch4 were taken on the RTL of commit
+2e741eb, those of rows1 on earlier RTL, as their rows say. The synthesis
+rows of the default build, of ch4 and of the statistics unit were taken
+again on the current RTL (commit de16c65), with the ambient and threshold
+steps of the zone finder split and the statistics clear decoded a cycle
+early. The layout, equivalence and netlist rows of ch4 were not run again
+on it. The latency figures are the largest over the
 tests that measure them, at one seed per test.
 
 | Figure | Target | Measured | Make target |
@@ -322,13 +326,13 @@ tests that measure them, at one seed per test.
 | Full regression of release 1.1: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | met: 13.2 minutes (791 s) and 5,971 CPU-s (user and system) at commit ae1fa0e, with spatial coincidence, on a machine with no other work. Wall and CPU seconds by stage: tests 791 and 5,107, planted faults 255 and 330, proofs 172 and 407, lint 49 and 116, elab 5 and 5, model checks 3 and 5. 379 of 379 test runs, 18 proofs, 73 planted faults killed, 4 proved equivalent and 3 waived, 71 model checks, 99.4 % of lines, 99.1 % of branches, 126 of 126 cover bins. Earlier, at commit a841a2c, before the CI selection was cut and the spatial checks made cheaper: 30.1 minutes and 14,088 CPU-s | `.ci/run` (`make -j8 ci`) |
 | CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | met: 44.2 minutes (2,651 s) and 5,132 CPU-s at commit ae1fa0e, on cores 0 and 1 (`taskset -c 0,1`) while the regression ran on the other six. Wall and CPU seconds by stage: tests 2,650 and 4,353, planted faults 344 and 291, proofs 349 and 347, lint 135 and 134. 379 of 379 test runs passed, the same proofs, planted faults and coverage figures as on eight cores | `.ci/run` (`make -j2 ci`) |
-| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +42 ps estimated with wires, +4.3 ps ideal clock (TNS 0), 1,124k cells, 229.6k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros. The worst ideal-clock path is in the statistics unit (50 cells). No path of the spatial stage is among the 200 worst endpoints. The spatial RTL before its word-wide form gave +32 ps estimated and +30.5 ps ideal clock with 1,123k cells, and flash mode without spatial coincidence +25 ps, 976k cells and 193k registers | `make synth-full` |
-| Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,354 ps (ideal clock, no wires, before the layout's hold repair; before spatial coincidence -15.7 ps, TNS -2,969 ps) | `make synth-full` |
+| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +2 ps estimated with wires (worst path the fine histogram's read port from a configuration register), +213.8 ps ideal clock (TNS 0), 1,122k cells, 230.0k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros, 4.9 minutes and 3.1 GB. The worst ideal-clock path is the square-root step of a peak finder (24 cells), and no path of the statistics unit is among the 200 worst endpoints. Before the split of the ambient steps and the early statistics clear: +42 ps estimated, +4.3 ps ideal clock in the statistics unit (50 cells), 1,124k cells, 229.6k registers. No path of the spatial stage is among the 200 worst endpoints. The spatial RTL before its word-wide form gave +32 ps estimated and +30.5 ps ideal clock with 1,123k cells, and flash mode without spatial coincidence +25 ps, 976k cells and 193k registers | `make synth-full` |
+| Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,707 ps (ideal clock, no wires, before the layout's hold repair; every endpoint short of hold is a data or enable pin of the register files of the output FIFO and the readout buffer, which the split did not touch; before the split of the ambient steps -15.7 ps, TNS -2,354 ps, and before spatial coincidence -15.7 ps, TNS -2,969 ps) | `make synth-full` |
 | Setup at the slow corner, 384 MHz, rows1, RTL of commit 389a34e | no negative slack | met, +55 ps estimated, +38.7 ps ideal clock, 897k cells, 174k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +17 ps, 752k cells, 138k registers) | `make synth-full SYNTH_FULL_BUILD=rows1` |
 | Hold at the fast corner after synthesis, rows1, RTL of commit 389a34e | reported | -14.0 ps, TNS -1,515 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full SYNTH_FULL_BUILD=rows1` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | missed with an ideal clock, -170.3 ps (TNS -769 ps) on the ambient divider of a peak finder (39 cells), +48 ps estimated with wires, 336k cells, 70k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros. The layout meets setup (below). The spatial RTL before its word-wide form gave +4 ps estimated and +187.5 ps ideal clock with 339k cells (known issues) | `make pnr` (its synthesis step, also `make synth`) |
-| Hold at the fast corner after synthesis, ch4 | reported | -12.2 ps, TNS -1,563 ps (ideal clock, no wires, before the layout's hold repair) | `make pnr` (its synthesis step, also `make synth`) |
-| Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +59 ps estimated, +261.7 ps ideal clock, 57.7k cells | `make synth-run-clm_stat-ch32` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +30 ps estimated with wires, +176.3 ps ideal clock (TNS 0) on the APB read (14 cells), 335k cells, 70k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (`make synth`). Before the split of the ambient steps, in the synthesis step of `make pnr`: missed with an ideal clock, -170.3 ps (TNS -769 ps) on the ambient divider of a peak finder (39 cells), +48 ps estimated with wires, 336k cells. The layout of that RTL meets setup (below). The spatial RTL before its word-wide form gave +4 ps estimated and +187.5 ps ideal clock with 339k cells (known issues) | `make synth` (before the split: `make pnr`, its synthesis step) |
+| Hold at the fast corner after synthesis, ch4 | reported | -12.2 ps, TNS -1,562 ps (ideal clock, no wires, before the layout's hold repair; before the split of the ambient steps -12.2 ps, TNS -1,563 ps in the synthesis step of `make pnr`) | `make synth` |
+| Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +28 ps estimated, +413.2 ps ideal clock, 58.3k cells (before the early clear: +59 ps, +261.7 ps, 57.7k cells) | `make synth-run-clm_stat-ch32` |
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
 | Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 389,025 nets routed, no router DRC violation, setup +325.1 ps (WC) and +932.5 ps (BC), hold +41.7 ps (WC) and +13.5 ps (BC) against zero, with the hold repair given a margin of 20 ps, each of the 880 ports with a minimum and a maximum delay, 34 macros at 43 % utilization on a 389.3 um square die, 10.4 minutes of flow on four cores after 1.5 minutes of synthesis. The spatial RTL before its word-wide form gave setup +426.0 ps (WC) and hold +14.8 ps (BC) | `make pnr` |
 | Routed netlist against the RTL, ch4 | proof | proved equivalent in 361 s, with the 34 macros compared at their pins and an x of the RTL taken as any value (known issues: a first run gave no answer) | `make equiv` |
@@ -385,16 +389,19 @@ time).
   of memory and that process was killed, so `stat_unit` and `stat_limits`
   in ch32 in Verilator failed to build. The restructured testbench gives a
   quarter of the code, and both runs then passed (Measured results).
-- Setup after synthesis is met in every synthesized build, but by small
-  margins in the default build (+28.6 ps ideal clock, +25 ps estimated).
+- Setup after synthesis is met in every synthesized build, but the
+  estimate of the default build is met by 2 ps only (+213.8 ps with an ideal
+  clock).
   The fine histogram decodes its bin and buffer selects in stage 1 and has
   one adder per buffer and zone, because its single adder behind a select
   over all four buffers missed the clock by 99.1 ps in the default build.
   Its paths are no longer among the 200 worst. The worst ideal-clock path of
-  the default build and of rows1 is the ambient divider of the peak finder
-  (39 and 40 cells). The estimate's worst path in the default build is the
-  fine histogram's read port from a configuration register (+25 ps), and in
-  ch4 and rows1 the APB read.
+  the default build is the square-root step of a peak finder (24 cells), and
+  in ch4 the APB read. rows1 was not synthesized again after the ambient
+  steps were split. The estimate's worst path in the default build is the
+  fine histogram's read port from a configuration register (+2 ps, against
+  +41.6 ps on the same path before the split, which did not touch it), and
+  in ch4 the APB read.
 - The proofs cover flash mode only in the accumulator, the fine histogram
   and the zone finder (see the proof items below). The proofs' faults f28 to
   f33 lie on the row logic of flash mode, and the flash-mode draw of the
@@ -483,13 +490,13 @@ time).
   fast-corner library has no A to Y timing of the XOR2 and XNOR2 cells of
   size 1 and 2, so the timer skips that arc of their instances at the fast
   corner.
-- The synthesis step of `make pnr` at ch4 missed the clock with an ideal
-  clock by 170.3 ps (TNS -769 ps) on the ambient divider of a peak finder, a
-  path of 39 cells that this RTL change did not touch, while its estimate
-  with wires gave +48 ps and the layout met setup by 325 ps. The synthesis of
-  the spatial RTL before its word-wide form gave +187.5 ps on the same
-  build, so the divider's adders came out differently in this run. It was
-  not run again, and the divider was not restructured.
+- The synthesis step of `make pnr` at ch4 of release 1.2 missed the clock
+  with an ideal clock by 170.3 ps (TNS -769 ps) on the ambient divider of a
+  peak finder, a path of 39 cells, while its estimate with wires gave +48 ps
+  and the layout met setup by 325 ps. The divider's multiply and the
+  threshold's multiply and add now take two steps each, and `make synth`
+  at ch4 meets the clock (+176.3 ps ideal, +30 ps estimated). `make pnr`,
+  `make equiv` and the netlist tests were not run on that RTL.
 - `make netlist-test` and `make netlist-reset` synthesize the netlist
   again before they run, into the folder whose synthesis stages `make equiv`
   reads as hints. A first `make equiv` of the current layout ran beside them,
