@@ -1204,8 +1204,8 @@ f16                            escapes, PASS to step 960 in 1,078 s
 Every fault that was run ended as before. The fine-histogram baseline took
 1,222 s in a build of four row buffers, where the proof itself took 491 s.
 Rows f14 to f17 were run with the zone-bound harness that started a pass
-only after the previous decision, and have not been run with the harness
-that takes passes 41 cycles apart.
+only after the previous decision. They were first run with the harness
+that takes passes 41 cycles apart when the ambient steps were split (below).
 
 Faults f28 to f33 sit on the row logic of flash mode, and each is checked
 with the flash-mode proof of its property. They were run with the runner
