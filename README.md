@@ -330,7 +330,7 @@ tests that measure them, at one seed per test.
 | Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,707 ps (ideal clock, no wires, before the layout's hold repair; every endpoint short of hold is a data or enable pin of the register files of the output FIFO and the readout buffer, which the split did not touch; before the split of the ambient steps -15.7 ps, TNS -2,354 ps, and before spatial coincidence -15.7 ps, TNS -2,969 ps) | `make synth-full` |
 | Setup at the slow corner, 384 MHz, rows1, RTL of commit 389a34e | no negative slack | met, +55 ps estimated, +38.7 ps ideal clock, 897k cells, 174k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +17 ps, 752k cells, 138k registers) | `make synth-full SYNTH_FULL_BUILD=rows1` |
 | Hold at the fast corner after synthesis, rows1, RTL of commit 389a34e | reported | -14.0 ps, TNS -1,515 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full SYNTH_FULL_BUILD=rows1` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +30 ps estimated with wires, +176.3 ps ideal clock (TNS 0) on the APB read (14 cells), 335k cells, 70k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (`make synth`). Before the split of the ambient steps, in the synthesis step of `make pnr`: missed with an ideal clock, -170.3 ps (TNS -769 ps) on the ambient divider of a peak finder (39 cells), +48 ps estimated with wires, 336k cells. The layout of that RTL meets setup (below). The spatial RTL before its word-wide form gave +4 ps estimated and +187.5 ps ideal clock with 339k cells (known issues) | `make synth` (before the split: `make pnr`, its synthesis step) |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +30 ps estimated with wires, +176.3 ps ideal clock (TNS 0) on the APB read (14 cells), 335k cells, 70k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (`make synth`). Before the split of the ambient steps, in the synthesis step of `make pnr` and again with `make synth` on that RTL (commit e62dd92): missed with an ideal clock, -170.3 ps (TNS -769 ps) on the ambient divider of a peak finder (39 cells), +48 ps estimated with wires, 336k cells. The layout of that RTL meets setup (below). The spatial RTL before its word-wide form gave +4 ps estimated and +187.5 ps ideal clock with 339k cells (known issues) | `make synth` (before the split: `make pnr`, its synthesis step) |
 | Hold at the fast corner after synthesis, ch4 | reported | -12.2 ps, TNS -1,562 ps (ideal clock, no wires, before the layout's hold repair; before the split of the ambient steps -12.2 ps, TNS -1,563 ps in the synthesis step of `make pnr`) | `make synth` |
 | Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +28 ps estimated, +413.2 ps ideal clock, 58.3k cells (before the early clear: +59 ps, +261.7 ps, 57.7k cells) | `make synth-run-clm_stat-ch32` |
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
