@@ -1232,7 +1232,7 @@ region from the beat itself.
 When the ambient and threshold steps of ``clm_peak_amb`` were split (design
 description, Zone finder), the zone-bound proofs passed again for ZONES 1, 2
 and 3 (``make formal-clm_peak_bound/clm_peak_bound_zones1`` and the others,
-PDR, 74 s, 81 s and 131 s of wall time beside other jobs), and the six faults
+PDR, 46 s, 47 s and 130 s of wall time beside other jobs), and the six faults
 on ``clm_peak`` and ``clm_peak_amb`` were run again with the harness that
 takes passes 41 cycles apart (``run.py --jobs 2 --ids
 f14,f15,f16,f17,f32,f33``, 909 s of wall time, 1,455 CPU-s). f14 is now
