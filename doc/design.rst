@@ -76,13 +76,19 @@ u_lane.u_stage_a                clm_rng_stage_a   1 per lane  Issue, rates with 
 u_lane.u_stage_b                clm_rng_stage_b   1 per lane  Summary queue, zone buffer, ranging steps
 u_bloom                         clm_bloom         1           Blooming suppression of the row being ranged
 u_out.g_bank[b].u_ram           clm_ram_1r1w      1 or 2      Record buffer, one bank per lane
-u_dma                           clm_dma           1           Histogram readout, AXI4 write master
-u_dma.u_buf                     clm_ram_1r1w      1           Burst buffer, 64 x 128 bits, two macros
+u_dma                           clm_dma           1           Histogram readout, AXI4 write master,
+                                                              u_read, u_burst and u_resp
+u_dma.u_read                    clm_dma_read      1           Capture control, pixel allocation, read
+                                                              streams, beats and burst cutting
+u_dma.u_burst                   clm_dma_burst     1           Burst queues, AW, accepted bursts, W
+u_dma.u_burst.u_buf             clm_ram_1r1w      1           Burst buffer, 64 x 128 bits, two macros
+u_dma.u_resp                    clm_dma_resp      1           B, faults, status and interrupt event
 u_stat                          clm_stat          1           Line and period counts, snapshots, alarms
 =============================== ================= =========== ==============================================
 
 The peak candidate type and the lane's zone summary are defined in the
-packages clm_peak_pkg and clm_rng_pkg, next to clm_pkg.
+packages clm_peak_pkg and clm_rng_pkg, next to clm_pkg. The sizes and pixel
+helpers that the readout's stages share are in clm_dma_pkg.
 
 The one-channel build has a single lane and a single record bank, because
 lane 1 has no channel to serve. The one-row build (``ROWS = 1``) has no
@@ -642,13 +648,44 @@ sequential rule. Every compare keeps the earlier candidate on a tie, which
 gives the lower position as the rule requires.
 
 The ambient path runs beside the selection. Word sums come straight from the
-tap into a running total and an insertion list of the ``2 * ZONES`` largest.
-After word 95 we subtract the list from the total, multiply by the
-reciprocal, scale by the boxcar length and take the square root in ten
-bit-serial steps, which gives the threshold about 17 cycles after the tap
-of word 95. The picks are compared with the threshold, and an odd-even
-transposition sort over ``ZONES`` passes puts the valid zones first in range
-order. The zone set is loaded ``18 + ZONES`` cycles after that tap.
+tap into an insertion list of the ``2 * ZONES`` largest and a running
+remainder, the sum of the word sums that the list does not hold. When a new
+sum enters the list, the smallest sum of the list leaves it for the
+remainder, and otherwise the new sum goes to the remainder itself. Both
+additions are made beside the test that chooses between them. After word
+95 the remainder is therefore the trimmed total, which an earlier design
+got in two more steps by adding up the list and subtracting it from a
+running total of every word. The path then multiplies the remainder by the
+reciprocal ``AMB_RECIP`` in two steps, first the products of its low and
+high nine bits (each at most 9 by 15 bits) and then their sum, which gives
+``a8``. It scales ``a8`` by the boxcar length and takes the square root in
+ten bit-serial steps. The threshold takes two more steps, the product of
+``CFAR_K`` and the root and then its sum with the scaled ambient, and is
+ready 17 cycles after the tap of word 95, as it was before the steps were
+split. No step of the path is longer than a 16 x 16 multiply or a 32-bit
+add, and ``a8`` and the threshold are the same bit for bit as those of the
+one-step multiply and threshold.
+
+=========== ============ ================================================
+Step        Cycle        Work
+=========== ============ ================================================
+Word        t + 1        Insertion list and remainder take word 95
+Product     t + 2        Low and high products by ``AMB_RECIP``
+Ambient     t + 3        Sum of the products, shifted, into ``a8``
+Scale       t + 4        ``a8`` times the boxcar length, square root set up
+Root        t + 5 to 14  Ten bit-serial steps of the square root
+K product   t + 15       ``CFAR_K`` times the root
+Threshold   t + 16       Scaled ambient plus the product, threshold loaded
+=========== ============ ================================================
+
+Here *t* is the cycle of tap word 95. The threshold path is the later of the
+two paths by one cycle: the selection is ready in *t* + 16 and the
+threshold in *t* + 17, when the decision is taken. A step more on the
+threshold path would move every zone load and record by a cycle, which is
+why the two steps saved on the remainder pay for the two steps added to
+the multiplies. The picks are compared with the threshold, and an
+odd-even transposition sort over ``ZONES`` passes puts the valid zones first
+in range order. The zone set is loaded ``18 + ZONES`` cycles after that tap.
 
 In flash mode each row's last coarse shot gives a tap of its own, and the
 rows take the one decision path in turn. clm_peak takes the tap's row with
@@ -922,20 +959,45 @@ the list's entries in order, which also gives the address of a failing
 burst. The W data leaves from a three-entry queue behind the buffer's
 registered read port, as in clm_out, which keeps W at one beat a cycle.
 
-=========== ===================================================================
-Block       Work
-=========== ===================================================================
-Capture     Arm, choice of the line, its parity and mode, readable edges, lost
-            banks
-Allocator   Lowest pending pixel, its region base and 4 KB split point
-Streams     Two pixels at a time on different channels, one word a cycle each,
-            credit per stream
-Cutter      Beats from word pairs, burst ends at 16 beats, region end and 4 KB
-Buffer      64 x 128 bits, one half per stream, one write and one read a cycle
-AW          Complete bursts in turn, at most 8 outstanding
-W           Accepted bursts in AW order, three-entry output queue
-B           Response per accepted burst, first error and its address
-=========== ===================================================================
+=========== ============= =====================================================
+Block       Module        Work
+=========== ============= =====================================================
+Capture     clm_dma_read  Arm, choice of the line, its parity and mode, readable
+                          edges, lost banks
+Allocator   clm_dma_read  Lowest pending pixel, its region base and 4 KB split
+                          point
+Streams     clm_dma_read  Two pixels at a time on different channels, one word
+                          a cycle each, credit per stream
+Cutter      clm_dma_read  Beats from word pairs, burst ends at 16 beats, region
+                          end and 4 KB
+Buffer      clm_dma_burst 64 x 128 bits, one half per stream, one write and one
+                          read a cycle
+AW          clm_dma_burst Complete bursts in turn, at most 8 outstanding
+W           clm_dma_burst Accepted bursts in AW order, three-entry output queue
+B           clm_dma_resp  Response per accepted burst, first error and its
+                          address
+=========== ============= =====================================================
+
+clm_dma only connects its three stages. clm_dma_read holds the capture
+control, the allocator and the streams, and it packs the words into beats
+and cuts the bursts. Each stream offers its current beat to the burst stage
+with the burst it belongs to (region, first beat, length and last flag), and
+it gets back a write flag when the buffer takes the beat and a credit return
+when a beat of the stream is read out. It also tells the other stages of an
+arm taken, of a capture being copied and of the masked channels lost in the
+cycle.
+
+clm_dma_burst writes the beats into the buffer, keeps each stream's queue of
+complete bursts and drives AW and W. It gives the response stage the address
+of the oldest burst that waits for its response, a registered flag that
+everything taken has been handed to AW, and a flag that nothing will be
+outstanding once this cycle's response is taken.
+
+clm_dma_resp takes B, decides the first fault and keeps the status and the
+interrupt event. Its stop and its capture end are combinational, so the
+streams and AW stop in the cycle of the fault. The stages are therefore not
+separated by registers, and a path can run from one stage into the next,
+for example from a B response through the stop to the AW load.
 
 With free banks and a ready memory, the two streams fill the buffer at 128
 bits a cycle and W drains it as fast. The memory side adds only the drain
@@ -961,6 +1023,19 @@ reset. A memory that never answers holds the capture with ``BUSY`` set, and
 ranging never waits for the readout, because the accumulator always wins
 the bank port.
 
+The three stages were proved equivalent to the single module that they
+replaced (``rtl/clm_dma.sv`` of commit e62dd92), both flattened, with
+Yosys's equivalence passes in the default, ch1, ch4, ch32, rows1 and ch24z3
+builds. The script pairs the registers of both sides by name and turns the
+buffer's macros into ports of both sides. For ch32, for example:
+
+::
+
+   git show e62dd92:rtl/clm_dma.sv > build/clm_dma_single.sv
+   python3 dv/formal/equiv_split.py --top clm_dma --single build/clm_dma_single.sv \
+       --split rtl/clm_dma_pkg.sv,rtl/clm_dma_read.sv,rtl/clm_dma_burst.sv,rtl/clm_dma_resp.sv,rtl/clm_dma.sv \
+       --blackbox fakeregfile_128x64 --build ch32 --work build/equiv_split/ch32
+
 Statistics
 ----------
 
@@ -982,7 +1057,17 @@ A line is dropped when ``STAT_PERIOD`` is 0, and when it is written in the
 cycle of a ``STAT_PERIOD`` write without completing the old period.
 
 The counted line is folded into the period counts in the next cycle, and
-its line counts are cleared in the same cycle. A 44-bit add of the singles
+its line counts are cleared in the same cycle. The clear and the fold select
+of each parity reach every line count of every channel, about a thousand
+inputs in the default build, so both are decoded in the decide step, from
+the line pulse, the decision and the parity of the line, into a register per
+parity (``clear_r`` and ``fold_sel_r``). In the fold step only these
+registers and their buffer trees come before the adds, and an assertion
+checks that they equal the decode of the fold step's own flags in every
+cycle, so the fold and clear happen in the same cycle as before. Decoded in
+the fold step itself, from ``fold_parity_r`` through the select into the
+line singles add, the path was the worst of the default build (+4.3 ps with
+an ideal clock). A 44-bit add of the singles
 would take most of the clock period at the slow corner, so singles and
 accepts are each kept as a low part as wide as the line count and a 16-bit
 high part. The fold adds the line count to the low part and registers the carry,
@@ -1032,12 +1117,15 @@ count holds ``ROWS * ZONES`` echoes, and the period widths are those of
 the interface specification, ``ROW_BITS`` wider than a line-mode line would
 need. In the default build each channel holds about 400 flops: 122 in the
 line counts, 121 in the period counts, 119 in the snapshot, 24 for the
-ambient and the rest in input and alarm registers. Synthesis of the unit
-alone gives 12,895 registers at 32 channels and meets 384 MHz with 59 ps of
-estimated slack there and 38 ps at 16 channels
-(``make synth-run-clm_stat-ch32`` and ``make synth-run-clm_stat-default``).
-At 32 channels the tightest path runs from the fold flags, which fan out to
-every channel, through the line count select into the low add.
+ambient and the rest in input and alarm registers, and two more flops
+hold the early clear and fold select of each parity. Synthesis of the unit
+alone gives 12,897 registers at 32 channels and meets 384 MHz with 28 ps of
+estimated slack and 413 ps with an ideal clock there, and 168 ps estimated
+and 351 ps ideal at 16 channels (``make synth-run-clm_stat-ch32`` and
+``make synth-run-clm_stat-default``). The tightest path of the unit runs
+into the low add of the period counts, at 32 channels from the snapshot
+flag that restarts them and at 16 from the fold select. No path of the unit
+is among the 200 worst of the default build (``make synth-full``).
 
 The unit relies on two properties of its inputs, and assertions check
 both. No gate beat or lane result of a line's parity arrives in the cycle

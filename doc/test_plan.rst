@@ -1108,7 +1108,8 @@ Every queue entry (burst descriptors, accepted bursts, the W queue and the
 slave's own list of bursts) holds the burst or beat that the counts give, the
 buffer credit equals the room left, the tracked slot holds the tracked beat
 while it is buffered, and the readout is empty between captures. A probe
-module brings out the registers that the invariants name. With these
+module brings out the registers that the invariants name, by hierarchical
+names into the read, burst and response stages of the readout. With these
 invariants the step holds at depth 4 (2 is the least that passes), so the
 checks at the end of a capture hold for captures of any length. Only the one-
 channel build of one row is proved, in which one of the two read streams
@@ -1364,8 +1365,8 @@ f16                            escapes, PASS to step 960 in 1,078 s
 Every fault that was run ended as before. The fine-histogram baseline took
 1,222 s in a build of four row buffers, where the proof itself took 491 s.
 Rows f14 to f17 were run with the zone-bound harness that started a pass
-only after the previous decision, and have not been run with the harness
-that takes passes 41 cycles apart.
+only after the previous decision. They were first run with the harness
+that takes passes 41 cycles apart when the ambient steps were split (below).
 
 Faults f28 to f33 sit on the row logic of flash mode, and each is checked
 with the flash-mode proof of its property. They were run with the runner
@@ -1388,6 +1389,29 @@ Every baseline passed on the unchanged RTL: ``clm_chist_flash`` bmc 40 in
 to about 40 jobs on eight cores. f29 is first seen by the lemma on the stage
 registers, because the harness computes the flag that marks a row's last
 region from the beat itself.
+
+When the ambient and threshold steps of ``clm_peak_amb`` were split (design
+description, Zone finder), the zone-bound proofs passed again for ZONES 1, 2
+and 3 (``make formal-clm_peak_bound/clm_peak_bound_zones1`` and the others,
+PDR, 46 s, 47 s and 130 s of wall time beside other jobs), and the six faults
+on ``clm_peak`` and ``clm_peak_amb`` were run again with the harness that
+takes passes 41 cycles apart (``run.py --jobs 2 --ids
+f14,f15,f16,f17,f32,f33``, 909 s of wall time, 1,455 CPU-s). f14 is now
+planted on ``mul_go_r``, the first of the two threshold steps, which took
+over the test of the last root step from ``thr_go_r``, with the same fault
+(the last step never seen, so no threshold and no decision). Every run ended
+as listed. The baseline ``clm_peak_bound_zones2`` bmc3 960 passed in 383 s.
+
+===== ==================================================================
+Fault Outcome on the split ambient and threshold steps
+===== ==================================================================
+f14   FAIL at step 802 in 191 s, load before the next pass
+f15   FAIL at step 780 in 182 s, load at no other time
+f16   escapes, PASS to step 960 in 535 s
+f17   FAIL at step 10 in 2 s, serialiser (lemma)
+f32   FAIL at step 802 in 249 s, load before the next pass
+f33   FAIL at step 781 in 172 s, row of the load
+===== ==================================================================
 
 Faults f36 to f45 sit on spatial coincidence in the detector, the spatial
 stage and the tap-timing chain, and f46 to f51 on the confirmation of the

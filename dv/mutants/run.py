@@ -27,8 +27,6 @@ FIELDS = ["id", "unit", "line", "class", "operator", "old", "new", "test",
 WAIVED = {
     "m11": "one extra zero pad bin into a window cleared by the restart",
     "m25": "two more sort passes, still inside the zone decision bound",
-    "m85": "idle hit words never reach a window, because every gate starts "
-           "with a first beat that clears the history",
 }
 EQUIVALENT = {
     "m31": "both arms give the floor when the boundary sits one step above it",
@@ -38,6 +36,8 @@ EQUIVALENT = {
            "least 1",
     "m83": "channel 0 never uses its lower neighbour, whose usable bit is a "
            "constant zero",
+    "m85": "idle hit words never reach a flag, because every gate opens with "
+           "a first beat that masks the history",
     "m108": "in a line the last row's credits are still out, so busy never "
             "rests on the line term alone",
 }
@@ -48,6 +48,8 @@ EQUIVALENT = {
 REPROVE = {
     "m61": ("same", "clm_rng"),
     "m81": ("equiv", "clm_coinc_legal", "dv/mutants/proofs/clm_coinc_legal.sv"),
+    "m85": ("miter", "clm_spatial_miter",
+            "dv/mutants/proofs/clm_spatial_miter.sv"),
     "m108": ("miter", "clm_seq_miter", "dv/mutants/proofs/clm_seq_miter.sv"),
 }
 
