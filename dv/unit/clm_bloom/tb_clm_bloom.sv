@@ -171,6 +171,7 @@ module tb_clm_bloom;
   int                  max_latency = -1;
   int                  max_idle_wait = 0;
   int                  resets = 0;
+  int                  back_to_back = 0;
 
   // A boundary pair counts only where it decides the mark: an inner pair is
   // the one pair that marks its echo, an outer pair leaves its echo unmarked.
@@ -261,9 +262,10 @@ module tb_clm_bloom;
   int     rows_done = 0;
   int     next_pixel = 0;
   bit     busy = 1'b0;
-  int     slots_seen       [2] [NUM_CH];
-  longint arrival          [2] [NUM_CH];
-  int     row_pairs        [2];
+  int     slots_seen         [2] [NUM_CH];
+  longint arrival            [2] [NUM_CH];
+  int     row_pairs          [2];
+  longint last_handover = -2;
 
   function automatic void monitor_clear(int k);
     for (int c = 0; c < int'(NUM_CH); c++) begin
@@ -336,6 +338,8 @@ module tb_clm_bloom;
     end
 
     pixels_handed++;
+
+    last_handover = cycle;
     next_pixel++;
     if (next_pixel == int'(NUM_CH)) begin
       count_row(k);
@@ -376,6 +380,7 @@ module tb_clm_bloom;
           if (rows_started == rows_done) begin
             fail("echo with no row started");
           end else begin
+            if (!busy && cycle == last_handover + 1) back_to_back++;
             slots_seen[k][c]++;
             if (slots_seen[k][c] == int'(ZONES)) arrival[k][c] = cycle;
             busy = 1'b1;
@@ -473,7 +478,7 @@ module tb_clm_bloom;
     if (style == STYLE_LOCKSTEP || style == STYLE_SHIFTED) begin
       // One list of times for both lanes. Shifted, lane 1 takes the times of
       // the next pixel of lane 0, so channels 2j+1 and 2j+2 meet.
-      t = $urandom_range(0, 8);
+      t = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(0, 8);
       for (int i = 0; i < sched_n[0] + int'(ZONES); i++) begin
         common[i] = t;
         t += LANE_SPACING + extra_gap(style);
@@ -1146,13 +1151,18 @@ module tb_clm_bloom;
         tol_in, tol_out, shift_in, shift_out, src_in, src_out);
     $display("%0d pairs within one pixel, %0d invalid echoes beside a source near range zero",
              own_pixel, invalid_near);
-    $display("longest wait for o_idle after a row %0d cycles", max_idle_wait);
+    $display("%0d rows started in the cycle after the last hand-over of the row before",
+             back_to_back);
+    $display("longest wait for o_idle after a line %0d cycles", max_idle_wait);
     $display("MEASURE bloom_latency %0d %0d", max_latency, LATENCY_LIMIT);
 
     require(pixels_handed > 0, "pixel handed over");
     require(rows_mode[0] > 0 && rows_mode[1] > 0 && rows_mode[2] > 0, "row of every BL_MODE");
     if (ROWS > 1) require(rows_flash > 0, "flash row above row 0");
-    if (test == "bloom_random") require(resets > 0, "reset in mid-row");
+    if (test == "bloom_random") begin
+      require(resets > 0, "reset in mid-row");
+      if (ROWS > 1) require(back_to_back > 0, "row started right after the row before");
+    end
     if (NUM_CH == 1) begin
       if (marks_seen != 0) fail("marks in a build of one channel");
       $display("one channel: nothing can be marked, and the kinds of cases are not required");
