@@ -412,6 +412,7 @@ module tb_clm_bloom;
 
   int line_count = 0;
   int force_style = -1;
+  bit prompt = 1'b0;
 
   function automatic lane_res_t idle_result();
     lane_res_t r;
@@ -495,6 +496,16 @@ module tb_clm_bloom;
           sched_time[lane][i] = t;
           t += LANE_SPACING + extra_gap(style);
         end
+      end
+    end
+
+    // A prompt batch starts in its first cycle
+    if (prompt) begin
+      int first;
+      first = sched_time[0][0];
+      if (sched_n[1] > 0 && sched_time[1][0] < first) first = sched_time[1][0];
+      for (int lane = 0; lane < int'(LANES); lane++) begin
+        for (int i = 0; i < sched_n[lane]; i++) sched_time[lane][i] -= first;
       end
     end
   endfunction
@@ -642,8 +653,10 @@ module tb_clm_bloom;
                    ctx_row[k], handed, NUM_CH, waited);
           end
         end
-        gap(40);
+        prompt = $urandom_range(0, 1);
+        if (!prompt) gap(40);
       end
+      prompt = 1'b0;
     end
     line_count++;
   endtask
