@@ -117,6 +117,7 @@ clm_fe      SPADS, ROWS
 clm_coinc   SPADS, WIN_MAX
 clm_spatial SPADS, WIN_MAX
 clm_out     NUM_CH, ZONES, ROWS
+clm_bloom   NUM_CH, ZONES, ROWS
 clm_dma     NUM_CH, ROWS
 clm_seq     NUM_CH, ROWS               also ``mutant_seq_final``, in its own testbench
 clm_stat    NUM_CH, SPADS, ZONES, ROWS
@@ -185,6 +186,8 @@ fhist_release_collide     clm_fhist            A buffer released in the cycle in
 rng_lane_ranging          clm_rng              2,000 synthetic line-mode pixels and four flash lines of new pixels with a calibration each, whose accuracy is printed apart and held to 99 % once 200 flash pixels count, saturation, clipped zones, empty and invalid zones, zone rate
 seq_schedule              clm_seq              Slot timing after reset, dither sequence, line count, credit hold, apply timing
 out_stream                clm_out              Lane results in scrambled order, beat order, TLAST, stability, credits
+bloom_directed            clm_bloom            The chain of the specification's example in BL_MODE 1, 2 and 0 with both lanes in step and a pixel apart, range and intensity boundaries, the source threshold, signed ranges, the edge channels at radius 1 and 2, echo slots, an invalid echo, flash rows, and nothing marked with one channel
+bloom_random              clm_bloom            Random settings, rows, echoes and lane timing in line and flash mode against the rule, a reset in mid-row, hand-over latency
 regs_apb                  clm_regs             Every register, reset values, strobes, clamping at apply, PSLVERR, W1C, first access after reset, the usable-neighbour bits in every cycle
 mutant_seq_final          clm_seq              End of a counted run, added for a surviving mutant
 stat_unit                 clm_stat             Periods, snapshots, alarms and their clear against the statistics model, and a flash line at the worst rate whose singles and accepts pass the 26 and 19 bits of a line-mode line count in every channel
@@ -211,6 +214,52 @@ the last bin of the gate in the second and near neither end in the third.
 The first bins of every channel are then refused, so a confirmation there
 would have come from the wrong beat of the neighbour or from its previous
 gate.
+
+The blooming suppression testbench drives the unit's two lane inputs as
+the ranging lanes do, lane 0 with the even channels and lane 1 with the odd
+ones, each result at least 16 cycles after the lane's previous one. It holds
+its own model of the marking rule, written in the testbench from the
+interface specification. A row starts once the previous row's last pixel
+has been handed over, at the earliest in the next cycle. The lanes run in
+step, so that channels 2j and 2j+1 arrive in the same cycle, or a pixel
+apart, so that 2j+1 and 2j+2 do, or apart with random gaps, or at the full
+rate. With ``BL_MODE`` 0 the lanes run through a whole line apart and
+nothing may be handed over. The testbench checks every hand-over against the
+model (channel order, each pixel once, marks, clear, row and parity) and that
+the pixel was final. It checks that ``o_idle`` is low from the cycle after a
+row's first echo until its last hand-over, that it is high again within 32
+cycles of a line's last hand-over, and that it stays high with ``BL_MODE``
+0. Settings change only between lines with ``o_idle`` high, and the fields
+the unit does not read are random. ``bloom_random`` also cuts one row short
+with a reset, after which nothing may be handed over until the next row, and
+it requires a flash row that starts in the cycle after the previous row's
+last hand-over.
+
+Random rows mix background echoes with clusters of a bright pixel and a
+fainter halo, with chains of sources each just over ``2^BL_SHIFT`` fainter
+than the one before, and with pairs placed on the boundary of one term while
+the other term holds. These are a range difference of exactly
+``256 * BL_TOL`` and one more, a fainter echo whose shifted intensity is one
+below the source's or equal to it, a source at ``BL_SRC_MIN`` and one below,
+both echoes in one pixel, and an invalid echo beside a source near range
+zero. A boundary pair counts only where it decides the mark. Each run prints
+how many marks, chains, marked pairs of both lanes in one cycle and boundary
+pairs of each kind it had, and fails when a kind is missing. In a build of
+one channel nothing can be marked, and the test requires exactly that.
+``bloom_directed`` prints its hand-worked cases with the marks worked by hand
+and those of the model, and fails where they differ. Because an invalid echo
+has intensity 0, it can never be brighter than another echo, so a source
+term that ignored ``VALID`` would change no mark and cannot be told apart.
+
+The hand-over latency is counted from the cycle in which the last echo that
+a pixel needs reaches the unit. The unit aims at about 6 cycles, and the
+testbench fails above 12. That bound is the testbench's and not the
+specification's, chosen because the record bound of the specification leaves
+at most that much room. Both tests print the largest latency of the run as
+``MEASURE bloom_latency``. Over the runs of ``make regress
+TESTS='bloom_directed bloom_random'`` in the default, ch1, ch4, ch32, zones1,
+zones3 and rows1 builds it was 8 cycles in both simulators, and 5 with one
+channel.
 
 ``regs_apb`` compares the usable-neighbour bits in every cycle from the
 first clock edge that samples reset low. They must show the reset values
