@@ -4,8 +4,8 @@ module tb_clm_bloom;
 
   localparam longint WATCHDOG_CYCLES = 4_000_000;
   localparam int ERROR_LIMIT = 10;
-  // Our bound on the hand-over latency. The record bound of the
-  // specification leaves about this much, the unit aims at six cycles.
+  // We fail a hand-over later than this. The unit aims at about six cycles,
+  // and the record bound of the specification leaves at most this much.
   localparam int LATENCY_LIMIT = 12;
   localparam int IDLE_LIMIT = 32;
   localparam int HANDOVER_TIMEOUT = 2000;
