@@ -7,7 +7,7 @@
 
 SYNTH_BUILD ?= ch4
 SYNTH_FULL_BUILD ?= default
-SYNTH_UNITS ?= clm_chan clm_rng clm_out clm_regs clm_seq clm_dma clm_stat
+SYNTH_UNITS ?= clm_chan clm_rng clm_out clm_bloom clm_regs clm_seq clm_dma clm_stat
 SYNTH_THREADS ?= 2
 SYNTH_SDC ?= syn/clm_top.sdc
 SYNTH_OUT = $(or $(OUT),build)/synth
