@@ -1807,8 +1807,10 @@ clm_cover_flash u_cover_flash (
     end else if (record_latency_wanted) begin
       sb.fail("record latency not measured");
     end
-    $display("shots %0d, zone loads %0d, fine buffers %0d, beats %0d, lines %0d, cycles %0d",
-             sb.shots, sb.zone_loads, sb.fine_checks, sb.beats_seen, sb.lines_done, cycle);
+    $display(
+        "shots %0d, zone loads %0d, fine buffers %0d, beats %0d (%0d marked), lines %0d, cycles %0d",
+        sb.shots, sb.zone_loads, sb.fine_checks, sb.beats_seen, sb.tuser_marked, sb.lines_done,
+        cycle);
 
     errors = sb.errors + apb.errors + u_laser.errors + u_sink.errors;
     if (errors == 0) $display("TEST PASSED");

@@ -591,12 +591,12 @@ task automatic test_bloom_neighbours();
 endtask
 
 // An isolated retroreflector with nothing around it, at BL_MODE 2 and the
-// widest settings. In a one-channel build no channel has a neighbour, so
-// nothing is ever marked.
+// widest settings. Without ambient no other pixel has an echo, because
+// with BL_SRC_MIN 0 every valid echo would be a source. In a one-channel
+// build no channel has a neighbour, so nothing is ever marked.
 task automatic test_bloom_single();
   scene_clear();
   bloom_cfg(2, 2, 1, 255, 0);
-  spad.set_ambient(1.0e-5, 4);
   spad.scene[0].add_return(real'(cfg.t0[0] + $urandom_range(500, 5000)), RETRO_SIGMA,
                            RETRO_PHOTONS);
   spad.scene[0].add_return(real'(cfg.t0[0] + 5800), 1.0, 1.0);
