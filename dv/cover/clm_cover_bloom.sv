@@ -25,8 +25,11 @@ module clm_cover_bloom
   echo_t echo_r[ROWS][NUM_CH][ZONES];
   int slots_r[ROWS][NUM_CH];
 
+  // Counts are dropped while BL_MODE is 0, which may hand over no final
+  // pixels. An apply that turns it on comes after every record of the
+  // lines before has been written.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || (i_cfg.bl_mode == '0)) begin
       for (int r = 0; r < ROWS; r++) for (int c = 0; c < NUM_CH; c++) slots_r[r][c] <= 0;
     end else begin
       for (int l = 0; l < LANES; l++) begin
