@@ -1543,19 +1543,19 @@ packer (``clm_cover_bloom`` bound into ``clm_out``): the lane results, the
 final pixels with their marks, the active settings and the stream. The
 module keeps the echoes of each pixel as the lanes deliver them, and
 judges each final pixel against its neighbours' echoes by the rule of the
-specification.
+specification. A slot that waits on its final pixel while the sink is
+ready is counted in ``clm_cover_out.c_final_wait_ready``.
 
 ========================================= ========================================================================================= ====================
 Point                                     What it shows                                                                             Expected from
 ========================================= ========================================================================================= ====================
-cg_bloom.cp_mode                          An echo ranged at BL_MODE 0, 1 and 2                                                      top_bloom_retro_r1
-cg_bloom.cp_radius                        An echo ranged with blooming suppression on at BL_RADIUS 1 and 2                          top_bloom_retro_r2
+cg_bloom_out.cp_mode                      An echo ranged at BL_MODE 0, 1 and 2                                                      top_bloom_retro_r1
+cg_bloom_out.cp_radius                    An echo ranged with blooming suppression on at BL_RADIUS 1 and 2                          top_bloom_retro_r2
 clm_cover_bloom.c_mark_edge               A final pixel on channel 0 or NUM_CH - 1 with a marked echo                               top_bloom_retro_r1
 clm_cover_bloom.c_tol_pair                A mark by a source exactly 256 * BL_TOL away in range                                     top_bloom_tolerance
 clm_cover_bloom.c_ratio_pair              A valid echo exactly 2^BL_SHIFT times fainter than a source within the tolerance          top_bloom_ratio
 clm_cover_bloom.c_chain                   A marked echo that is a source and marks a neighbour's echo                               top_bloom_chain
 clm_cover_bloom.c_lanes_together          Both lanes delivering in the same cycle with blooming suppression on                      top_bloom_lanes
-clm_cover_bloom.c_final_wait_ready        Every slot of a pixel delivered, the pixel not yet final, the sink ready and TVALID low   top_bloom_retro_r2
 clm_cover_bloom.c_tuser_stall             A marked beat held with TVALID high and TREADY low                                        top_bloom_chain
 ========================================= ========================================================================================= ====================
 

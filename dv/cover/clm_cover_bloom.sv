@@ -14,7 +14,7 @@ module clm_cover_bloom
     input logic                  i_tuser
 );
 
-  // Echoes of every pixel as ranged, and the slots seen of each
+  // Echoes of every pixel as ranged
   typedef struct packed {
     logic valid;
     logic saturated;
@@ -23,29 +23,17 @@ module clm_cover_bloom
   } echo_t;
 
   echo_t echo_r[ROWS][NUM_CH][ZONES];
-  int slots_r[ROWS][NUM_CH];
 
-  // Counts are dropped while BL_MODE is 0, which may hand over no final
-  // pixels. An apply that turns it on comes after every record of the
-  // lines before has been written.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (i_cfg.bl_mode == '0)) begin
-      for (int r = 0; r < ROWS; r++) for (int c = 0; c < NUM_CH; c++) slots_r[r][c] <= 0;
-    end else begin
-      for (int l = 0; l < LANES; l++) begin
-        if (i_res_valid[l] && (int'(i_res[l].row) < ROWS) && (int'(i_res[l].chan) < NUM_CH) &&
-            (int'(i_res[l].echo) < ZONES)) begin
-          echo_r[int'(i_res[l].row)][int'(i_res[l].chan)][int'(i_res[l].echo)] <= '{
-              valid: i_res[l].valid,
-              saturated: i_res[l].saturated,
-              range: i_res[l].range,
-              intensity: i_res[l].intensity
-          };
-          slots_r[int'(i_res[l].row)][int'(i_res[l].chan)] <= slots_r[int'(i_res[l].row)][int'(i_res[l].chan)] + 1;
-        end
-      end
-      if (i_final_valid && (int'(i_final.row) < ROWS) && (int'(i_final.chan) < NUM_CH)) begin
-        slots_r[int'(i_final.row)][int'(i_final.chan)] <= 0;
+    for (int l = 0; l < LANES; l++) begin
+      if (i_res_valid[l] && (int'(i_res[l].row) < ROWS) && (int'(i_res[l].chan) < NUM_CH) &&
+          (int'(i_res[l].echo) < ZONES)) begin
+        echo_r[int'(i_res[l].row)][int'(i_res[l].chan)][int'(i_res[l].echo)] <= '{
+            valid: i_res[l].valid,
+            saturated: i_res[l].saturated,
+            range: i_res[l].range,
+            intensity: i_res[l].intensity
+        };
       end
     end
   end
@@ -54,9 +42,15 @@ module clm_cover_bloom
     return echo.valid && (echo.saturated || (echo.intensity >= i_cfg.bl_src_min));
   endfunction
 
+  // The ranges are copied to signed variables first, because $signed of
+  // a struct field took the bits above the field in one of the simulators
   function automatic longint range_gap(echo_t victim, echo_t source);
+    logic signed [RANGE_W-1:0] victim_range;
+    logic signed [RANGE_W-1:0] source_range;
     longint gap;
-    gap = longint'($signed(victim.range)) - longint'($signed(source.range));
+    victim_range = victim.range;
+    source_range = source.range;
+    gap = longint'(victim_range) - longint'(source_range);
     return gap < 0 ? -gap : gap;
   endfunction
 
@@ -128,20 +122,7 @@ module clm_cover_bloom
     end
   end
 
-  // Ranged pixels whose records wait on final while the sink could take a beat
-  logic final_wait;
-
-  always_comb begin
-    final_wait = 1'b0;
-    for (int r = 0; r < ROWS; r++) begin
-      for (int c = 0; c < NUM_CH; c++) begin
-        if (slots_r[r][c] >= ZONES) final_wait = 1'b1;
-      end
-    end
-    final_wait = final_wait && i_tready && !i_tvalid && (i_cfg.bl_mode != '0);
-  end
-
-  covergroup cg_bloom @(posedge i_clk);
+  covergroup cg_bloom_out @(posedge i_clk);
     cp_mode: coverpoint i_cfg.bl_mode iff (i_rst_n && (i_res_valid != '0)) {
       bins mode[] = {[0 : 2]};
     }
@@ -151,7 +132,7 @@ module clm_cover_bloom
     }
   endgroup
 
-  cg_bloom cg_bloom_inst = new();
+  cg_bloom_out cg_bloom_out_inst = new();
 
   c_mark_edge :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) mark_edge);
@@ -168,9 +149,6 @@ module clm_cover_bloom
   c_lanes_together :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_res_valid == '1) && (i_cfg.bl_mode != '0));
-
-  c_final_wait_ready :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) final_wait);
 
   c_tuser_stall :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_tvalid && !i_tready && i_tuser);
