@@ -74,12 +74,12 @@ module clm_cover_bloom
     row = int'(i_final.row);
     chan = int'(i_final.chan);
     if (i_final_valid && (row < ROWS) && (chan < NUM_CH) && (i_cfg.bl_mode != '0)) begin
-      mark_edge = (i_final.mark != '0) && ((chan == 0) || (chan == NUM_CH - 1));
+      mark_edge = (i_final.mark != '0) && ((chan == 0) || (chan == int'(NUM_CH) - 1));
       for (int z = 0; z < ZONES; z++) begin
-        for (int d = -BL_RADIUS_MAX; d <= BL_RADIUS_MAX; d++) begin
+        for (int d = -int'(BL_RADIUS_MAX); d <= int'(BL_RADIUS_MAX); d++) begin
           int other;
           other = chan + d;
-          if ((d == 0) || (other < 0) || (other >= NUM_CH) || (d > int'(i_cfg.bl_radius)) ||
+          if ((d == 0) || (other < 0) || (other >= int'(NUM_CH)) || (d > int'(i_cfg.bl_radius)) ||
               (-d > int'(i_cfg.bl_radius))) begin
             continue;
           end
