@@ -407,7 +407,7 @@ endtask
 
 // The chain of the specification on channels 8 to 11 (0 to 3 in a narrow
 // build): 8 saturated, 9 and 10 sources, 11 not, each more than twice as
-// faint as the one before, in BL_MODE 1 and 2
+// faint as the one before, in BL_MODE 1 and 2, with the sink stalling
 task automatic test_bloom_chain();
   int shift;
   int src_min;
@@ -415,6 +415,8 @@ task automatic test_bloom_chain();
   bloom_pixel_t pixels[$];
   bloom_case("chain", shift, src_min, pixels);
   first = NUM_CH >= 12 ? 8 : 0;
+  // A sink that stalls often holds marked beats
+  u_sink.set_random(40);
   for (int mode = 1; mode <= 2; mode++) begin
     scene_clear();
     bloom_case_cfg(mode, shift, src_min);
@@ -589,12 +591,12 @@ task automatic test_bloom_neighbours();
 endtask
 
 // An isolated retroreflector with nothing around it, at BL_MODE 2 and the
-// widest settings. In a one-channel build no channel has a neighbour, so
-// nothing is ever marked.
+// widest settings. Without ambient no other pixel has an echo, because
+// with BL_SRC_MIN 0 every valid echo would be a source. In a one-channel
+// build no channel has a neighbour, so nothing is ever marked.
 task automatic test_bloom_single();
   scene_clear();
   bloom_cfg(2, 2, 1, 255, 0);
-  spad.set_ambient(1.0e-5, 4);
   spad.scene[0].add_return(real'(cfg.t0[0] + $urandom_range(500, 5000)), RETRO_SIGMA,
                            RETRO_PHOTONS);
   spad.scene[0].add_return(real'(cfg.t0[0] + 5800), 1.0, 1.0);
