@@ -785,12 +785,17 @@ Readout sees a reclaim 8 cycles after the gate    top_dma_err_overrun,    defaul
 opens, or 17 with ``SP_MODE`` above 0             _sp1, _sp2
 ================================================= ======================= ==========
 
-In ``ch24z3`` the last record left 607 cycles after the last fine gate with
-``SP_MODE`` 0 and 620 cycles with ``SP_MODE`` 1, against the bound of 640
+In ``ch21z3`` the last record left 528 cycles after the last fine gate with
+``SP_MODE`` 0 and 568 cycles with ``SP_MODE`` 1, against the bound of 640
 (``make test TESTS='top_record_latency top_record_latency_sp1'
-BUILDS=ch24z3 SIMS=sim``, seed 0). With ``SP_MODE`` 0 the four latency and
+BUILDS=ch21z3 SIMS=sim``, seed 0). With ``SP_MODE`` 0 the four latency and
 readout tests of the default build gave the same log, line for line, as
-before the spatial stage was added.
+before the spatial stage was added. With ``BL_MODE`` 0 ``top_zone_latency``,
+``top_record_latency``, ``top_flash_latency`` and ``top_dma_err_overrun``
+gave the same logs in the default and ch1 builds, in both simulators, as
+before blooming suppression was added, every figure and cycle count
+included. Only the testbench line that Verilator names at ``$finish``
+moved.
 
 Proofs
 ------
