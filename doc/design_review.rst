@@ -287,3 +287,86 @@ ordinary operation, the limits, mode changes and the budgets.
      - Edge channels need their one neighbour in either mode. Only a pixel
        with no usable neighbour is unfiltered.
      - ``top_spatial_edge``
+
+Findings of the blooming-suppression review
+-------------------------------------------
+
+Blooming suppression was reviewed once before its RTL was written, against
+the requirements and the whole plan, by working concrete cases through
+ordinary operation, the limits, mode changes and the budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - BL-1
+     - major
+     - 24 channels, three zones, BL_RADIUS 2, spatial coincidence on. The
+       lanes finish channels 22 and 23 together, so pixels 20 to 23 (12
+       beats, against 4 before) leave after the last lane result, behind
+       the queue, the compare and the hand-over. From the measured 620
+       cycles that gives about 633, and from the plan's own estimate about
+       643, against the bound of 640. Lowering the limit after a miss would
+       have rewritten a figure from results.
+     - The tail is (BL_RADIUS + 2) x ZONES beats plus about 6 cycles. The
+       largest legal NUM_CH x ZONES becomes 64 by that calculation, before
+       any RTL (32 channels with two zones, 21 with three). The build of 24
+       channels and three zones is replaced by one of 21, and 72 channel
+       zones are refused at elaboration.
+     - ``top_record_latency_bl`` (BL_RADIUS 2 with spatial coincidence on, in
+       default, ``ch32`` and ``ch21z3``), ``make lint`` (``lint-refused``:
+       24 channels with three zones)
+   * - BL-2
+     - major
+     - Default build, BL_MODE 1, LINE_COUNT 1. About 200 cycles after the
+       last fine gate software writes BL_MODE 0 and UPDATE. Ranging is idle,
+       so the update applied at once, pixels 6 to 15 were never handed
+       over, the packer held them, TLAST never left and ten credits never
+       came back.
+     - Every apply, the immediate one while idle included, waits until
+       every started line's records are in the output FIFO and final, and
+       BUSY means the same.
+     - ``top_bloom_apply_idle`` (after the last line of LINE_COUNT),
+       ``top_bloom_apply_disable`` (after EN is cleared in mid-line),
+       ``seq_schedule`` (apply and BUSY held while the unit is busy)
+   * - BL-3
+     - minor
+     - The plan left open a two-entry queue or a direct compare between the
+       lanes. The direct compare needs 50 comparators at BL_RADIUS 2 and
+       three zones, not 24, and if a lane delivered a whole record, six
+       echoes in one cycle would overflow a two-entry queue and a ghost
+       would go unmarked.
+     - Each lane delivers one echo at a time, and a two-entry queue feeds
+       one echo a cycle into a compare stage of 4 x BL_RADIUS_MAX x ZONES
+       comparators.
+     - ``bloom_directed`` and ``bloom_random`` (both lanes in the same cycle,
+       one echo a source of the other), ``top_bloom_lanes``
+   * - BL-4
+     - minor
+     - BL_RADIUS 1, BL_SHIFT 1, BL_SRC_MIN 200, one range. Channel 8
+       saturated at 4000, channel 9 at 600, 10 at 250 and 11 at 100. Read
+       with the lane's VALID, 9, 10 and 11 are marked, a chain past the
+       radius. Read with the VALID after clearing, 10 is not. The model and
+       the RTL could take different readings.
+     - Valid, saturated and intensity in the rule are the lane result's,
+       before any mark, so a marked source still marks. The specification
+       states the chain.
+     - ``top_bloom_chain`` (BL_MODE 1 and 2), ``bloom_directed``, the
+       model checks of ``make model-test``
+   * - BL-5
+     - minor
+     - Sink stalled, a BL_MODE 2 line queued with a decided ghost on
+       channel 5, then BL_MODE 0 applied. The plan allowed the beat to leave
+       with VALID 0 and o_tuser 1, or with VALID 0 and o_tuser 0, which
+       looks like a missing return. Two bits per slot also could not tell
+       an undecided beat from an unmarked one.
+     - VALID clearing and o_tuser come only from the slot's stored bits,
+       stored as 0 for lines ranged with BL_MODE 0. Each slot has three
+       bits (final, mark, clear).
+     - ``top_bloom_stall_apply`` (BL_MODE 2 to 0 and 0 to 1 under a stalled
+       sink), ``out_final``
