@@ -390,12 +390,17 @@ top_bloom_mid_line           ``BLOOM`` and ``BLOOM_SRC`` written in a fine shot 
 
 The random tests draw the blooming settings with every other setting,
 outside their legal ranges as well so that the apply clamps them:
-``BL_MODE`` 0 to 3, ``BL_RADIUS`` 0 to 3, ``BL_SHIFT`` 0 to 15, ``BL_TOL``
-0 to 255 (0 to 16 in two draws of three) and ``BL_SRC_MIN`` 0, 0x1FFFF,
-0x8000 or at random. In half the scenes of ``top_random``,
-``top_flash_random`` and ``top_spatial_random`` a row also has a
-retroreflector on one or two channels with a faint halo on up to three
-channels each side. The draws are printed with the other settings.
+``BL_MODE`` 0 to 3, ``BL_RADIUS`` 0 to 3, ``BL_SHIFT`` 0 to 2 (0 to 15 in
+one draw of four), ``BL_TOL`` 16 to 255 (0 to 16 in one draw of three) and
+``BL_SRC_MIN`` 0, 0x1FFFF, 0x8000 or at random. Small shifts and wide
+tolerances come more often, because the drawn ``CH_CAL`` and ``WALK``
+tables move a faint echo away from its source, and a few fine shots cannot
+give an echo hundreds of times fainter than a saturated one. In the
+scenes of ``top_random``, ``top_flash_random`` and ``top_spatial_random``
+two rows in three also have a retroreflector on one channel (20 to 60
+photons a shot) with stray light of about 0.2 to 4 photons a shot on the
+channels beside it and less on up to two more each side. The raw draws are printed, and ``top_random``
+also prints the clamped settings.
 
 Histogram readout
 -----------------

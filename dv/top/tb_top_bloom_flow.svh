@@ -394,12 +394,15 @@ task automatic test_bloom_mid_line();
 endtask
 
 // Bloom settings of a random test, past their legal ranges as well, so
-// that the apply's clamps are exercised
+// that the apply's clamps are exercised. Small shifts and wide tolerances
+// are drawn more often, because the random CAL and WALK tables move a
+// faint echo away from its source and a few fine shots cannot give an
+// echo hundreds of times fainter than a saturated one.
 function automatic void flow_random_bloom(clm_tb_cfg c);
   c.bl_mode = $urandom_range(0, 3);
   c.bl_radius = $urandom_range(0, 3);
-  c.bl_shift = $urandom_range(0, 15);
-  c.bl_tol = $urandom_range(0, 2) == 0 ? $urandom_range(0, 255) : $urandom_range(0, 16);
+  c.bl_shift = $urandom_range(0, 3) == 0 ? $urandom_range(0, 15) : $urandom_range(0, 2);
+  c.bl_tol = $urandom_range(0, 2) == 0 ? $urandom_range(0, 16) : $urandom_range(16, 255);
   case ($urandom_range(
       0, 4
   ))
@@ -416,13 +419,14 @@ function automatic void flow_print_bloom(string title, clm_tb_cfg c);
            c.bl_mode, c.bl_radius, c.bl_shift, c.bl_tol, c.bl_src_min);
 endfunction
 
-// A retroreflector in half the random scenes of a row, with stray light
-// on up to three channels each side
+// A retroreflector in two random scenes of a row in three, with stray
+// light of about 0.2 to 4 photons a shot on the nearest channels, so that
+// the halo is seen in a few shots, and less on up to two more each side
 function automatic void flow_random_reflector(clm_tb_cfg c, int row);
   real stray[$];
   real part;
-  if ($urandom_range(0, 1) == 0) return;
-  part = log_uniform(0.003, 0.1);
+  if ($urandom_range(0, 2) == 0) return;
+  part = log_uniform(0.01, 0.06);
   repeat ($urandom_range(
       1, 3
   )) begin
@@ -430,5 +434,5 @@ function automatic void flow_random_reflector(clm_tb_cfg c, int row);
     part = part * log_uniform(0.1, 1.0);
   end
   spad.add_retro(c, row, $urandom_range(0, NUM_CH - 1), real'($urandom_range(0, GATE_BINS - 1)),
-                 log_uniform(8.0, 60.0), stray, log_uniform(0.3, 1.5));
+                 log_uniform(20.0, 60.0), stray, log_uniform(0.3, 1.5));
 endfunction
