@@ -1,0 +1,19 @@
+[options]
+# Unbounded, by property-directed reachability, with BL_RADIUS 2
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+# The unit's own properties use implications, which read_slang does not
+# take, so the unit is read without them and the harness on its own.
+read_slang --ignore-assertions -D CLM_NUM_CH=4 -D CLM_ZONES=2 -D CLM_ROWS=2 -D SYNTHESIS clm_pkg.sv clm_bloom.sv clm_bloom_probe.sv --top clm_bloom_probe
+read_slang -D CLM_NUM_CH=4 -D CLM_ZONES=2 -D CLM_ROWS=2 -D SYNTHESIS -D FORMAL -D HAND_CHECKS -D BOUND_CHECKS -D BL_GAP=2 -D BL_BOUND=9 -D BL_RADIUS=2 clm_pkg.sv clm_bloom_proof.sv --top clm_bloom_proof
+prep -flatten -top clm_bloom_proof
+
+[files]
+../../../rtl/clm_pkg.sv
+../../../rtl/clm_bloom.sv
+clm_bloom_probe.sv
+clm_bloom_proof.sv

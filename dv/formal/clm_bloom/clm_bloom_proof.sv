@@ -1,0 +1,598 @@
+// Blooming suppression against the contract of the ranging lanes
+//
+// Lane results are free apart from the contract below. The harness keeps
+// its own copy of the echoes of each row, in two banks so that the last
+// pixel of a row can still be checked while the next row arrives.
+// HAND_CHECKS checks the order and row of the hand-over, BOUND_CHECKS its
+// bound, and MARK_CHECKS the mark of a tracked echo against the rule.
+module clm_bloom_proof
+  import clm_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input cfg_t                   i_cfg,
+    input logic      [ LANES-1:0] i_res_valid,
+    input lane_res_t [ LANES-1:0] i_res,
+    input logic      [  CH_W-1:0] i_track_chan,
+    input logic      [ZONE_W-1:0] i_track_zone
+);
+
+  // Least cycles between two valid echoes of one lane, 16 in the design. The
+  // unit needs only two, for its input queue of two echoes. An invalid echo
+  // may follow any result in the next cycle.
+  localparam int unsigned GAP = `BL_GAP;
+
+  // A pixel is handed over at most BOUND cycles after the last echo of its
+  // window arrives
+  localparam int unsigned BOUND = `BL_BOUND;
+
+  localparam int unsigned NBRS = 2 * BL_RADIUS_MAX;
+  localparam int unsigned LANE_SLOTS_MAX = ((NUM_CH + 1) / 2) * ZONES;
+  localparam int unsigned CNT_W = $clog2(LANE_SLOTS_MAX + 1);
+  localparam int unsigned GAP_W = $clog2(GAP + 1);
+  localparam int unsigned AGE_W = $clog2(BOUND + 1);
+  localparam int unsigned DIFF_W = RANGE_W + 2;
+  localparam int unsigned SCALED_W = INTENSITY_W + BL_SHIFT_MAX;
+
+  typedef struct packed {
+    logic [CH_W-1:0]   chan;
+    logic [ZONE_W-1:0] zone;
+    bl_echo_t          echo;
+  } slot_echo_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   saturated;
+    logic [RANGE_W-1:0]     range;
+    logic [INTENSITY_W-1:0] intensity;
+  } echo_t;
+
+  function automatic int unsigned lane_slots(int unsigned lane);
+    return ((NUM_CH + 1 - lane) / 2) * ZONES;
+  endfunction
+
+  // Neighbour k at c - 2, c - 1, c + 1 and c + 2, as the unit numbers them
+  function automatic int nbr_offset(int unsigned k);
+    return (k < BL_RADIUS_MAX) ? int'(k) - int'(BL_RADIUS_MAX) : int'(k) - int'(BL_RADIUS_MAX) + 1;
+  endfunction
+
+  function automatic logic in_window(int c, int other, logic [BL_RADIUS_W-1:0] radius);
+    return (other >= 0) && (other < int'(NUM_CH)) && (other - c <= int'(radius)) &&
+        (c - other <= int'(radius));
+  endfunction
+
+  function automatic logic is_source(echo_t echo, logic [INTENSITY_W-1:0] src_min);
+    return echo.valid && (echo.saturated || echo.intensity >= src_min);
+  endfunction
+
+  // Unit
+  logic                             final_valid;
+  bl_final_t                        final_pix;
+  logic                             idle;
+  logic                             hand_last;
+  logic                             cmp_valid;
+  slot_echo_t                       cmp;
+  bl_echo_t   [NBRS-1:0][ZONES-1:0] nbr;
+  logic                             mark_valid;
+  logic       [NBRS-1:0][ZONES-1:0] mark_echo;
+  logic       [NBRS-1:0][ZONES-1:0] mark_nbr;
+
+  clm_bloom_probe u_probe (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_res_valid  (i_res_valid),
+      .i_res        (i_res),
+      .o_final_valid(final_valid),
+      .o_final      (final_pix),
+      .o_idle       (idle),
+      .o_hand_last  (hand_last),
+      .o_cmp_valid  (cmp_valid),
+      .o_cmp        (cmp),
+      .o_nbr        (nbr),
+      .o_mark_valid (mark_valid),
+      .o_mark_echo  (mark_echo),
+      .o_mark_nbr   (mark_nbr)
+  );
+
+  // Reset in the first step
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  // Lane contract
+  // Lane l delivers the slots of channels l, l + 2 and so on, echo 0 up in
+  // each, at most one valid echo every GAP cycles. The first result of a row
+  // comes only once the last row is delivered and its last pixel is handed
+  // over, at the earliest in the cycle of that hand-over.
+  logic [LANES-1:0][CNT_W-1:0] lane_cnt_r;
+  logic [LANES-1:0][GAP_W-1:0] lane_gap_r;
+  logic [LANES-1:0][ CH_W-1:0] lane_chan_r;
+  logic [LANES-1:0][      1:0] lane_echo_r;
+  logic                        arr_started_r;
+  logic                        arr_bank_r;
+  logic                        arr_parity_r;
+  logic [ROW_W-1:0]            arr_row_r;
+  logic                        arr_complete;
+  logic                        new_row;
+  logic                        start_lane;
+  logic                        bank;
+  logic                        take_now;
+
+  // Hand-over side
+  logic                        hand_open_r;
+  logic                        hand_bank_r;
+  logic                        hand_parity_r;
+  logic [ROW_W-1:0]            hand_row_r;
+  logic [ CH_W-1:0]            next_pix_r;
+  logic                        queued_r;
+  logic                        last_gone;
+  logic                        hand_done;
+
+  always_comb begin
+    arr_complete = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (32'(lane_cnt_r[lane]) != lane_slots(lane)) begin
+        arr_complete = 1'b0;
+      end
+    end
+    arr_complete = arr_complete || !arr_started_r;
+  end
+
+  assign new_row    = (i_res_valid != '0) && arr_complete;
+  assign start_lane = !i_res_valid[0];
+  assign bank       = new_row ? !arr_bank_r : arr_bank_r;
+  assign take_now   = (i_cfg.bl_mode != '0);
+  assign hand_done  = final_valid && (next_pix_r == CH_W'(NUM_CH - 1));
+  assign last_gone  = !(hand_open_r || queued_r) || hand_last || (hand_done && !queued_r);
+
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (i_res_valid[lane]) begin
+        assume (i_rst_n);
+        if (i_res[lane].valid) begin
+          assume (32'(lane_gap_r[lane]) >= GAP);
+        end
+        if (new_row) begin
+          assume (last_gone);
+          assume (i_res[lane].chan == CH_W'(lane));
+          assume (i_res[lane].echo == '0);
+          assume (i_res[lane].parity == i_res[start_lane].parity);
+          assume (i_res[lane].row == i_res[start_lane].row);
+        end else begin
+          assume (32'(lane_cnt_r[lane]) < lane_slots(lane));
+          assume (i_res[lane].chan == lane_chan_r[lane]);
+          assume (i_res[lane].echo == lane_echo_r[lane]);
+          assume (i_res[lane].parity == arr_parity_r);
+          assume (i_res[lane].row == arr_row_r);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_cnt_r    <= '0;
+      arr_started_r <= 1'b0;
+      arr_bank_r    <= 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        lane_gap_r[lane]  <= GAP_W'(GAP);
+        lane_chan_r[lane] <= CH_W'(lane);
+        lane_echo_r[lane] <= '0;
+      end
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i_res_valid[lane] && i_res[lane].valid) begin
+          lane_gap_r[lane] <= GAP_W'(1);
+        end else if (32'(lane_gap_r[lane]) < GAP) begin
+          lane_gap_r[lane] <= lane_gap_r[lane] + 1'b1;
+        end
+        if (new_row) begin
+          lane_cnt_r[lane] <= CNT_W'(i_res_valid[lane]);
+        end else if (i_res_valid[lane]) begin
+          lane_cnt_r[lane] <= lane_cnt_r[lane] + 1'b1;
+        end
+        if (new_row && !i_res_valid[lane]) begin
+          lane_chan_r[lane] <= CH_W'(lane);
+          lane_echo_r[lane] <= '0;
+        end else if (i_res_valid[lane]) begin
+          if (i_res[lane].echo == 2'(ZONES - 1)) begin
+            lane_chan_r[lane] <= i_res[lane].chan + CH_W'(2);
+            lane_echo_r[lane] <= '0;
+          end else begin
+            lane_chan_r[lane] <= i_res[lane].chan;
+            lane_echo_r[lane] <= i_res[lane].echo + 1'b1;
+          end
+        end
+      end
+      if (new_row) begin
+        arr_started_r <= 1'b1;
+        arr_bank_r    <= !arr_bank_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (new_row) begin
+      arr_parity_r <= i_res[start_lane].parity;
+      arr_row_r    <= i_res[start_lane].row;
+    end
+  end
+
+  // Settings legal, and constant while a row is delivered or the unit works
+  logic cfg_held_r;
+  cfg_t cfg_r;
+
+  always_ff @(posedge i_clk) begin
+    cfg_held_r <= i_rst_n && (!idle || !arr_complete || new_row);
+    cfg_r      <= i_cfg;
+  end
+
+  always_comb begin
+    assume (i_cfg.bl_mode <= BL_MODE_W'(2));
+    if (i_cfg.bl_mode != '0) begin
+      assume (i_cfg.bl_radius != '0 && 32'(i_cfg.bl_radius) <= BL_RADIUS_MAX);
+`ifdef BL_RADIUS
+      assume (i_cfg.bl_radius == BL_RADIUS_W'(`BL_RADIUS));
+`endif
+      assume (i_cfg.bl_shift != '0 && 32'(i_cfg.bl_shift) <= BL_SHIFT_MAX);
+    end
+    if (!init_r && cfg_held_r) begin
+      assume (i_cfg.bl_mode == cfg_r.bl_mode);
+      assume (i_cfg.bl_radius == cfg_r.bl_radius);
+      assume (i_cfg.bl_shift == cfg_r.bl_shift);
+      assume (i_cfg.bl_tol == cfg_r.bl_tol);
+      assume (i_cfg.bl_src_min == cfg_r.bl_src_min);
+    end
+  end
+
+  // Echoes of the last two rows, one bank each
+  logic  [1:0][NUM_CH-1:0][ZONES-1:0] seen_r;
+  logic  [1:0][NUM_CH-1:0][ZONES-1:0] seen_q;
+  echo_t [1:0][NUM_CH-1:0][ZONES-1:0] echo_r;
+
+  // Slots are decoded in loops, which the solvers take far better than
+  // shifts by a variable index
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r <= '0;
+      seen_q <= '0;
+    end else begin
+      seen_q <= seen_r;
+      for (int b = 0; b < 2; b++) begin
+        for (int c = 0; c < NUM_CH; c++) begin
+          for (int z = 0; z < ZONES; z++) begin
+            if (new_row && bank == b[0]) begin
+              seen_r[b][c][z] <= 1'b0;
+            end
+            for (int lane = 0; lane < LANES; lane++) begin
+              if (i_res_valid[lane] && bank == b[0] && i_res[lane].chan == CH_W'(c) &&
+                  i_res[lane].echo == 2'(z)) begin
+                seen_r[b][c][z] <= 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < 2; b++) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int z = 0; z < ZONES; z++) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (i_res_valid[lane] && bank == b[0] && i_res[lane].chan == CH_W'(c) &&
+                i_res[lane].echo == 2'(z)) begin
+              echo_r[b][c][z].valid     <= i_res[lane].valid;
+              echo_r[b][c][z].saturated <= i_res[lane].saturated;
+              echo_r[b][c][z].range     <= i_res[lane].range;
+              echo_r[b][c][z].intensity <= i_res[lane].intensity;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  function automatic logic row_seen_now(logic [CH_W-1:0] chan, logic [ZONE_W-1:0] zone);
+    logic seen;
+    seen = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int z = 0; z < ZONES; z++) begin
+        if (chan == CH_W'(c) && zone == ZONE_W'(z)) begin
+          seen = arr_bank_r ? seen_r[1][c][z] : seen_r[0][c][z];
+        end
+      end
+    end
+    return seen;
+  endfunction
+
+  // Rows wait here for the last pixel of the row before them
+  logic             queued_bank_r;
+  logic             queued_parity_r;
+  logic [ROW_W-1:0] queued_row_r;
+  logic             hand_switch;
+
+  assign hand_switch = queued_r && (!hand_open_r || hand_done);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hand_open_r <= 1'b0;
+      next_pix_r  <= '0;
+      queued_r    <= 1'b0;
+    end else begin
+      if (final_valid) begin
+        next_pix_r <= hand_done ? '0 : next_pix_r + 1'b1;
+        if (hand_done) begin
+          hand_open_r <= 1'b0;
+        end
+      end
+      if (hand_switch) begin
+        hand_open_r <= 1'b1;
+        queued_r    <= 1'b0;
+      end
+      if (new_row && take_now) begin
+        queued_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (new_row) begin
+      queued_bank_r   <= bank;
+      queued_parity_r <= i_res[start_lane].parity;
+      queued_row_r    <= i_res[start_lane].row;
+    end
+    if (hand_switch) begin
+      hand_bank_r   <= queued_bank_r;
+      hand_parity_r <= queued_parity_r;
+      hand_row_r    <= queued_row_r;
+    end
+  end
+
+  // Pixels whose window has been in for a cycle, and for how long
+  logic [NUM_CH-1:0]            window_seen;
+  logic [NUM_CH-1:0][AGE_W-1:0] age_r;
+  logic [NUM_CH-1:0]            pending;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      window_seen[c] = 1'b1;
+      for (int other = 0; other < NUM_CH; other++) begin
+        if (in_window(
+                c, other, i_cfg.bl_radius
+            ) && (hand_bank_r ? seen_q[1][other] : seen_q[0][other]) != '1) begin
+          window_seen[c] = 1'b0;
+        end
+      end
+      pending[c] = hand_open_r &&
+          ((32'(c) > 32'(next_pix_r)) || (32'(c) == 32'(next_pix_r) && !final_valid));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || hand_switch) begin
+      age_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (window_seen[c] && 32'(age_r[c]) < BOUND) begin
+          age_r[c] <= age_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Tracked echo, free but constant
+  logic [  CH_W-1:0] track_chan_r;
+  logic [ZONE_W-1:0] track_zone_r;
+
+  always_ff @(posedge i_clk) begin
+    track_chan_r <= i_track_chan;
+    track_zone_r <= i_track_zone;
+  end
+
+  always_comb begin
+    assume (32'(i_track_chan) < NUM_CH && 32'(i_track_zone) < ZONES);
+    if (!init_r) begin
+      assume (i_track_chan == track_chan_r && i_track_zone == track_zone_r);
+    end
+  end
+
+
+  // Checks
+  logic checking;
+
+  assign checking = !init_r && i_rst_n;
+
+`ifdef HAND_CHECKS
+  always_comb begin
+    if (checking) begin
+      if (i_cfg.bl_mode == '0) begin
+        assert (!final_valid);
+        assert (idle);
+      end
+      if (final_valid) begin
+        assert (hand_open_r);
+        assert (final_pix.chan == next_pix_r);
+        assert (final_pix.parity == hand_parity_r);
+        assert (final_pix.row == hand_row_r);
+        assert (final_pix.clear == (i_cfg.bl_mode == BL_MODE_W'(2)));
+        for (int c = 0; c < NUM_CH; c++) begin
+          if (next_pix_r == CH_W'(c)) begin
+            assert (window_seen[c]);
+          end
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef BOUND_CHECKS
+  always_comb begin
+    if (checking) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (pending[c] && window_seen[c]) begin
+          assert (32'(age_r[c]) + 2 < BOUND);
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef MARK_CHECKS
+  // Each pair of echoes is compared once, by the later echo, in the unit's
+  // C1 step. There the unit's two echoes must be those of the row, and its
+  // pair results one cycle later must follow the rule on them. The harness
+  // keeps every pair result, so at the hand-over the tracked echo's mark is
+  // checked against the rule over every echo of its window.
+  logic  [       1:0][NUM_CH-1:0][ZONES-1:0][NUM_CH-1:0][ZONES-1:0] pair_seen_r;
+  logic  [       1:0][NUM_CH-1:0][ZONES-1:0][NUM_CH-1:0][ZONES-1:0] pair_mark_r;
+  logic  [  NBRS-1:0][ ZONES-1:0]                                   rule_echo_r;
+  logic  [  NBRS-1:0][ ZONES-1:0]                                   rule_nbr_r;
+  echo_t [NUM_CH-1:0][ ZONES-1:0]                                   row_echo;
+  logic                                                             track_paired;
+  logic                                                             track_marked;
+
+  assign row_echo = arr_bank_r ? echo_r[1] : echo_r[0];
+
+  // The rule on two held echoes, whose source flag the unit computed
+  function automatic logic held_marks(bl_echo_t victim, bl_echo_t source, cfg_t cfg);
+    logic signed [  DIFF_W-1:0] reach;
+    logic        [SCALED_W-1:0] scaled;
+    reach  = DIFF_W'(cfg.bl_tol) <<< RANGE_FRAC;
+    scaled = SCALED_W'(victim.intensity) << cfg.bl_shift;
+    return victim.valid && source.source && (DIFF_W'($signed(
+        victim.range
+    )) - DIFF_W'($signed(
+        source.range
+    )) <= reach) && (DIFF_W'($signed(
+        source.range
+    )) - DIFF_W'($signed(
+        victim.range
+    )) <= reach) && (scaled < SCALED_W'(source.intensity));
+  endfunction
+
+  function automatic logic same_echo(bl_echo_t held, echo_t echo, cfg_t cfg);
+    return held.valid == echo.valid && held.source == is_source(echo, cfg.bl_src_min) &&
+        held.range == echo.range && held.intensity == echo.intensity;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NBRS; k++) begin
+      for (int z = 0; z < ZONES; z++) begin
+        rule_echo_r[k][z] <= held_marks(cmp.echo, nbr[k][z], i_cfg);
+        rule_nbr_r[k][z]  <= held_marks(nbr[k][z], cmp.echo, i_cfg);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_seen_r <= '0;
+      pair_mark_r <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (new_row && bank == b[0]) begin
+          pair_seen_r[b] <= '0;
+          pair_mark_r[b] <= '0;
+        end
+        for (int c = 0; c < NUM_CH; c++) begin
+          for (int z = 0; z < ZONES; z++) begin
+            for (int k = 0; k < NBRS; k++) begin
+              for (int oz = 0; oz < ZONES; oz++) begin
+                int other;
+                other = c + nbr_offset(k);
+                if (cmp_valid && arr_bank_r == b[0] && cmp.chan == CH_W'(c) &&
+                    cmp.zone == ZONE_W'(z) && nbr[k][oz].valid && other >= 0 &&
+                    other < int'(NUM_CH)) begin
+                  pair_seen_r[b][c][z][other][oz] <= 1'b1;
+                  pair_seen_r[b][other][oz][c][z] <= 1'b1;
+                  pair_mark_r[b][c][z][other][oz] <= held_marks(cmp.echo, nbr[k][oz], i_cfg);
+                  pair_mark_r[b][other][oz][c][z] <= held_marks(nbr[k][oz], cmp.echo, i_cfg);
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    track_paired = 1'b1;
+    track_marked = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int z = 0; z < ZONES; z++) begin
+          for (int other = 0; other < NUM_CH; other++) begin
+            for (int oz = 0; oz < ZONES; oz++) begin
+              if (hand_bank_r == b[0] && i_track_chan == CH_W'(c) && i_track_zone == ZONE_W'(z) &&
+                  other != c && in_window(
+                      c, other, i_cfg.bl_radius
+                  )) begin
+                if (echo_r[b][c][z].valid && echo_r[b][other][oz].valid &&
+                    !pair_seen_r[b][c][z][other][oz]) begin
+                  track_paired = 1'b0;
+                end
+                if (pair_mark_r[b][c][z][other][oz]) begin
+                  track_marked = 1'b1;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      if (cmp_valid) begin
+        assert (32'(cmp.chan) < NUM_CH && 32'(cmp.zone) < ZONES);
+        assert (row_seen_now(cmp.chan, cmp.zone));
+        for (int c = 0; c < NUM_CH; c++) begin
+          for (int z = 0; z < ZONES; z++) begin
+            if (cmp.chan == CH_W'(c) && cmp.zone == ZONE_W'(z)) begin
+              assert (same_echo(cmp.echo, row_echo[c][z], i_cfg));
+            end
+          end
+        end
+        for (int c = 0; c < NUM_CH; c++) begin
+          for (int k = 0; k < NBRS; k++) begin
+            for (int z = 0; z < ZONES; z++) begin
+              int other;
+              other = c + nbr_offset(k);
+              if (cmp.chan == CH_W'(c)) begin
+                if (!in_window(c, other, i_cfg.bl_radius)) begin
+                  assert (!nbr[k][z].valid && !nbr[k][z].source);
+                end else if (nbr[k][z].valid) begin
+                  assert (row_seen_now(CH_W'(other), ZONE_W'(z)));
+                  assert (same_echo(nbr[k][z], row_echo[other][z], i_cfg));
+                end else begin
+                  assert (!nbr[k][z].source);
+                end
+              end
+            end
+          end
+        end
+      end
+      if (mark_valid) begin
+        assert (mark_echo == rule_echo_r);
+        assert (mark_nbr == rule_nbr_r);
+      end
+      if (final_valid && final_pix.chan == i_track_chan) begin
+        assert (track_paired);
+        assert (final_pix.mark[i_track_zone] == track_marked);
+      end
+    end
+  end
+`endif
+
+
+endmodule
