@@ -1,7 +1,8 @@
 [options]
-# Bounded, 13 steps: the first pixels of the first row are handed over from
-# step 7 on, so this covers the start of one row only. Each further step
-# doubles the run time.
+# Bounded, 13 steps. Rows with many invalid echoes pass quickly, so this
+# reaches the second row: clm_bloom_reach shows the last pixel of the first
+# row handed over at step 8 and a marked echo of the second row at step 10.
+# Each further step about doubles the run time.
 mode bmc
 depth 13
 

@@ -1,7 +1,7 @@
 [options]
-# Bounded, 15 steps, with two channels: the first row is handed over by
-# step 10, and the second row starts at step 9 and reaches the compare, so
-# the clear of the table between rows is checked.
+# Bounded, 15 steps, with two channels, where rows take fewer steps.
+# clm_bloom_reach_ch2 shows a marked echo of the second row handed over at
+# step 8.
 mode bmc
 depth 15
 

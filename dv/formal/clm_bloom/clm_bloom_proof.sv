@@ -595,4 +595,28 @@ module clm_bloom_proof
 `endif
 
 
+`ifdef REACH_COVERS
+  // Rows taken since reset, for the covers that show how far the bounded
+  // marks checks reach
+  logic [1:0] rows_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rows_r <= '0;
+    end else if (new_row && take_now && rows_r != 2'd3) begin
+      rows_r <= rows_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      cover (final_valid && rows_r == 2'd1 && final_pix.chan == CH_W'(NUM_CH - 1));
+      cover (final_valid && final_pix.chan == i_track_chan && final_pix.mark[i_track_zone]);
+      cover (cmp_valid && rows_r == 2'd2);
+      cover (final_valid && rows_r == 2'd2 && final_pix.chan == i_track_chan &&
+             final_pix.mark[i_track_zone]);
+    end
+  end
+`endif
+
 endmodule
