@@ -859,6 +859,7 @@ clm_fhist_incr                   4     line mode assumed, row of each event and 
 clm_fhist_flash, _handover       4     flash mode assumed, row of each event and zone load free
 clm_peak_bound_zones1 to 3       4     row of each pass free, passes at least 41 cycles apart
 clm_dma_proof, _reach, _end      1     one channel of one row, so every capture is a line-mode one
+clm_bloom_* (six jobs)           2     rows as the lanes deliver them, parity and row of each row free
 ================================ ===== ===============================================================
 
 =================== ================================================================== =================
@@ -927,6 +928,19 @@ clm_dma_reach       The readout proof reaches a write of the tracked word and a 
                     burst of more than one beat
 clm_dma_end         One capture with nothing stalled reaches its OK end with the        cover, 122
                     tracked word written
+clm_bloom_handover  Every pixel of a row is handed over once, in channel order, with   unbounded (PDR),
+                    its row, parity and clear bit, no earlier than the cycle after     one job per
+                    the last echo of its window arrives and at most 9 cycles after     BL_RADIUS
+                    it, and nothing is handed over with BL_MODE 0, 4 channels, 2 zones
+clm_bloom_marks     The mark of a tracked echo at its pixel's hand-over follows the    bounded, 13
+                    rule of Blooming suppression over every echo of its window. The
+                    compare stage holds the row's echoes, and its pair results
+                    follow the rule on them, 4 channels, 2 zones, any radius. Depth
+                    13 reaches a marked echo of the second row
+clm_bloom_marks_ch2 As clm_bloom_marks with 2 channels                                 bounded, 15
+clm_bloom_reach     The marks checks reach the last pixel of the first row, a marked   cover, 13
+                    echo, the second row's compare and a marked echo of the second     and 15
+                    row, 4 channels (``_ch2``: 2 channels)
 =================== ================================================================== =================
 
 The accumulator proof tracks one bank, one word and one bin, each free but
@@ -1091,6 +1105,86 @@ rather than proof:
   description (Front end) gives 929 cycles as the least spacing of two shots,
   and ``clm_fe`` asserts in simulation that no shot arrives inside an open
   gate, but no proof covers the sequencer's shot timing.
+
+The blooming-suppression proofs drive ``clm_bloom`` alone, with free lane
+results and settings, in a build of 4 channels, 2 zones and 2 rows. The
+harness keeps to the contract that the ranging lanes give the unit. Each
+item holds in the design for the reason in the table, and the concurrent
+assertions named there check it in every top-level simulation.
+
+=================================== ============================================ =============================
+Contract                            Why it holds in the design                   Checked in simulation by
+=================================== ============================================ =============================
+Lane l delivers only channels of    Each lane serves the channels of its own     ``a_res_slot`` (clm_bloom),
+parity l                            bank (Record output)                         ``a_res_lane`` (clm_out)
+A lane delivers the zone slots of   A lane ranges its channels in order and the  ``a_lane_order``,
+one pixel after another, channels   zones of a channel in order (Streams         ``a_lane_first``
+in order, echo 0 first              between units)
+At most one valid echo every 16     A lane takes one zone every 16 cycles, and   ``a_lane_gap``,
+cycles per lane, an invalid one in  an invalid zone leaves in one cycle          ``a_lanes_one_row``
+any cycle, both lanes in the same   (Ranging lanes)
+cycle
+A row's first result comes no       The fine shots of two rows end at least one  ``a_row_start``, ``a_res_row``
+earlier than the cycle in which     shot period (960 cycles) apart, and a row    (clm_bloom),
+the last pixel of the row before    is ranged and handed over well within that   ``a_row_after_hand``
+is handed over                      (Build parameters)
+Settings legal while BL_MODE is     Clamped at the apply                         ``a_cfg_legal`` (clm_bloom),
+above 0                                                                          ``a_bloom_clamped``
+Settings constant while the unit    The apply waits for the unit to be idle and  ``a_cfg_stable`` (clm_bloom),
+is not idle or a row is still       for the records of every started line        ``a_cfg_row``
+being delivered                     (Staged settings)
+=================================== ============================================ =============================
+
+The assertions without a unit named are in ``dv/sva/clm_bloom_sva.sv``,
+which is bound into ``clm_bloom`` in the top-level testbench, together with
+the proof's properties written again as concurrent assertions
+(``a_final_*``, ``a_off_quiet``). The proofs shorten the gap between two
+valid echoes of a lane to 2 cycles, which includes every trace with 16. The
+unit needs the gap only for its input queue of two echoes, which takes both
+lanes' valid echoes of one cycle and passes one on per cycle. Invalid echoes
+bypass the queue. The new row may come in the very cycle of the last hand-
+over (``hand_last``), which the harness reads from the unit, so the row
+change within one cycle is covered.
+
+The hand-over proofs, one per radius, count for every pixel the cycles since
+the last echo of its window arrived. A pixel is handed over at most 9 cycles
+after that echo, which covers a wait in the input queue, the three compare
+steps and pixels that the pointer hands over one per cycle. Whether 8 also
+holds was not decided, so 9 is not shown to be the least bound.
+
+The marks proofs follow one tracked echo, free but constant, so they cover
+every echo. A direct comparison of the unit's marks with the rule over the
+harness's copy of the row took about a minute for each of steps 7 and 8 and
+longer with every step, because the solver has to match two ways of routing
+the same ranges through the queue and the table. An induction with lemmas on
+the unit's queue, table and marks did not close either. The proof therefore
+checks the compare where it happens. In the unit's C1 step, the entering
+echo and every neighbour echo that the unit holds must equal the row's
+echoes from the lanes (valid, source, range and intensity), a neighbour
+outside the radius must read empty, and one cycle later the unit's pair
+results must equal the rule applied to those two echoes. The harness keeps
+the result of every pair so compared. At the hand-over of the tracked echo's
+pixel, every pair of it with a valid echo of its window must have been
+compared, and its mark must equal the OR of its pair results, which by the
+checks before is the rule over the echoes of its window. The marks proofs
+are bounded checks only, and each further step roughly doubles their run
+time. Rows with many invalid echoes pass in few cycles, because an invalid
+echo may follow any result at once, so the depths still reach a second row.
+Two cover jobs show it: in ``clm_bloom_reach`` (4 channels, depth 13) the
+last pixel of the first row is handed over at step 8, the second row's first
+compare comes at step 9 and a marked echo of the second row is handed over
+at step 10, and in ``clm_bloom_reach_ch2`` (2 channels, depth 15) a marked
+echo of the second row is handed over at step 8. Longer rows and later rows
+are not reached (known issues).
+
+On a machine loaded to about ten jobs on eight cores,
+``make formal-clm_bloom/clm_bloom_handover_r1`` took 387 s (340 CPU-s),
+``make formal-clm_bloom/clm_bloom_handover_r2`` 502 s (321 CPU-s),
+``make formal-clm_bloom/clm_bloom_marks`` 294 s (154 CPU-s) and
+``make formal-clm_bloom/clm_bloom_marks_ch2`` 52 s (53 CPU-s), and the
+two cover jobs 9 s and 5 s. The two
+hand-over proofs take more than the 5 minutes of one core that a proof is
+meant to stay well under (known issues).
 
 Faults planted in the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1292,6 +1386,36 @@ With the in-gate half of the gate-shape assumption removed from a copy of
 the shared environment, the detector proof ended UNKNOWN, and with the other
 half removed it failed. The spatial-stage proof passed in both copies, so its
 raw-flag and delay properties do not rest on the gate shape.
+
+Faults f52 to f61 sit on blooming suppression and f62 on the stream proof's
+``o_tuser``. They were run with the runner (``run.py --ids``) with two checks
+at a time on a machine loaded to about ten jobs on eight cores. All four
+baselines passed (``clm_bloom_marks`` abc 13 in 138 s, ``clm_bloom_handover_r1``
+in 382 s, ``clm_bloom_handover_r2`` in 312 s and ``clm_out_stream`` in 13 s),
+and all eleven faults failed from reset, in 499 s and 958 CPU-s for the whole
+run. f60 needs the next row's first result in the very cycle of the last
+hand-over, which the harness allows.
+
+===== ===================== ============================================ ========= ===================================
+Fault Proof                 Planted fault                                Run       Outcome
+===== ===================== ============================================ ========= ===================================
+f52   clm_bloom_marks       Pair compared in one direction only          bmc3, 13  FAIL at step 5, pair result of the
+                                                                                   held echo
+f53   clm_bloom_marks       Range tolerance 1/256 fine bin too wide      bmc3, 13  FAIL at step 5, pair result
+f54   clm_bloom_marks       Intensity shift one short for the entering   bmc3, 13  FAIL at step 5, pair result
+                            echo
+f55   clm_bloom_marks       Echo at BL_SRC_MIN not a source              bmc3, 13  FAIL at step 3, echo in the compare
+f56   clm_bloom_marks       Neighbours at the full radius not compared   bmc3, 13  FAIL at step 7, pair not compared
+                                                                                   at the hand-over
+f57   clm_bloom_handover_r1 Pixel handed over before its last neighbour  prove     FAIL at step 4, window not in
+                            is done
+f58   clm_bloom_handover_r2 As f57, radius 2                             prove     FAIL at step 4, window not in
+f59   clm_bloom_handover_r1 Hand-over pointer skips a pixel              prove     FAIL at step 6, pixel order
+f60   clm_bloom_handover_r1 Done flags kept when the next row starts in  prove     FAIL at step 13, hand-over with
+                            the cycle of the last hand-over                        no row open
+f61   clm_bloom_handover_r1 Clear bit set with BL_MODE 1                 prove     FAIL at step 4, clear bit
+f62   clm_out_stream        o_tuser read from the queue tail             prove     FAIL at step 11, o_tuser held
+===== ===================== ============================================ ========= ===================================
 
 
 Cover points
