@@ -10,7 +10,10 @@ port. In flash mode the same channels read a receiver array of `ROWS` rows,
 one row per shot, and a line gives the records of every pixel of the array.
 With spatial coincidence on, a channel accepts a coincidence only where its
 neighbouring channels saw one near the same gate time, which removes most
-ambient accepts before they reach the histograms. A readout unit copies the coarse histograms of a chosen line to memory
+ambient accepts before they reach the histograms. With blooming suppression
+on, the echoes that stray light from a retroreflector leaves in the pixels
+around it are marked on the stream's `o_tuser`, and can have their valid
+bit cleared. A readout unit copies the coarse histograms of a chosen line to memory
 through an AXI4 write master, a statistics unit keeps per-channel counts over
 periods of lines, and the block is set up through APB4 registers. It is
 written in SystemVerilog for 384 MHz on ASAP7.
@@ -18,15 +21,19 @@ written in SystemVerilog for 384 MHz on ASAP7.
 Release 1.0 was the line-mode block, with its layout at four channels
 passing every criterion and proved equal to its RTL. Release 1.1 added flash
 mode, with its proofs, planted faults, cover points, synthesis, layout and
-the full regression. Release 1.2 adds spatial coincidence, with its
+the full regression. Release 1.2 added spatial coincidence, with its
 proofs, planted faults, cover points, synthesis, layout at four channels
 proved equal to its RTL, and the full regression, which passed build by
 build on its RTL (commit a84075f; the RTL of commit ae1fa0e is the same).
-Two of its figures are misses listed under Known issues: three planted
-faults are waived, one more than the requirements allow, and the synthesis
-step of the four-channel layout missed setup with an ideal clock. Each
-figure under Measured results names the make target that measured it and
-says which RTL it was taken on.
+Its two misses have since been mended: the third waived planted fault is
+proved equivalent, and the four-channel synthesis meets setup with an ideal
+clock now that the ambient and threshold steps of the zone finder take two
+registered steps each. Blooming suppression is in the RTL, with its unit
+and top-level tests, proofs, planted faults, cover points, synthesis and a
+layout at four channels proved equal to its RTL. Release 1.3 is not
+declared, because the full regression has not been run on it. Each figure
+under Measured results names the make target that measured it and says
+which RTL it was taken on.
 
 ```
                           flags to and from the neighbouring slices
@@ -42,8 +49,8 @@ says which RTL it was taken on.
                         |                 |                                                     |
   APB4 <--------> clm_regs <--- clm_stat <---(counts, ambient, echo results)--------------------+
                                           |                                                     v
-                                          +-------------------------------------------------- clm_out
-                                                                                                |
+                                          +-------------------------------------------------- clm_out <--(final pixels, marks)-- clm_bloom
+                                                                                                |             (echo results) --^
                                                                                                 v
                                                                                            AXI4-Stream
 ```
@@ -62,6 +69,7 @@ says which RTL it was taken on.
 - Histogram readout of a chosen line's coarse histograms to memory: 128-bit AXI4 INCR bursts of up to 16 beats that never cross 4 KB, up to 8 outstanding, two channels' banks read a cycle, error and overrun status, never stalling ranging
 - Statistics per channel over periods of lines: singles, accepts, lines with no valid echo and saturated echoes, snapshots, the latest ambient, and alarms at per-channel thresholds
 - Spatial coincidence (`SP_MODE` 1 or 2): an accept needs a raw coincidence flag of one or both usable neighbouring channels within `SP_WIN` fine bins and a hit of the channel's own, neighbours with a time zero more than 32 fine bins away or fewer than `SP_N` enabled SPADs are not counted, and every event moves 9 cycles later. With `SP_MODE` 0 the stage is bypassed and the block is what it was without it
+- Blooming suppression (`BL_MODE` 1 or 2): an echo within `BL_RADIUS` (1 or 2) channels of a source of the same row and line, at a range within `BL_TOL` fine bins and more than 2^`BL_SHIFT` times fainter, is marked on `o_tuser`, and with `BL_MODE` 2 its VALID bit is cleared. A source is a valid echo that is saturated or at least `BL_SRC_MIN` in intensity, taken before any mark, so chains of ghosts are marked past the radius. A record leaves once its pixel is final, and its mark is stored with it. With `BL_MODE` 0 the block is what it was without it, and `o_tuser` is 0
 - Flash mode: `ROWS` receiver rows (up to four, so 64 pixels in the default build) read through the same channels with shots interleaved row by row, a row select output `o_row` held still while any gate is open and settled before each shot, per-pixel SPAD mask, time zero and calibration, a coarse bank region and a fine buffer per row, records in pixel order with the row in each beat, one readout region per pixel, and statistics that count every row
 
 The ports, registers, record format and every rule the block follows are in
@@ -287,6 +295,11 @@ tests that measure them, at one seed per test.
 | Spatial coincidence on: every zone load, fine buffer and last record of the same line against SP_MODE 0 | exactly 9 cycles later | 9 cycles later, default and ch1 | `make test` (`top_zone_latency_sp1`, `top_zone_latency_sp2`) |
 | Spatial coincidence on: SINGLES and ACCEPTS counts of the same hits against SP_MODE 0, on every channel | exactly 9 cycles later | 9 cycles later with SP_MODE 1 and 2 on every channel, default in both simulators, ch1, ch4 and rows1 in the simulator | `make test` (`top_spatial_count_delay`) |
 | SP_MODE 0: the block as it was before spatial coincidence | every port bit for bit and cycle for cycle | the logs of `top_zone_latency`, `top_record_latency`, `top_flash_latency` and `top_dma_err_overrun` equal line for line to those of the RTL before the spatial stage, figures and cycle counts included, and every earlier test passes unchanged | `make test` |
+| Blooming suppression on (BL_MODE 1, BL_RADIUS 2) with spatial coincidence on: last record after the last fine gate's end, sink ready | 640 cycles | default 310, ch32 567, ch21z3 583, ch1 82 (simulator), against 300, 557, 570 and 76 with BL_MODE 0 on the same hits | `make test` (`top_record_latency_bl`) |
+| BL_MODE 0: the block as it was before blooming suppression | every port bit for bit and cycle for cycle | the logs of `top_zone_latency`, `top_record_latency`, `top_flash_latency` and `top_dma_err_overrun` equal line for line to those of the RTL before blooming suppression, figures and cycle counts included (default and ch1, both simulators), `o_tuser` 0 on every beat of every line ranged with BL_MODE 0, and every earlier test passes | `make test` |
+| Blooming suppression: `o_tuser` and VALID of every beat against the model, with retroreflectors mid-row and at the edges, BL_RADIUS 1 and 2, flash rows, neighbours, the tolerance and ratio boundaries, the chain of the specification and both lanes in one cycle | every beat | every beat of the `top_bloom_*` tests, default in both simulators, ch1, ch32 and ch21z3 in the simulator | `make test` |
+| Blooming suppression unit: cycles from the last echo a pixel needs to its hand-over | reported (the testbench's bound is 12) | at most 8 in default, ch1, ch4, ch32, zones1, zones3 and rows1, both simulators, seeds 0 to 2 | `make regress TESTS='bloom_directed bloom_random'` |
+| Setup at the slow corner, 384 MHz, blooming suppression unit alone | no negative slack | met, default +595 ps ideal clock and +705 ps estimated (9.5k cells, 1,886 registers), ch32 +383 ps and +486 ps (16.6k cells) | `make synth-run-clm_bloom-default`, `make synth-run-clm_bloom-ch32` |
 | Spatial coincidence on: accepts of a single-channel target under ambient, same hits replayed | fewer than with SP_MODE 0 | 818 with SP_MODE 0, 79 with 1 and 18 with 2 at moderate ambient, 10,702 against 183 under strong ambient, with the multi-channel targets still ranged | `make test` (`top_spatial_line`) |
 | Spatial coincidence on: shift of the double-precision range against SP_MODE 0, synthetic scene | reported | up to -0.12 fine bin with SP_MODE 1 and -0.40 with 2, at ambient 1e-4 to 3e-3 per bin (design description, Spatial coincidence stage) | `make model-bias` |
 | Sink ready at random 50 % | no record lost, laser held | no record lost, no shot fired without room, every build | `make test` (`top_backpressure`) |
@@ -305,8 +318,8 @@ tests that measure them, at one seed per test.
 | Flash mode: `o_row` against every gate | never changes in a gate, settled ROW_SETTLE cycles before each gate of its shot, 0 after the last flash line | held in every test run, in the same builds | `make test` (every top-level test, `top_flash_row`) |
 | Flash mode: records bit-exact to the fixed-point model, one model call per row | every record | every record of the flash tests run | `make test` |
 | Coincidence detector against the one-position-per-step model, with a free confirmation of each position and the own-hit and confirmation terms when SP_MODE is above 0 and the plain N-of-M rule with SP_MODE 0, and no accept at a position without its confirmation or a hit of its own (four SPADs, window up to 8) | proof | proved by k-induction, depth 4 | `make formal` (`clm_coinc`) |
-| Stream held stable under backpressure, closed after a port reset (record packer, 2 channels, line mode with room for four rows) | proof | proved (property-directed reachability) | `make formal` |
-| Beat order with row 0, TLAST and payload of the record packer, line mode | proof | bounded check to depth 12 only, about one line | `make formal` |
+| Stream held stable under backpressure, `o_tuser` with it, closed after a port reset (record packer, 2 channels, line mode with room for four rows, final pixels handed over as free inputs) | proof | proved (property-directed reachability) | `make formal` |
+| Beat order with row 0, TLAST, payload and `o_tuser` equal to the stored mark of the record packer, line mode | proof | bounded check to depth 12 only, about one line | `make formal` |
 | Front-end gate beats in time, in order and with the aligned, masked and blanked hits, after any shot of any row, with T0 and the mask of that row's pixel, the gate closed after its 768th beat, and the idle flag | proof | proved by k-induction, depth 4, with lemmas that tie the gate counter and the gate end to the count from the shot. Its induction step, run alone as a bounded check (`step 4`), passes, and fails on a gate one beat short (f21) | `make formal`, `make formal-faults` |
 | Tap word w of the last coarse shot in cycle n0 + 16 + 8w with SP_MODE 0 and SP_DELAY (9) cycles later with SP_MODE 1 or 2, and no other tap (front end, spatial stage, detector and accumulator together), shots of any row, SP_MODE free between shots | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers, the spatial delay line and the front end's gate end. Its induction step, run alone as a bounded check (`step 4`), passes, and fails on a gate one beat short (f25) | `make formal`, `make formal-faults` |
 | Spatial stage: raw flags of each beat from its own hits two cycles after the beat, beats passed through with every position confirmed with SP_MODE 0 and exactly SP_DELAY cycles later above 0 (four SPADs, window up to 8) | proof | proved by k-induction, depth 9 | `make formal` (`clm_spatial`) |
@@ -318,24 +331,27 @@ tests that measure them, at one seed per test.
 | Zone set of each row loaded within 151 cycles of the row's last tap word (160 of the gate end) and before the next row's first tap word, with the row of its own pass, any tap data, passes at least 41 cycles apart | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser. On a machine loaded to about 40 jobs on eight cores ZONES 1 took 261 s, ZONES 2 267 s and ZONES 3 1,846 s (known issues) | `make formal` |
 | Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build of one row, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
 | Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset. Spatial faults f36 to f45 on the coincidence, tap-timing and spatial-stage proofs: all 3 baselines passed and all 10 faults failed with a trace from reset, f45 only in the first cycle after reset. On the spatial RTL the tap-timing faults f22 to f25 and f35 and the front-end faults f18 to f21 and f34 were run again and ended as before, and f26 and f27 escaped as listed. With the detector and spatial-stage proofs on the shared gate environment, f36 to f45 were run again (`run.py --ids`): all 3 baselines passed and all 10 faults failed with a trace from reset, in 178 s and 328 CPU-s. Confirmation faults f46 to f51 on the confirmation proof (`clm_spatial_confirm`, bmc 17): the baseline passed in 90 s and all 6 faults failed with a trace from reset, five at step 15 (beat 0) and the beat j - 1 fault (f49) at step 16, in 91 s and 154 CPU-s | `make formal-faults` |
+| Blooming suppression: every pixel of a row handed to the record packer once, in pixel order, with its row, parity and clear bit, within 9 cycles of the last echo of its window and not before it, and nothing with BL_MODE 0 (4 channels, 2 zones, 2 rows, lane results free within the lanes' contract) | proof | proved (property-directed reachability) with BL_RADIUS 1 in 387 s and with BL_RADIUS 2 in 502 s, on a machine loaded to about 12 jobs | `make formal` (`clm_bloom_handover_r1`, `clm_bloom_handover_r2`) |
+| Blooming suppression: the mark of every echo equals the rule over every echo of its window, settings free | proof | bounded check only, depth 13 at 4 channels (294 s) and 15 at 2 channels (52 s), which reaches the hand-overs of a second row. Not proved for later rows (known issues) | `make formal` (`clm_bloom_marks`, `clm_bloom_marks_ch2`) |
+| Faults planted in copies of the RTL for the blooming proofs (f52 to f62) | each proof fails with a trace | all 4 baselines passed and all 11 faults failed with a trace from reset, between steps 3 and 13, in 499 s and 958 CPU-s | `make formal-faults` (`run.py --ids f52,...,f62`) |
 | Array reads that can pass the end, synthesis lint | none | none in any of the eleven builds | `make elab` |
-| Planted faults | 30, at most two waived | missed: 80 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw and 5 by the draw over its word-wide lines, 1 added by hand for a row whose line is gone), 73 killed, 4 proved equivalent, 3 waived (`m11`, `m25` and `m85`, known issues). Of the spatial draw's 15 remaining rows 13 were killed by their own unit tests and `m81` and `m83` were proved equivalent. Of the 5 rows over the word-wide lines 4 were killed and `m85` (the hit word of an idle cycle set to ones) was proved equivalent under legal gate streams in spads4 and win8 but not in the default build | `make mutants` |
+| Planted faults | 30, at most two waived | met: 100 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw, 5 by the draw over its word-wide lines, 20 by the blooming draw, 1 added by hand for a row whose line is gone), 92 killed, 6 proved equivalent, 2 waived (`m11` and `m25`, known issues), 0 open. `m85` (the hit word of an idle cycle set to ones) is proved equivalent in the default build by k-induction of the spatial stage beside its mutant, under the front end's assertion that every gate opens with a first beat (14 s). Of the blooming draw's 20 rows 19 were killed by their unit tests and `m108` (the line term of BUSY) was proved equivalent the same way | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.4 % of lines (2604 of 2619), 99.1 % of branches (1363 of 1375), no exclusion, at commit ae1fa0e | `make ci` (its Verilator runs of the default build) |
 | Cover points of the test plan, top-level tests, default build | every point listed | 126 of 126 bins hit, the 27 of spatial coincidence among them | `make ci` (its Verilator runs of the default build) |
 | Full regression with spatial coincidence, commit a84075f, the RTL and test list of commit ae1fa0e | every run passes, known failures listed | met: 2,278 of 2,278 passed, run build by build. On cores shared with other work: default 226 of 226 (28.4 minutes), ch1 218 of 218 (6.1 minutes), ch4 220 of 220 (10.7 minutes), rows1 222 of 222 (17.0 minutes), zones1 224 of 224 (16.8 minutes). On six cores (`taskset -c 2-7`) while the two-core CI ran on the other two, at commit ae1fa0e: spads4 224 of 224 (8.5 minutes), zones3 224 of 224 (10.7 minutes), ch32 224 of 224 (15.8 minutes), spads12 224 of 224 (8.4 minutes), win8 224 of 224 (8.0 minutes), ch24z3 48 of 48 (4.6 minutes) | `make regress BUILDS=default`, and the same for each build |
 | Full regression of release 1.1: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | met: 13.2 minutes (791 s) and 5,971 CPU-s (user and system) at commit ae1fa0e, with spatial coincidence, on a machine with no other work. Wall and CPU seconds by stage: tests 791 and 5,107, planted faults 255 and 330, proofs 172 and 407, lint 49 and 116, elab 5 and 5, model checks 3 and 5. 379 of 379 test runs, 18 proofs, 73 planted faults killed, 4 proved equivalent and 3 waived, 71 model checks, 99.4 % of lines, 99.1 % of branches, 126 of 126 cover bins. Earlier, at commit a841a2c, before the CI selection was cut and the spatial checks made cheaper: 30.1 minutes and 14,088 CPU-s | `.ci/run` (`make -j8 ci`) |
 | CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | met: 44.2 minutes (2,651 s) and 5,132 CPU-s at commit ae1fa0e, on cores 0 and 1 (`taskset -c 0,1`) while the regression ran on the other six. Wall and CPU seconds by stage: tests 2,650 and 4,353, planted faults 344 and 291, proofs 349 and 347, lint 135 and 134. 379 of 379 test runs passed, the same proofs, planted faults and coverage figures as on eight cores | `.ci/run` (`make -j2 ci`) |
-| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +2 ps estimated with wires (worst path the fine histogram's read port from a configuration register), +213.8 ps ideal clock (TNS 0), 1,122k cells, 230.0k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros, 4.9 minutes and 3.1 GB. The worst ideal-clock path is the square-root step of a peak finder (24 cells), and no path of the statistics unit is among the 200 worst endpoints. Before the split of the ambient steps and the early statistics clear: +42 ps estimated, +4.3 ps ideal clock in the statistics unit (50 cells), 1,124k cells, 229.6k registers. No path of the spatial stage is among the 200 worst endpoints. The spatial RTL before its word-wide form gave +32 ps estimated and +30.5 ps ideal clock with 1,123k cells, and flash mode without spatial coincidence +25 ps, 976k cells and 193k registers | `make synth-full` |
-| Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,707 ps (ideal clock, no wires, before the layout's hold repair; every endpoint short of hold is a data or enable pin of the register files of the output FIFO and the readout buffer, which the split did not touch; before the split of the ambient steps -15.7 ps, TNS -2,354 ps, and before spatial coincidence -15.7 ps, TNS -2,969 ps) | `make synth-full` |
+| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +39 ps estimated with wires, +276.3 ps ideal clock (TNS 0) on the APB read (19 cells), 1,140k cells, 232.8k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros, 4.5 minutes and 3.1 GB, with blooming suppression, on the RTL of commit f369d3c. Without blooming suppression, after the ambient steps were split and the statistics clear decoded early (commit de16c65): +2 ps estimated, +213.8 ps ideal clock, 1,122k cells, 230.0k registers. Release 1.2: +42 ps estimated, +4.3 ps ideal clock in the statistics unit (50 cells), 1,124k cells, 229.6k registers | `make synth-full` |
+| Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,761 ps (ideal clock, no wires, before the layout's hold repair), every endpoint short of hold a data or enable pin of the register files of the output FIFO and the readout buffer. Before blooming suppression -15.7 ps, TNS -2,707 ps, and in release 1.2 -15.7 ps, TNS -2,354 ps | `make synth-full` |
 | Setup at the slow corner, 384 MHz, rows1, RTL of commit 389a34e | no negative slack | met, +55 ps estimated, +38.7 ps ideal clock, 897k cells, 174k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +17 ps, 752k cells, 138k registers) | `make synth-full SYNTH_FULL_BUILD=rows1` |
 | Hold at the fast corner after synthesis, rows1, RTL of commit 389a34e | reported | -14.0 ps, TNS -1,515 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full SYNTH_FULL_BUILD=rows1` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +30 ps estimated with wires, +176.3 ps ideal clock (TNS 0) on the APB read (14 cells), 335k cells, 70k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (`make synth`). Before the split of the ambient steps, in the synthesis step of `make pnr` and again with `make synth` on that RTL (commit e62dd92): missed with an ideal clock, -170.3 ps (TNS -769 ps) on the ambient divider of a peak finder (39 cells), +48 ps estimated with wires, 336k cells. The layout of that RTL meets setup (below). The spatial RTL before its word-wide form gave +4 ps estimated and +187.5 ps ideal clock with 339k cells (known issues) | `make synth` (before the split: `make pnr`, its synthesis step) |
-| Hold at the fast corner after synthesis, ch4 | reported | -12.2 ps, TNS -1,562 ps (ideal clock, no wires, before the layout's hold repair; before the split of the ambient steps -12.2 ps, TNS -1,563 ps in the synthesis step of `make pnr`) | `make synth` |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +53 ps estimated with wires, +206.0 ps ideal clock (TNS 0) on the APB read (15 cells), 341k cells, 71.2k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros, with blooming suppression, on the RTL of commit f369d3c. Before blooming suppression (commit de16c65, `make synth`): +30 ps estimated, +176.3 ps ideal clock, 335k cells. Release 1.2: missed with an ideal clock, -170.3 ps (TNS -769 ps) on the ambient divider of a peak finder (39 cells), +48 ps estimated | `make pnr` (its synthesis step) |
+| Hold at the fast corner after synthesis, ch4 | reported | -12.2 ps, TNS -1,570 ps (ideal clock, no wires, before the layout's hold repair; release 1.2 -12.2 ps, TNS -1,563 ps) | `make pnr` (its synthesis step) |
 | Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +28 ps estimated, +413.2 ps ideal clock, 58.3k cells (before the early clear: +59 ps, +261.7 ps, 57.7k cells) | `make synth-run-clm_stat-ch32` |
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
-| Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed: 389,025 nets routed, no router DRC violation, setup +325.1 ps (WC) and +932.5 ps (BC), hold +41.7 ps (WC) and +13.5 ps (BC) against zero, with the hold repair given a margin of 20 ps, each of the 880 ports with a minimum and a maximum delay, 34 macros at 43 % utilization on a 389.3 um square die, 10.4 minutes of flow on four cores after 1.5 minutes of synthesis. The spatial RTL before its word-wide form gave setup +426.0 ps (WC) and hold +14.8 ps (BC) | `make pnr` |
-| Routed netlist against the RTL, ch4 | proof | proved equivalent in 361 s, with the 34 macros compared at their pins and an x of the RTL taken as any value (known issues: a first run gave no answer) | `make equiv` |
+| Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed, with blooming suppression, on the RTL of commit f369d3c: 398,915 nets routed, no router DRC violation, setup +360.7 ps (WC) and +944.3 ps (BC), hold +52.2 ps (WC) and +16.0 ps (BC) against zero, with the hold repair given a margin of 20 ps, each of the 881 ports (`o_tuser` among them) with a minimum and a maximum delay, 43 % utilization, 19.0 minutes for synthesis and flow on four cores of a machine loaded to about 15 jobs. Release 1.2: 389,025 nets, setup +325.1 ps (WC), hold +13.5 ps (BC) | `make pnr` |
+| Routed netlist against the RTL, ch4 | proof | proved equivalent in 694 s (9.8 GB), on the layout above, with the 34 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
 | Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2) and `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2), checked at the ports against the model from an unknown state | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3 | `make netlist-reset` |
 
@@ -389,19 +405,16 @@ time).
   of memory and that process was killed, so `stat_unit` and `stat_limits`
   in ch32 in Verilator failed to build. The restructured testbench gives a
   quarter of the code, and both runs then passed (Measured results).
-- Setup after synthesis is met in every synthesized build, but the
-  estimate of the default build is met by 2 ps only (+213.8 ps with an ideal
-  clock).
-  The fine histogram decodes its bin and buffer selects in stage 1 and has
-  one adder per buffer and zone, because its single adder behind a select
-  over all four buffers missed the clock by 99.1 ps in the default build.
-  Its paths are no longer among the 200 worst. The worst ideal-clock path of
-  the default build is the square-root step of a peak finder (24 cells), and
-  in ch4 the APB read. rows1 was not synthesized again after the ambient
-  steps were split. The estimate's worst path in the default build is the
-  fine histogram's read port from a configuration register (+2 ps, against
-  +41.6 ps on the same path before the split, which did not touch it), and
-  in ch4 the APB read.
+- Setup after synthesis is met in every build synthesized on the current
+  RTL, but the estimates with wires leave small margins (+39 ps in the
+  default build and +53 ps in ch4, against +276.3 ps and +206.0 ps with an
+  ideal clock). The worst path of both, with an ideal clock, is the APB read
+  from `i_paddr` to `o_prdata`, which has no register. The fine histogram
+  decodes its bin and buffer selects in stage 1 and has one adder per buffer
+  and zone, because its single adder behind a select over all four buffers
+  missed the clock by 99.1 ps in the default build. rows1 was not
+  synthesized again after the ambient steps were split and blooming
+  suppression was added.
 - The proofs cover flash mode only in the accumulator, the fine histogram
   and the zone finder (see the proof items below). The proofs' faults f28 to
   f33 lie on the row logic of flash mode, and the flash-mode draw of the
@@ -480,7 +493,7 @@ time).
   elsewhere and routes with no violation with either abstract. A real
   register file that replaces the fake one must be checked for the same pin
   access.
-- Hold at the fast corner after the ch4 layout is met by 13.5 ps, below
+- Hold at the fast corner after the ch4 layout is met by 16.0 ps, below
   the 20 ps margin that the hold repair was given, because the repair works
   on estimated wires and the flow repairs no hold after detailed routing.
   The layout of the spatial RTL before its word-wide form had 189 endpoints
@@ -490,13 +503,6 @@ time).
   fast-corner library has no A to Y timing of the XOR2 and XNOR2 cells of
   size 1 and 2, so the timer skips that arc of their instances at the fast
   corner.
-- The synthesis step of `make pnr` at ch4 of release 1.2 missed the clock
-  with an ideal clock by 170.3 ps (TNS -769 ps) on the ambient divider of a
-  peak finder, a path of 39 cells, while its estimate with wires gave +48 ps
-  and the layout met setup by 325 ps. The divider's multiply and the
-  threshold's multiply and add now take two steps each, and `make synth`
-  at ch4 meets the clock (+176.3 ps ideal, +30 ps estimated). `make pnr`,
-  `make equiv` and the netlist tests were not run on that RTL.
 - `make netlist-test` and `make netlist-reset` synthesize the netlist
   again before they run, into the folder whose synthesis stages `make equiv`
   reads as hints. A first `make equiv` of the current layout ran beside them,
@@ -506,8 +512,10 @@ time).
   `make equiv` must not run beside the other two.
 - The layout is made at four channels only. The 16-channel default build
   is synthesized and timed but not laid out, and its hold after synthesis
-  is short by 15.7 ps (TNS -2,354 ps) with ideal clocks, which the
-  layout's hold repair would have to pad.
+  is short by 15.7 ps (TNS -2,761 ps) with ideal clocks, which the
+  layout's hold repair would have to pad. Every endpoint short of hold is a
+  data or enable pin of the register files of the output FIFO and the
+  readout buffer.
 - The estimated setup margins after synthesis are small in part because
   synthesis spends spare time on area, and they move between runs of nearly
   the same RTL. Removing two unused ports moved the ch4 estimate from +25 ps
@@ -711,14 +719,6 @@ time).
   at commit a84075f and six at commit ae1fa0e, with the same RTL and test
   list, not in one run. The release RTL of 1.2 is that of commit ae1fa0e,
   and that of 1.1 is commit 2fb8b73.
-- Three planted faults are waived, one more than the requirements allow.
-  `m85` sets the spatial stage's own hit word to ones in cycles without a
-  gate beat. Every gate starts with a first beat, which clears the history
-  and masks it, so such a word never reaches a flag, and no legal test can
-  catch it. Its equivalence proof under legal gate streams passed in spads4
-  and win8, but in the default build the induction step gave no answer
-  (stopped after about 35 minutes in one run and after 90 minutes in a
-  second).
 - The confirmation of each position from the neighbours' flags is not
   proved beyond the first two beats of a gate. Its proof
   (`clm_spatial_confirm`) is a bounded check from reset to depth 17, which
@@ -743,9 +743,12 @@ time).
   `clm_spatial` fails when a usable neighbour's flags miss the lookup, and
   it fired in a copy whose skew was made five cycles. It only watches a
   side that has sent a flag in the last 16 cycles.
-- With spatial coincidence on, the last record at 24 channels and three
-  zones leaves 620 cycles after the last fine gate, 20 cycles inside its
-  bound.
+- With spatial coincidence and blooming suppression on (BL_RADIUS 2), the
+  last record at 21 channels and three zones leaves 583 cycles after the
+  last fine gate, 57 cycles inside its bound (570 with BL_MODE 0). The
+  earlier build of 24 channels and three zones gave 620 with spatial
+  coincidence alone, and blooming suppression would have taken it to about
+  633, so the specification's limit is now 64 channel zones.
 - The exact 9-cycle move of the zone loads, fine buffers and last record
   was measured in one case (one T0, no dither, the same hits). The move of
   the `SINGLES` and `ACCEPTS` counts is checked by `top_spatial_count_delay`,
@@ -773,11 +776,7 @@ time).
   and its usable-neighbour bits to `clm_regs_usable`. The split block was
   proved equivalent to the single module, both flattened, with Yosys's
   equivalence passes in the default, ch1, ch32, rows1 and ch24z3 builds. The
-  synthesis and layout figures above were taken before the split and have
-  not been measured on it.
-- `clm_dma` holds 783 lines that are neither blank nor comment, 685 without
-  its checks, past the 600 lines of logic at which a module is split. It has
-  not been split.
+  synthesis and layout figures above were taken on the split block.
 - The delay line of the spatial stage carries whole gate beats with their
   128 hit bits, more than half of the stage's 2,500 flops a slice. A line
   that delayed only what the detector reads after its first stage could be
@@ -796,12 +795,53 @@ time).
   proof that settles `m83` takes about 25 minutes of one core, so `make
   mutants` takes that row from its list of proved rows instead of proving
   it again.
-- In ch24z3 the readout tests (`dma_unit`, the `top_dma_*` tests and the
+- In ch21z3 the readout tests (`dma_unit`, the `top_dma_*` tests and the
   others that read histograms through the readout) run only in `make test`
-  and `make regress`, not in CI. They passed there in both simulators at
-  seed 0. A channel pointer of `clm_dma` past the last channel, a value it
-  never holds, reads the last channel, so the synthesis lint finds no read
-  past the end of an array in ch24z3 either.
+  and `make regress`, not in CI, and were not run there when the build
+  replaced ch24z3. They passed in ch24z3 in both simulators at seed 0. A
+  channel pointer of `clm_dma` past the last channel, a value it never
+  holds, reads the last channel, so the synthesis lint finds no read past
+  the end of an array in ch21z3 either.
+- The full regression (`make regress`) has not been run on the RTL with
+  blooming suppression, so release 1.3 is not declared. The blooming tests
+  ran in default and ch1 in both simulators and in ch32 and ch21z3 in the
+  simulator, and the unit tests in seven builds at seeds 0 to 2.
+- The mark of each echo is proved only to depth 13 at four channels and 15
+  at two, which reaches the hand-overs of a second row. A direct proof of
+  the marks against the rule grew by about a minute a step, and an
+  induction with lemmas on the queue, the table and the marks did not
+  close, so the check is split into local steps that read the unit's own
+  compare registers. The hand-over proofs take 321 and 340 CPU-s, the
+  longest proofs of `make formal`.
+- The record packer's proofs hold BL_MODE constant over a trace, so a mode
+  change with beats queued is checked in simulation only (`out_final`,
+  `top_bloom_stall_apply`). The mark and clear bits of the packer's slots
+  are not reset, because they are read only from final slots.
+- The blooming unit hands over one pixel a cycle, so the row's last pixel
+  leaves up to 7 + BL_RADIUS cycles after the row's last echo. Its idle
+  output has a combinational term from the lane results, and the apply and
+  BUSY of the sequencer read it in the same cycle.
+- An invalid echo reports intensity 0, so a source test that ignored VALID
+  would change no mark, and no test can tell. The lanes deliver invalid
+  zone slots in one cycle, faster than the 16 cycles of a valid echo, and
+  the unit lets them skip its queue and compare.
+- The random top-level tests draw the blooming settings and retroreflector
+  scenes and compare every beat with the model, but their drawn
+  calibration, walk tables and coincidence settings keep faint echoes away
+  from their sources, so they mark almost nothing (3 marked beats in 9
+  runs). Marking is covered by the directed tests. `top_bloom_lanes` tries
+  T0 patterns until both lanes deliver neighbouring pixels in one cycle, so
+  a change of the lanes' schedule could make it fail. The flow tests check
+  the apply's wait only at the ports, because no port shows when a pixel
+  becomes final.
+- The blooming draw of planted faults ran in the default build only. No row
+  lies on the wiring of the new settings in the register block or in
+  `clm_top`, and the proof of `m108` rests on the rule that a line's last
+  credits come back only after the line has ended, which no assertion
+  states.
+- Three of the blooming flow tests take more than a minute of CPU in the
+  simulator (`top_bloom_mid_line` 52 s, `top_bloom_stall_apply` 65 s,
+  `top_bloom_flash_backpressure` 91 s).
 - CI on two cores took 44.2 minutes with spatial coincidence, measured on
   two cores of this machine (`taskset -c 0,1`) while the regression ran on
   the other six, not on a machine with two cores of its own. Profiles of
