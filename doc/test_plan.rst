@@ -101,9 +101,10 @@ the coverage runs. Each other build runs these tests in the simulator alone:
   modes and ``top_flash_random``, which run there in ``make test`` and
   ``make regress`` only. This saved about 800 CPU-s of CI
 * ``rng_lane_ranging`` and ``regs_apb``
-* in ``ch24z3``, the build of 24 channels and three zones, only
+* in ``ch21z3``, the build of 21 channels and three zones, only
   ``top_record_latency`` and ``top_record_latency_sp1``, since that build is
-  there to measure the record bound at its largest ``NUM_CH * ZONES``
+  there to measure the record bound at the largest ``NUM_CH * ZONES`` with
+  three zones
 * the tests of each unit testbench whose unit changes with the build's
   parameters, as in the next table
 
@@ -117,6 +118,7 @@ clm_fe      SPADS, ROWS
 clm_coinc   SPADS, WIN_MAX
 clm_spatial SPADS, WIN_MAX
 clm_out     NUM_CH, ZONES, ROWS
+clm_bloom   NUM_CH, ZONES, ROWS
 clm_dma     NUM_CH, ROWS
 clm_seq     NUM_CH, ROWS               also ``mutant_seq_final``, in its own testbench
 clm_stat    NUM_CH, SPADS, ZONES, ROWS
@@ -127,7 +129,7 @@ from this. The other top-level tests run outside the default build only in
 ``make test`` and ``make regress``. There, ``dma_unit`` and the top-level tests
 that read histograms through the readout (``top_dma_*``, ``top_dense``,
 ``top_w1c_collide``, ``top_flash_dense``, ``top_flash_dma`` and
-``top_spatial_skew``) also run in ``ch24z3``, the one build whose channel
+``top_spatial_skew``) also run in ``ch21z3``, the one build whose channel
 count is not a power of two. The earlier selection ran every test in
 every build, the top-level tests of the other builds mostly in Verilator, and
 needed a Verilator build of the top-level testbench in each of the ten
@@ -183,9 +185,12 @@ clm_peak_random           clm_peak             Random histograms against the mod
 fhist_counting            clm_fhist            Overlapping and clipped zones, guard sums, clear, read and release
 fhist_release_collide     clm_fhist            A buffer released in the cycle in which the next flash row completes, which must then take the queue head
 rng_lane_ranging          clm_rng              2,000 synthetic line-mode pixels and four flash lines of new pixels with a calibration each, whose accuracy is printed apart and held to 99 % once 200 flash pixels count, saturation, clipped zones, empty and invalid zones, zone rate
-seq_schedule              clm_seq              Slot timing after reset, dither sequence, line count, credit hold, apply timing
-out_stream                clm_out              Lane results in scrambled order, beat order, TLAST, stability, credits
-regs_apb                  clm_regs             Every register, reset values, strobes, clamping at apply, PSLVERR, W1C, first access after reset, the usable-neighbour bits in every cycle
+seq_schedule              clm_seq              Slot timing after reset, dither sequence, line count, credit hold, apply timing, apply, BUSY and DONE held while blooming suppression is busy after the last write of a run
+out_stream                clm_out              Lane results in scrambled order, beat order, TLAST, stability, credits, TUSER 0 with BL_MODE 0
+out_final                 clm_out              As out_stream with final pixels handed over in pixel order at random delays, random marks and clear bits and BL_MODE changed between lines with beats queued
+bloom_directed            clm_bloom            The chain of the specification's example in BL_MODE 1, 2 and 0 with both lanes in step and a pixel apart, range and intensity boundaries, the source threshold, signed ranges, the edge channels at radius 1 and 2, echo slots, an invalid echo, flash rows, and nothing marked with one channel
+bloom_random              clm_bloom            Random settings, rows, echoes and lane timing in line and flash mode against the rule, a reset in mid-row, hand-over latency
+regs_apb                  clm_regs             Every register, reset values, strobes, clamping at apply, PSLVERR, W1C, first access after reset, the usable-neighbour bits in every cycle, every BL_MODE, BL_RADIUS and BL_SHIFT value through an apply, BLOOM written in the apply cycle
 mutant_seq_final          clm_seq              End of a counted run, added for a surviving mutant
 stat_unit                 clm_stat             Periods, snapshots, alarms and their clear against the statistics model, and a flash line at the worst rate whose singles and accepts pass the 26 and 19 bits of a line-mode line count in every channel
 stat_limits               clm_stat             A period of 65535 lines with every pixel dark and every echo saturated, alarm thresholds up to 65535, PERIODS through its wrap
@@ -211,6 +216,70 @@ the last bin of the gate in the second and near neither end in the third.
 The first bins of every channel are then refused, so a confirmation there
 would have come from the wrong beat of the neighbour or from its previous
 gate.
+
+``out_final`` stands in for clm_bloom with a small model. Each line takes a
+random ``BL_MODE``, which changes only once every started line is written
+and handed over, as the sequencer's apply waits for. Every pixel of a line
+with ``BL_MODE`` above 0 is handed over in pixel order at a random delay
+after its last result, between zero (the same cycle) and 40 cycles, with
+random marks and a random clear bit. The sink checks that no beat shows
+before its pixel was handed over, that beats leave in order, that
+``o_tuser`` is the pixel's mark of that echo and that ``VALID`` is cleared
+exactly when mark and clear are both set. Beats of a line with ``BL_MODE``
+0 must carry ``o_tuser`` 0 whatever the mode when they leave. The run fails
+if no beat was marked, cleared or made to wait.
+
+In ``seq_schedule`` the testbench holds ``i_bloom_idle`` at 1 except in one
+counted run of two lines, after whose line writes it stays 0 for 700
+cycles. The model then expects the apply of an update requested meanwhile
+only once it is 1 again, ``BUSY`` high in every cycle after one with
+``i_bloom_idle`` at 0, and ``DONE`` only after that.
+
+The blooming suppression testbench drives the unit's two lane inputs as
+the ranging lanes do, lane 0 with the even channels and lane 1 with the odd
+ones, each result at least 16 cycles after the lane's previous one. It holds
+its own model of the marking rule, written in the testbench from the
+interface specification. A row starts once the previous row's last pixel
+has been handed over, at the earliest in the next cycle. The lanes run in
+step, so that channels 2j and 2j+1 arrive in the same cycle, or a pixel
+apart, so that 2j+1 and 2j+2 do, or apart with random gaps, or at the full
+rate. With ``BL_MODE`` 0 the lanes run through a whole line apart and
+nothing may be handed over. The testbench checks every hand-over against the
+model (channel order, each pixel once, marks, clear, row and parity) and that
+the pixel was final. It checks that ``o_idle`` is low from the cycle after a
+row's first echo until its last hand-over, that it is high again within 32
+cycles of a line's last hand-over, and that it stays high with ``BL_MODE``
+0. Settings change only between lines with ``o_idle`` high, and the fields
+the unit does not read are random. ``bloom_random`` also cuts one row short
+with a reset, after which nothing may be handed over until the next row, and
+it requires a flash row that starts in the cycle after the previous row's
+last hand-over.
+
+Random rows mix background echoes with clusters of a bright pixel and a
+fainter halo, with chains of sources each just over ``2^BL_SHIFT`` fainter
+than the one before, and with pairs placed on the boundary of one term while
+the other term holds. These are a range difference of exactly
+``256 * BL_TOL`` and one more, a fainter echo whose shifted intensity is one
+below the source's or equal to it, a source at ``BL_SRC_MIN`` and one below,
+both echoes in one pixel, and an invalid echo beside a source near range
+zero. A boundary pair counts only where it decides the mark. Each run prints
+how many marks, chains, marked pairs of both lanes in one cycle and boundary
+pairs of each kind it had, and fails when a kind is missing. In a build of
+one channel nothing can be marked, and the test requires exactly that.
+``bloom_directed`` prints its hand-worked cases with the marks worked by hand
+and those of the model, and fails where they differ. Because an invalid echo
+has intensity 0, it can never be brighter than another echo, so a source
+term that ignored ``VALID`` would change no mark and cannot be told apart.
+
+The hand-over latency is counted from the cycle in which the last echo that
+a pixel needs reaches the unit. The unit aims at about 6 cycles, and the
+testbench fails above 12. That bound is the testbench's and not the
+specification's, chosen because the record bound of the specification leaves
+at most that much room. Both tests print the largest latency of the run as
+``MEASURE bloom_latency``. Over the runs of ``make regress
+TESTS='bloom_directed bloom_random'`` in the default, ch1, ch4, ch32, zones1,
+zones3 and rows1 builds it was 8 cycles in both simulators, and 5 with one
+channel.
 
 ``regs_apb`` compares the usable-neighbour bits in every cycle from the
 first clock edge that samples reset low. They must show the reset values
@@ -309,6 +378,78 @@ The ports do not show when a hit is counted with ``SP_MODE`` 0, so
 difference. It would fail if either counter kept its ``SP_MODE`` 0 timing
 with spatial coincidence on. A statistics period end cannot show the
 difference, because a line counts in the period of its last record.
+
+Blooming suppression through the block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run blooming suppression under the conditions that move its
+timing: the last record of a line, an apply while pixels still wait to
+become final, a stalled sink, dense input and reset. Most of them use a
+halo scene. A retroreflector on every third channel of a row saturates in
+every fine shot, and the channels beside it see 0.5 photons a shot at the
+same gate bin. At three coarse and five fine shots a faint echo is marked
+with ``BL_SHIFT`` 1 whenever one to three fine shots detect it, which is
+about two faint pixels in three. ``N`` is 1 so that the faint returns pass
+the coincidence, and ``CH_CAL`` stays within one fine bin so that a faint
+echo lies within ``BL_TOL`` (8) of its bright neighbour. Every beat is
+compared with the model, ``o_tuser`` and ``VALID`` included. In builds of
+eight channels or more a test whose lines carry no mark fails, and in the
+narrower builds the marks are only counted, because a row of a few
+channels can miss every faint echo.
+
+============================ ==========================================================
+Test                         What it shows
+============================ ==========================================================
+top_record_latency_bl        Two lines of ``top_record_latency_sp1``, run with
+                             ``BL_MODE`` 0 and again on the same hits with
+                             ``BL_MODE`` 1 and ``BL_RADIUS`` 2. Each figure is printed
+                             (``record_latency_bl0`` and ``record_latency_bl1``) and
+                             must be 640 cycles or less
+top_bloom_apply_idle         An apply to ``BL_MODE`` 0 that also changes ``KF``,
+                             written right after the last shot of a counted run of
+                             two ``BL_MODE`` 2 lines with the sink stalled.
+                             ``UPD_PENDING`` and ``BUSY`` read 1 until the apply,
+                             which comes after the last gate and before the sink
+                             takes a beat. Both lines then leave under ``BL_MODE`` 2,
+                             and a line with the new settings follows
+top_bloom_apply_disable      The same apply written after ``EN`` was cleared in the
+                             second line of an endless run, with the sink ready in
+                             half the cycles
+top_bloom_stall_apply        Two lines each with ``BL_MODE`` 2, 0 and 1 in one run,
+                             the sink stalled across the applies from 2 to 0 and from
+                             0 to 1, so that two lines wait in the output FIFO at
+                             each. The applies come without the sink, the next line
+                             is held, and every beat leaves with the mark and
+                             ``VALID`` of its own line
+top_bloom_dense              ``top_dense`` with ``BL_MODE`` 2 and ``BL_SRC_MIN`` 0
+top_bloom_flash_dense        ``top_flash_dense`` with ``BL_MODE`` 2 and ``BL_RADIUS`` 2
+top_bloom_backpressure       ``top_backpressure`` with ``BL_MODE`` 1 or 2,
+                             ``BL_RADIUS`` 2 and the halo scene
+top_bloom_flash_backpressure ``top_flash_backpressure`` with ``BL_MODE`` 1 and
+                             ``BL_RADIUS`` 2
+top_bloom_mid_line           ``BLOOM`` and ``BLOOM_SRC`` written in a fine shot of a
+                             ``BL_MODE`` 1 line. Reads show the written values, and
+                             the line is marked with the active settings. Then a
+                             reset in a fine gate of the third line with the second
+                             waiting on a stalled sink. ``BLOOM`` is read
+                             in the first cycle after reset (wait states, then the
+                             reset value) while ``o_tvalid`` must be low with the
+                             sink ready, and a line with blooming on follows
+============================ ==========================================================
+
+The random tests draw the blooming settings with every other setting,
+outside their legal ranges as well so that the apply clamps them:
+``BL_MODE`` 0 to 3, ``BL_RADIUS`` 0 to 3, ``BL_SHIFT`` 0 to 2 (0 to 15 in
+one draw of four), ``BL_TOL`` 16 to 255 (0 to 16 in one draw of three) and
+``BL_SRC_MIN`` 0, 0x1FFFF, 0x8000 or at random. Small shifts and wide
+tolerances come more often, because the drawn ``CH_CAL`` and ``WALK``
+tables move a faint echo away from its source, and a few fine shots cannot
+give an echo hundreds of times fainter than a saturated one. In the
+scenes of ``top_random``, ``top_flash_random`` and ``top_spatial_random``
+two rows in three also have a retroreflector on one channel (20 to 60
+photons a shot) with stray light of about 0.2 to 4 photons a shot on the
+channels beside it and less on up to two more each side. The raw draws are printed, and ``top_random``
+also prints the clamped settings.
 
 Histogram readout
 -----------------
@@ -728,6 +869,75 @@ undefined bit set, then every bit set, then SP_MODE 3, SP_N ``SPADS + 1``
 and SP_WIN 9. The undefined bits read zero before the apply and the fields
 read clamped after it.
 
+Blooming suppression
+--------------------
+
+The model applies the rule of blooming suppression to the echoes of each
+row as ranged, with the line's active ``BL_MODE``, ``BL_RADIUS``,
+``BL_SHIFT``, ``BL_TOL`` and ``BL_SRC_MIN``, and writes every beat twice:
+once as ranged, which the statistics model counts, and once as it leaves,
+with VALID cleared where ``BL_MODE`` 2 marks it and the ``o_tuser`` bit. The
+stream sink compares both with every beat it takes, checks that
+``o_tuser`` holds with ``o_tdata`` while the beat waits, and fails any beat
+of a line ranged with ``BL_MODE`` 0 whose ``o_tuser`` is not 0, so every
+existing test checks that as well. The testbench stages ``BLOOM`` and
+``BLOOM_SRC`` with the other settings and checks their read-back after each
+apply.
+
+The SPAD array model has a retroreflector: a return of 300 photons on one
+pixel, which saturates it, and stray light at the same range on the pixels
+one and two channels away in the same row, at 0.7 and 0.5 photons a shot.
+With ``N`` 1, ``KC`` 8 and ``KF`` 16 such a ghost is valid and more than
+twice as faint as its source in nearly every draw. Each test checks that
+the model's marks are the ones the scene is meant to give, so a draw that
+misses the case fails the test instead of passing it unseen. Where an
+intensity must stand in an exact relation, the pixels have fixed hits on
+chosen fine shots. ``dv/model/bloom_cases.py`` searches such patterns with
+the model and writes them to ``dv/tests/cases/bloom_cases.txt``, and
+``make model-test`` checks every pixel of that file against the model.
+
+======================= =========================================================================
+Test                    What it shows
+======================= =========================================================================
+top_bloom_retro         Retroreflectors on both edge channels and mid-row in line mode, at
+                        BL_MODE 1 and 2 and BL_RADIUS 1 and 2. Every ghost within the radius is
+                        marked, the retroreflector is not
+top_bloom_flash         Flash mode at BL_MODE 1 with BL_RADIUS 1 and at BL_MODE 2 with
+                        BL_RADIUS 2. A retroreflector on one row and faint real targets at the
+                        same range on the same channels of the other rows, which stay unmarked
+top_bloom_neighbours    Two retroreflectors side by side, neither marked, with their ghosts
+                        marked. Then a retroreflector next to a real target of 60 % of its
+                        photons at the same range, which is not marked
+top_bloom_single        One retroreflector with nothing lit around it, at BL_MODE 2, BL_RADIUS 2,
+                        BL_SHIFT 1, BL_TOL 255 and BL_SRC_MIN 0. Nothing is marked, and in
+                        ``ch1`` every record leaves as ranged
+top_bloom_tolerance     A saturated source between two ghosts whose CH_CAL puts one exactly
+                        BL_TOL from the source's range (marked) and the other one range fraction
+                        further (not marked), on either side, at BL_TOL 0, 4 and 100. A first
+                        model run of the same hits with CH_CAL 0 gives the uncalibrated ranges
+top_bloom_ratio         Generated cases at BL_SHIFT 1 and 2: a source at BL_SRC_MIN exactly, a
+                        pixel exactly 2^BL_SHIFT times fainter (not marked) and one a count
+                        fainter still (marked)
+top_bloom_chain         The chain of the specification from a generated case: channels 8 to 11
+                        (0 to 3 below 12 channels), 8 saturated, 9 and 10 sources and 11 not,
+                        BL_RADIUS 1 and BL_SHIFT 1, in BL_MODE 1 and 2, with the sink ready in
+                        40 % of cycles. The model must mark exactly 9, 10 and 11
+top_bloom_lanes         Bright and faint pixels in turn along the row, so that every pair of
+                        neighbours holds a source and its ghost. The test watches ``res_valid``
+                        of both lanes and fails unless the lanes deliver neighbouring pixels,
+                        one a source of the other, in the same cycle. Passes move the channels'
+                        readiness with T0 until they do
+======================= =========================================================================
+
+Every record is compared with the model, so the tests check the marks and
+VALID of every beat, not only the pixels named above.
+
+``top_clamp_apply`` also writes BLOOM and BLOOM_SRC out of range: every
+undefined bit set with BL_RADIUS and BL_SHIFT 0, then every bit set
+(BL_MODE 3, BL_RADIUS 3, BL_SHIFT 15), then BL_SHIFT 9. The undefined bits
+read zero before the apply, the fields read clamped after it, and the line
+that follows is ranged and marked with the clamped values.
+
 Targets
 -------
 
@@ -756,7 +966,7 @@ Zone decision within 160 cycles of the gate end   top_zone_latency_sp1,   defaul
 with ``SP_MODE`` 1 and 2, and 9 cycles later than _sp2
 with ``SP_MODE`` 0
 Last record within 640 cycles of the gate end     top_record_latency_sp1  default,
-with ``SP_MODE`` 1                                                        ch24z3
+with ``SP_MODE`` 1                                                        ch21z3
 Last record within 640 cycles of the gate end     top_record_latency_sp2  default
 with ``SP_MODE`` 2
 Zone decision and last record in flash mode       top_flash_latency_sp1,  default
@@ -765,12 +975,17 @@ Readout sees a reclaim 8 cycles after the gate    top_dma_err_overrun,    defaul
 opens, or 17 with ``SP_MODE`` above 0             _sp1, _sp2
 ================================================= ======================= ==========
 
-In ``ch24z3`` the last record left 607 cycles after the last fine gate with
-``SP_MODE`` 0 and 620 cycles with ``SP_MODE`` 1, against the bound of 640
+In ``ch21z3`` the last record left 528 cycles after the last fine gate with
+``SP_MODE`` 0 and 568 cycles with ``SP_MODE`` 1, against the bound of 640
 (``make test TESTS='top_record_latency top_record_latency_sp1'
-BUILDS=ch24z3 SIMS=sim``, seed 0). With ``SP_MODE`` 0 the four latency and
+BUILDS=ch21z3 SIMS=sim``, seed 0). With ``SP_MODE`` 0 the four latency and
 readout tests of the default build gave the same log, line for line, as
-before the spatial stage was added.
+before the spatial stage was added. With ``BL_MODE`` 0 ``top_zone_latency``,
+``top_record_latency``, ``top_flash_latency`` and ``top_dma_err_overrun``
+gave the same logs in the default and ch1 builds, in both simulators, as
+before blooming suppression was added, every figure and cycle count
+included. Only the testbench line that Verilator names at ``$finish``
+moved.
 
 Proofs
 ------
@@ -787,7 +1002,8 @@ and decision, in the simulator and in Verilator. The lemmas that only an
 induction needs, such as the detector's stage registers against the model, are
 not repeated in the binds. The packer's bind compares the payload of every
 slot, where the proof follows one tracked slot, and it also checks that no
-beat leaves before its result has been written. The readout properties are
+beat leaves before its result has been written or before its pixel is
+final, and that ``VALID`` and ``o_tuser`` follow the marks handed over. The readout properties are
 bound into the readout's unit testbench only. There they check every channel
 of every build and both read streams, with the same tracker of accepted bursts
 as the proof (``dv/sva/clm_dma_track.sv``). In the same way the detector's
@@ -826,7 +1042,8 @@ Proof                            ROWS  Mode and rows
 ================================ ===== ===============================================================
 clm_coinc, clm_spatial            4     no row at the unit's ports, usable bits of every row free
 clm_spatial_confirm              2     row of each shot free, usable bits of each row free
-clm_out_stream, clm_out_order    4     line mode assumed, every result of row 0, other settings free
+clm_out_stream, clm_out_order    4     line mode assumed, every result of row 0, BL_MODE free but held,
+                                       final pixels in pixel order, other settings free
 clm_fe_gate, clm_tap_timing      4     row of each shot free, T0 and mask from the pixel of that row
 clm_chist_incr                   4     line mode assumed, every shot of row 0, tracked word in row 0's
                                        region
@@ -837,6 +1054,7 @@ clm_fhist_incr                   4     line mode assumed, row of each event and 
 clm_fhist_flash, _handover       4     flash mode assumed, row of each event and zone load free
 clm_peak_bound_zones1 to 3       4     row of each pass free, passes at least 41 cycles apart
 clm_dma_proof, _reach, _end      1     one channel of one row, so every capture is a line-mode one
+clm_bloom_* (six jobs)           2     rows as the lanes deliver them, parity and row of each row free
 ================================ ===== ===============================================================
 
 =================== ================================================================== =================
@@ -851,10 +1069,12 @@ clm_spatial_confirm Confirmation of each position by the rule of Spatial coincid
                     each usable neighbour's gate 0 to 4 cycles early or late at each
                     shot, any flags, a neighbour that is not usable sending anything,
                     2 SPADs. Depth 17 reaches the first two beats of a gate
-clm_out_stream      Stream held stable while not ready, closed after a port reset, 2   unbounded (PDR)
-                    channels
+clm_out_stream      Stream held stable while not ready, TUSER included, closed after a  unbounded (PDR)
+                    port reset, 2 channels, final pixels handed over with free marks
+                    no earlier than their last result
 clm_out_order       Beats in channel and echo order with row 0, TLAST on the last      bounded, 12
-                    beat, payload of one tracked slot
+                    beat, payload of one tracked slot, which leaves only once final,
+                    with VALID cleared for mark and clear and TUSER equal to its mark
 clm_fe_gate         Beat j of a gate leaves the front end in cycle n0 + 3 + j, for j   k-induction, 4
                     from 0 to 767, with its index, flags and phase, and carries input
                     fine bins 8 n0 + 8j + shift onward of the SPADs that the mask of
@@ -903,6 +1123,19 @@ clm_dma_reach       The readout proof reaches a write of the tracked word and a 
                     burst of more than one beat
 clm_dma_end         One capture with nothing stalled reaches its OK end with the        cover, 122
                     tracked word written
+clm_bloom_handover  Every pixel of a row is handed over once, in channel order, with   unbounded (PDR),
+                    its row, parity and clear bit, no earlier than the cycle after     one job per
+                    the last echo of its window arrives and at most 9 cycles after     BL_RADIUS
+                    it, and nothing is handed over with BL_MODE 0, 4 channels, 2 zones
+clm_bloom_marks     The mark of a tracked echo at its pixel's hand-over follows the    bounded, 13
+                    rule of Blooming suppression over every echo of its window. The
+                    compare stage holds the row's echoes, and its pair results
+                    follow the rule on them, 4 channels, 2 zones, any radius. Depth
+                    13 reaches a marked echo of the second row
+clm_bloom_marks_ch2 As clm_bloom_marks with 2 channels                                 bounded, 15
+clm_bloom_reach     The marks checks reach the last pixel of the first row, a marked   cover, 13
+                    echo, the second row's compare and a marked echo of the second     and 15
+                    row, 4 channels (``_ch2``: 2 channels)
 =================== ================================================================== =================
 
 The accumulator proof tracks one bank, one word and one bin, each free but
@@ -1068,6 +1301,86 @@ rather than proof:
   description (Front end) gives 929 cycles as the least spacing of two shots,
   and ``clm_fe`` asserts in simulation that no shot arrives inside an open
   gate, but no proof covers the sequencer's shot timing.
+
+The blooming-suppression proofs drive ``clm_bloom`` alone, with free lane
+results and settings, in a build of 4 channels, 2 zones and 2 rows. The
+harness keeps to the contract that the ranging lanes give the unit. Each
+item holds in the design for the reason in the table, and the concurrent
+assertions named there check it in every top-level simulation.
+
+=================================== ============================================ =============================
+Contract                            Why it holds in the design                   Checked in simulation by
+=================================== ============================================ =============================
+Lane l delivers only channels of    Each lane serves the channels of its own     ``a_res_slot`` (clm_bloom),
+parity l                            bank (Record output)                         ``a_res_lane`` (clm_out)
+A lane delivers the zone slots of   A lane ranges its channels in order and the  ``a_lane_order``,
+one pixel after another, channels   zones of a channel in order (Streams         ``a_lane_first``
+in order, echo 0 first              between units)
+At most one valid echo every 16     A lane takes one zone every 16 cycles, and   ``a_lane_gap``,
+cycles per lane, an invalid one in  an invalid zone leaves in one cycle          ``a_lanes_one_row``
+any cycle, both lanes in the same   (Ranging lanes)
+cycle
+A row's first result comes no       The fine shots of two rows end at least one  ``a_row_start``, ``a_res_row``
+earlier than the cycle in which     shot period (960 cycles) apart, and a row    (clm_bloom),
+the last pixel of the row before    is ranged and handed over well within that   ``a_row_after_hand``
+is handed over                      (Build parameters)
+Settings legal while BL_MODE is     Clamped at the apply                         ``a_cfg_legal`` (clm_bloom),
+above 0                                                                          ``a_bloom_clamped``
+Settings constant while the unit    The apply waits for the unit to be idle and  ``a_cfg_stable`` (clm_bloom),
+is not idle or a row is still       for the records of every started line        ``a_cfg_row``
+being delivered                     (Staged settings)
+=================================== ============================================ =============================
+
+The assertions without a unit named are in ``dv/sva/clm_bloom_sva.sv``,
+which is bound into ``clm_bloom`` in the top-level testbench, together with
+the proof's properties written again as concurrent assertions
+(``a_final_*``, ``a_off_quiet``). The proofs shorten the gap between two
+valid echoes of a lane to 2 cycles, which includes every trace with 16. The
+unit needs the gap only for its input queue of two echoes, which takes both
+lanes' valid echoes of one cycle and passes one on per cycle. Invalid echoes
+bypass the queue. The new row may come in the very cycle of the last hand-
+over (``hand_last``), which the harness reads from the unit, so the row
+change within one cycle is covered.
+
+The hand-over proofs, one per radius, count for every pixel the cycles since
+the last echo of its window arrived. A pixel is handed over at most 9 cycles
+after that echo, which covers a wait in the input queue, the three compare
+steps and pixels that the pointer hands over one per cycle. Whether 8 also
+holds was not decided, so 9 is not shown to be the least bound.
+
+The marks proofs follow one tracked echo, free but constant, so they cover
+every echo. A direct comparison of the unit's marks with the rule over the
+harness's copy of the row took about a minute for each of steps 7 and 8 and
+longer with every step, because the solver has to match two ways of routing
+the same ranges through the queue and the table. An induction with lemmas on
+the unit's queue, table and marks did not close either. The proof therefore
+checks the compare where it happens. In the unit's C1 step, the entering
+echo and every neighbour echo that the unit holds must equal the row's
+echoes from the lanes (valid, source, range and intensity), a neighbour
+outside the radius must read empty, and one cycle later the unit's pair
+results must equal the rule applied to those two echoes. The harness keeps
+the result of every pair so compared. At the hand-over of the tracked echo's
+pixel, every pair of it with a valid echo of its window must have been
+compared, and its mark must equal the OR of its pair results, which by the
+checks before is the rule over the echoes of its window. The marks proofs
+are bounded checks only, and each further step roughly doubles their run
+time. Rows with many invalid echoes pass in few cycles, because an invalid
+echo may follow any result at once, so the depths still reach a second row.
+Two cover jobs show it: in ``clm_bloom_reach`` (4 channels, depth 13) the
+last pixel of the first row is handed over at step 8, the second row's first
+compare comes at step 9 and a marked echo of the second row is handed over
+at step 10, and in ``clm_bloom_reach_ch2`` (2 channels, depth 15) a marked
+echo of the second row is handed over at step 8. Longer rows and later rows
+are not reached (known issues).
+
+On a machine loaded to about ten jobs on eight cores,
+``make formal-clm_bloom/clm_bloom_handover_r1`` took 387 s (340 CPU-s),
+``make formal-clm_bloom/clm_bloom_handover_r2`` 502 s (321 CPU-s),
+``make formal-clm_bloom/clm_bloom_marks`` 294 s (154 CPU-s) and
+``make formal-clm_bloom/clm_bloom_marks_ch2`` 52 s (53 CPU-s), and the
+two cover jobs 9 s and 5 s. The two
+hand-over proofs take more than the 5 minutes of one core that a proof is
+meant to stay well under (known issues).
 
 Faults planted in the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1293,6 +1606,36 @@ the shared environment, the detector proof ended UNKNOWN, and with the other
 half removed it failed. The spatial-stage proof passed in both copies, so its
 raw-flag and delay properties do not rest on the gate shape.
 
+Faults f52 to f61 sit on blooming suppression and f62 on the stream proof's
+``o_tuser``. They were run with the runner (``run.py --ids``) with two checks
+at a time on a machine loaded to about ten jobs on eight cores. All four
+baselines passed (``clm_bloom_marks`` abc 13 in 138 s, ``clm_bloom_handover_r1``
+in 382 s, ``clm_bloom_handover_r2`` in 312 s and ``clm_out_stream`` in 13 s),
+and all eleven faults failed from reset, in 499 s and 958 CPU-s for the whole
+run. f60 needs the next row's first result in the very cycle of the last
+hand-over, which the harness allows.
+
+===== ===================== ============================================ ========= ===================================
+Fault Proof                 Planted fault                                Run       Outcome
+===== ===================== ============================================ ========= ===================================
+f52   clm_bloom_marks       Pair compared in one direction only          bmc3, 13  FAIL at step 5, pair result of the
+                                                                                   held echo
+f53   clm_bloom_marks       Range tolerance 1/256 fine bin too wide      bmc3, 13  FAIL at step 5, pair result
+f54   clm_bloom_marks       Intensity shift one short for the entering   bmc3, 13  FAIL at step 5, pair result
+                            echo
+f55   clm_bloom_marks       Echo at BL_SRC_MIN not a source              bmc3, 13  FAIL at step 3, echo in the compare
+f56   clm_bloom_marks       Neighbours at the full radius not compared   bmc3, 13  FAIL at step 7, pair not compared
+                                                                                   at the hand-over
+f57   clm_bloom_handover_r1 Pixel handed over before its last neighbour  prove     FAIL at step 4, window not in
+                            is done
+f58   clm_bloom_handover_r2 As f57, radius 2                             prove     FAIL at step 4, window not in
+f59   clm_bloom_handover_r1 Hand-over pointer skips a pixel              prove     FAIL at step 6, pixel order
+f60   clm_bloom_handover_r1 Done flags kept when the next row starts in  prove     FAIL at step 13, hand-over with
+                            the cycle of the last hand-over                        no row open
+f61   clm_bloom_handover_r1 Clear bit set with BL_MODE 1                 prove     FAIL at step 4, clear bit
+f62   clm_out_stream        o_tuser read from the queue tail             prove     FAIL at step 11, o_tuser held
+===== ===================== ============================================ ========= ===================================
+
 
 Cover points
 ------------
@@ -1397,12 +1740,16 @@ cg_seq.cp_last_fine                      Each row's last fine shot of a flash li
 clm_cover_out.c_stall                    The stream held with TVALID high and TREADY low          clm_out
 clm_cover_out.c_stall_last               The last beat of a line held                             clm_out
 clm_cover_out.c_stall_long               Four stalled cycles followed by a transfer               clm_out
+clm_cover_out.c_final_wait_ready         The next slot written but not final, with queue room and clm_out
+                                         the sink ready
 clm_cover_regs.c_pslverr                 An access answered with PSLVERR                          clm_regs
 clm_cover_regs.c_write_in_apply          A register write in the apply cycle                      clm_regs
 clm_cover_regs.c_w1c_clear_collide       An IRQ_STATUS clear in the cycle of the event it clears  clm_regs
 cg_regs.cp_w1c_collide                   An IRQ_STATUS write in the cycle of a LINE, DONE, DMA or clm_regs
                                          STAT event
 clm_cover_regs.c_arm_busy                An ARM written while the readout is busy, and ignored    clm_regs
+cg_bloom.cp_bl_mode                      BL_MODE 0, 1 and 2 taken by an apply                     clm_regs
+cg_bloom.cp_bl_radius                    BL_RADIUS 1 and 2 taken by an apply                      clm_regs
 cg_dma.cp_end                            A capture ending done, with SLVERR, with DECERR and with clm_dma
                                          an overrun
 cg_dma.cp_len                            Bursts of 1, of 2 to 15 and of 16 beats                  clm_dma
@@ -1464,6 +1811,27 @@ clm_cover_confirm.c_refused_hit           A beat into the detector with a refuse
 clm_cover_confirm.c_accept_beside_refused An accept of a beat in which another position with a hit was refused                      top_spatial_own_hit
 clm_cover_confirm.c_beat_all_refused      A beat with hits and every position refused                                               top_spatial_line
 ========================================= ========================================================================================= ===================
+
+The points of blooming suppression are taken on the ports of the record
+packer (``clm_cover_bloom`` bound into ``clm_out``): the lane results, the
+final pixels with their marks, the active settings and the stream. The
+module keeps the echoes of each pixel as the lanes deliver them, and
+judges each final pixel against its neighbours' echoes by the rule of the
+specification. A slot that waits on its final pixel while the sink is
+ready is counted in ``clm_cover_out.c_final_wait_ready``.
+
+========================================= ========================================================================================= ====================
+Point                                     What it shows                                                                             Expected from
+========================================= ========================================================================================= ====================
+cg_bloom_out.cp_mode                      An echo ranged at BL_MODE 0, 1 and 2                                                      top_bloom_retro_r1
+cg_bloom_out.cp_radius                    An echo ranged with blooming suppression on at BL_RADIUS 1 and 2                          top_bloom_retro_r2
+clm_cover_bloom.c_mark_edge               A final pixel on channel 0 or NUM_CH - 1 with a marked echo                               top_bloom_retro_r1
+clm_cover_bloom.c_tol_pair                A mark by a source exactly 256 * BL_TOL away in range                                     top_bloom_tolerance
+clm_cover_bloom.c_ratio_pair              A valid echo exactly 2^BL_SHIFT times fainter than a source within the tolerance          top_bloom_ratio
+clm_cover_bloom.c_chain                   A marked echo that is a source and marks a neighbour's echo                               top_bloom_chain
+clm_cover_bloom.c_lanes_together          Both lanes delivering in the same cycle with blooming suppression on                      top_bloom_lanes
+clm_cover_bloom.c_tuser_stall             A marked beat held with TVALID high and TREADY low                                        top_bloom_chain
+========================================= ========================================================================================= ====================
 
 Planted faults
 --------------

@@ -19,9 +19,11 @@ rtl/clm_rng_stage_b.sv
 rtl/clm_rng_lane.sv
 rtl/clm_rng.sv
 rtl/clm_seq.sv
+rtl/clm_regs_bloom.sv
 rtl/clm_regs_settings.sv
 rtl/clm_regs_usable.sv
 rtl/clm_regs.sv
+rtl/clm_bloom.sv
 rtl/clm_out.sv
 rtl/clm_dma_pkg.sv
 rtl/clm_dma_read.sv

@@ -38,6 +38,8 @@ EQUIVALENT = {
            "constant zero",
     "m85": "idle hit words never reach a flag, because every gate opens with "
            "a first beat that masks the history",
+    "m108": "in a line the last row's credits are still out, so busy never "
+            "rests on the line term alone",
 }
 
 # Equivalent rows whose proof is quick enough to repeat on every run: the
@@ -48,6 +50,7 @@ REPROVE = {
     "m81": ("equiv", "clm_coinc_legal", "dv/mutants/proofs/clm_coinc_legal.sv"),
     "m85": ("miter", "clm_spatial_miter",
             "dv/mutants/proofs/clm_spatial_miter.sv"),
+    "m108": ("miter", "clm_seq_miter", "dv/mutants/proofs/clm_seq_miter.sv"),
 }
 
 # Tests written for survivors, run with the row's own tests
@@ -497,12 +500,16 @@ def prove_miter(row, build, top, wrap, timeout, depth):
                           flags=re.MULTILINE)
     if count != 1:
         return "not proved", f"module {module} found {count} times"
+    # The reader refuses concurrent assertions outside `ifndef SYNTHESIS, so
+    # both copies are read without them, as in the eqy proofs
     mutant = work / f"{module}_mutant.sv"
-    mutant.write_text(text)
+    mutant.write_text(strip_assertions(text))
+    original = work / Path(row["unit"]).name
+    original.write_text(strip_assertions((ROOT / row["unit"]).read_text()))
     packages = [ROOT / name
                 for name in (ROOT / "rtl/clm_rtl.f").read_text().split()
                 if name.endswith("_pkg.sv")]
-    files = packages + [ROOT / row["unit"], mutant, (ROOT / wrap).resolve()]
+    files = packages + [original, mutant, (ROOT / wrap).resolve()]
     defines = " ".join("-D " + d for d in build_defines(build))
     names = " ".join(path.name for path in files)
     # bitwuzla decides the induction of m85 in seconds, where yices gave no

@@ -16,6 +16,7 @@ module tb_top;
   logic tready;
   logic [BEAT_W-1:0] tdata;
   logic tlast;
+  logic tuser;
   logic awvalid;
   logic awready;
   logic [AXI_ADDR_W-1:0] awaddr;
@@ -73,6 +74,7 @@ module tb_top;
       .i_tready     (tready),
       .o_tdata      (tdata),
       .o_tlast      (tlast),
+      .o_tuser      (tuser),
       .o_awvalid    (awvalid),
       .i_awready    (awready),
       .o_awaddr     (awaddr),
@@ -108,7 +110,8 @@ module tb_top;
       .i_tvalid(tvalid),
       .o_tready(tready),
       .i_tdata (tdata),
-      .i_tlast (tlast)
+      .i_tlast (tlast),
+      .i_tuser (tuser)
   );
 
   // SPAD hits, placed after each fire is seen in the middle of its cycle
@@ -475,6 +478,8 @@ module tb_top;
   `include "tb_top_flash.svh"
   `include "tb_top_corner.svh"
   `include "tb_top_spatial.svh"
+  `include "tb_top_bloom.svh"
+  `include "tb_top_bloom_flow.svh"
 
 clm_cover_flash u_cover_flash (
       .i_clk           (clk),
@@ -534,6 +539,17 @@ clm_cover_flash u_cover_flash (
     ));
   endfunction
 
+  // BLOOM fields
+  localparam int BLOOM_RADIUS_SHIFT = 4;
+  localparam int BLOOM_SHIFT_SHIFT = 8;
+  localparam int BLOOM_TOL_SHIFT = 16;
+
+  function automatic logic [31:0] bloom_word(clm_tb_cfg c);
+    /* verilator no_inline_task */
+    return 32'(c.bl_mode) | (32'(c.bl_radius) << BLOOM_RADIUS_SHIFT) |
+        (32'(c.bl_shift) << BLOOM_SHIFT_SHIFT) | (32'(c.bl_tol) << BLOOM_TOL_SHIFT);
+  endfunction
+
   function automatic void staged_words(clm_tb_cfg c, ref reg_word_t words[$]);
     /* verilator no_inline_task */
     words.delete();
@@ -547,6 +563,8 @@ clm_cover_flash u_cover_flash (
     words.push_back('{clm_tb_reg("PEAK", 0), c.boxcar | (c.cfar_k << 8) | (c.min_sep << 16), 0});
     words.push_back('{int'(REG_FLASH), flash_word(c), 0});
     words.push_back('{clm_tb_reg("SPATIAL", 0), spatial_word(c), 0});
+    words.push_back('{int'(REG_BLOOM), bloom_word(c), 0});
+    words.push_back('{int'(REG_BLOOM_SRC), c.bl_src_min, 0});
     foreach (c.walk[i]) words.push_back('{clm_tb_reg("WALK", i), c.walk[i] & 'hFFFF, 0});
     for (int r = 0; r < ROWS; r++) begin
       words.push_back('{int'(REG_PIX_ROW), r, 1});
@@ -1305,8 +1323,13 @@ clm_cover_flash u_cover_flash (
     )));
   endfunction
 
+  // BLOOM's and BLOOM_SRC's undefined bits read zero before the apply
+  localparam logic [31:0] BLOOM_FIELDS = 32'h00FF_0F33;
+  localparam logic [31:0] BLOOM_SRC_FIELDS = 32'h0001_FFFF;
+
   task automatic stage_raw(int line, int period, int dither, int coinc, int blank, int peak,
-                           int count, logic [31:0] spatial);
+                           int count, logic [31:0] spatial, logic [31:0] bloom = '0,
+                           logic [31:0] bloom_src = '0);
     stage(cfg);
     apb.write(clm_tb_reg("LINE", 0), line);
     apb.write(clm_tb_reg("PERIOD", 0), period);
@@ -1316,6 +1339,8 @@ clm_cover_flash u_cover_flash (
     apb.write(clm_tb_reg("BLANK", 0), blank);
     apb.write(clm_tb_reg("PEAK", 0), peak);
     apb.write(clm_tb_reg("SPATIAL", 0), spatial);
+    apb.write(int'(REG_BLOOM), bloom);
+    apb.write(int'(REG_BLOOM_SRC), bloom_src);
     apb.check(clm_tb_reg("LINE", 0), line);
     apb.check(clm_tb_reg("PERIOD", 0), period);
     apb.check(clm_tb_reg("DITHER", 0), dither);
@@ -1323,6 +1348,8 @@ clm_cover_flash u_cover_flash (
     apb.check(clm_tb_reg("BLANK", 0), blank);
     apb.check(clm_tb_reg("PEAK", 0), peak);
     apb.check(clm_tb_reg("SPATIAL", 0), spatial_fields(spatial));
+    apb.check(int'(REG_BLOOM), bloom & BLOOM_FIELDS);
+    apb.check(int'(REG_BLOOM_SRC), bloom_src & BLOOM_SRC_FIELDS);
     apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_UPDATE", 0));
   endtask
 
@@ -1338,6 +1365,8 @@ clm_cover_flash u_cover_flash (
     apb.check(clm_tb_reg("BLANK", 0), cfg.blank);
     apb.check(clm_tb_reg("PEAK", 0), cfg.boxcar | (cfg.cfar_k << 8) | (cfg.min_sep << 16));
     apb.check(clm_tb_reg("SPATIAL", 0), spatial_word(cfg));
+    apb.check(int'(REG_BLOOM), bloom_word(cfg));
+    apb.check(int'(REG_BLOOM_SRC), cfg.bl_src_min);
     check_status("after the apply", 0, 0);
     u_laser.apply(cfg.period, cfg.seed, cfg.dither_en, cfg.kc, cfg.kf);
     sb.make_line(cfg, spad);
@@ -1352,9 +1381,11 @@ clm_cover_flash u_cover_flash (
     cfg_random_channels();
 
     // Low side: KC 0, KF 0, P 100, SEED 0, N 0, WINDOW 1, HOLDOFF 3, BOXCAR 0,
-    // MIN_SEP 2, SP_N 0, and every undefined bit of SPATIAL set
+    // MIN_SEP 2, SP_N 0, BL_RADIUS 0, BL_SHIFT 0, and every undefined bit of
+    // SPATIAL, BLOOM and BLOOM_SRC set
     scene_returns(1, 10.0, 2.5, 2.0e-3);
-    stage_raw(0, 100, dither_en, 1 << 8 | 3 << 16, 20, 'h30 << 8 | 2 << 16, 1, ~spatial_fields('1));
+    stage_raw(0, 100, dither_en, 1 << 8 | 3 << 16, 20, 'h30 << 8 | 2 << 16, 1, ~spatial_fields('1),
+              ~BLOOM_FIELDS, ~BLOOM_SRC_FIELDS);
     cfg.kc = 1;
     cfg.kf = 1;
     cfg.period = 960;
@@ -1370,13 +1401,20 @@ clm_cover_flash u_cover_flash (
     cfg.sp_mode = 0;
     cfg.sp_n = 1;
     cfg.sp_win = 0;
+    cfg.bl_mode = 0;
+    cfg.bl_radius = 1;
+    cfg.bl_shift = 1;
+    cfg.bl_tol = 0;
+    cfg.bl_src_min = 0;
     run_clamped();
 
     // High side on solid hits: N 31, WINDOW 63, HOLDOFF 40, BOXCAR 7, and
-    // every bit of SPATIAL set (SP_MODE 3, SP_N 31, SP_WIN 15)
+    // every bit of SPATIAL, BLOOM and BLOOM_SRC set (SP_MODE 3, SP_N 31,
+    // SP_WIN 15, BL_MODE 3, BL_RADIUS 3, BL_SHIFT 15)
     scene_clear();
     for (int c = 0; c < NUM_CH; c++) spad.scene[c].solid = 1;
-    stage_raw(2 | 2 << 8, 960, 'h1234, 31 | 63 << 8 | 40 << 16, 0, 7 | 'h30 << 8 | 16 << 16, 1, '1);
+    stage_raw(2 | 2 << 8, 960, 'h1234, 31 | 63 << 8 | 40 << 16, 0, 7 | 'h30 << 8 | 16 << 16, 1, '1,
+              '1, '1);
     cfg.kc = 2;
     cfg.kf = 2;
     cfg.seed = 'h1234;
@@ -1390,10 +1428,15 @@ clm_cover_flash u_cover_flash (
     cfg.sp_mode = 2;
     cfg.sp_n = SPADS;
     cfg.sp_win = SP_WIN_MAX;
+    cfg.bl_mode = 2;
+    cfg.bl_radius = 2;
+    cfg.bl_shift = 8;
+    cfg.bl_tol = 255;
+    cfg.bl_src_min = 'h1FFFF;
     run_clamped();
 
-    // BLANK past the gate on bright ambient, and SPATIAL just past its
-    // maxima (SP_MODE 3, SP_N SPADS + 1, SP_WIN 9)
+    // BLANK past the gate on bright ambient, and SPATIAL and BLOOM just past
+    // their maxima (SP_MODE 3, SP_N SPADS + 1, SP_WIN 9, BL_SHIFT 9)
     scene_clear();
     for (int c = 0; c < NUM_CH; c++) begin
       spad.scene[c].ambient   = 0.25;
@@ -1401,7 +1444,9 @@ clm_cover_flash u_cover_flash (
     end
     stage_raw(1 | 1 << 8, 960, 'h0042, 1 | 8 << 8 | 8 << 16, 'h1FFF, 2 | 'h30 << 8 | 16 << 16, 1,
               3 | (SPADS + 1) << clm_tb_reg("SPATIAL_N_SHIFT", 0) | (SP_WIN_MAX + 1) << clm_tb_reg(
-              "SPATIAL_WIN_SHIFT", 0));
+              "SPATIAL_WIN_SHIFT", 0),
+              1 | 2 << BLOOM_RADIUS_SHIFT | 9 << BLOOM_SHIFT_SHIFT | 'h80 << BLOOM_TOL_SHIFT,
+              'h12345);
     cfg.kc = 1;
     cfg.kf = 1;
     cfg.seed = 'h42;
@@ -1413,6 +1458,11 @@ clm_cover_flash u_cover_flash (
     cfg.sp_mode = 2;
     cfg.sp_n = SPADS;
     cfg.sp_win = SP_WIN_MAX;
+    cfg.bl_mode = 1;
+    cfg.bl_radius = 2;
+    cfg.bl_shift = 8;
+    cfg.bl_tol = 'h80;
+    cfg.bl_src_min = 'h12345;
     run_clamped();
     if (sb.singles_total[0] == 0) sb.fail("no hit passed in the last gate bin");
   endtask
@@ -1432,6 +1482,7 @@ clm_cover_flash u_cover_flash (
     real hits;
     scene_clear();
     for (int ch = 0; ch < NUM_CH; ch++) spad.scene[ch].draw_random(c.t0[ch], ZONES + 1);
+    flow_random_reflector(c, 0);
     hits = line_hits(c);
     while (hits > RANDOM_LINE_HITS && c.kc + c.kf > 2) begin
       if (c.kc > c.kf) c.kc--;
@@ -1459,6 +1510,7 @@ clm_cover_flash u_cover_flash (
              c.period, c.line_count, c.seed, c.dither_en);
     $display("  N %0d WINDOW %0d HOLDOFF %0d BLANK %0d BOXCAR %0d CFAR_K %02h MIN_SEP %0d",
              c.coinc_n, c.window, c.holdoff, c.blank, c.boxcar, c.cfar_k, c.min_sep);
+    flow_print_bloom("  blooming", c);
     text = "  WALK";
     foreach (c.walk[i]) text = {text, $sformatf(" %0d", c.walk[i])};
     $display("%s", text);
@@ -1532,6 +1584,7 @@ clm_cover_flash u_cover_flash (
 
     // Settings and scene of the first lines
     cfg.draw_random();
+    flow_random_bloom(cfg);
     cfg.period = $urandom_range(960, 1100);
     cfg.line_count = endless ? 0 : lines;
     random_scene(cfg);
@@ -1544,6 +1597,7 @@ clm_cover_flash u_cover_flash (
       if (i == update_line + 1 && update_line >= 0) begin
         after = cfg.copy();
         after.draw_random();
+        flow_random_bloom(after);
         random_scene(after);
         after.clamp_all();
         print_random("settings after the update", after);
@@ -1758,8 +1812,10 @@ clm_cover_flash u_cover_flash (
     end else if (record_latency_wanted) begin
       sb.fail("record latency not measured");
     end
-    $display("shots %0d, zone loads %0d, fine buffers %0d, beats %0d, lines %0d, cycles %0d",
-             sb.shots, sb.zone_loads, sb.fine_checks, sb.beats_seen, sb.lines_done, cycle);
+    $display(
+        "shots %0d, zone loads %0d, fine buffers %0d, beats %0d (%0d marked), lines %0d, cycles %0d",
+        sb.shots, sb.zone_loads, sb.fine_checks, sb.beats_seen, sb.tuser_marked, sb.lines_done,
+        cycle);
 
     errors = sb.errors + apb.errors + u_laser.errors + u_sink.errors;
     if (errors == 0) $display("TEST PASSED");
@@ -1781,4 +1837,36 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST_SP("top_flash_latency_sp1", test_flash_latency, 1)
   `CLM_TB_TEST_SP("top_flash_latency_sp2", test_flash_latency, 2)
   `CLM_TB_TEST("top_spatial_count_delay", test_spatial_count_delay)
+  `CLM_TB_TEST("top_bloom_retro_r1", test_bloom_retro_r1)
+  `CLM_TB_TEST("top_bloom_retro_r2", test_bloom_retro_r2)
+  `CLM_TB_TEST("top_bloom_flash", test_bloom_flash)
+  `CLM_TB_TEST("top_bloom_neighbours", test_bloom_neighbours)
+  `CLM_TB_TEST("top_bloom_single", test_bloom_single)
+  `CLM_TB_TEST("top_bloom_tolerance", test_bloom_tolerance)
+  `CLM_TB_TEST("top_bloom_ratio", test_bloom_ratio)
+  `CLM_TB_TEST("top_bloom_chain", test_bloom_chain)
+  `CLM_TB_TEST("top_bloom_lanes", test_bloom_lanes)
+
+  // Tests with blooming suppression on, after every other process for the
+  // same reason
+  `define CLM_TB_TEST_BL(NAME, TASK, MODE, RADIUS) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_claimed = 1'b1; \
+      flow_bloom(cfg, MODE, RADIUS, 1, 8, 'h8000); \
+      TASK(); \
+      test_over = 1'b1; \
+    end \
+  end
+
+  `CLM_TB_TEST("top_record_latency_bl", test_record_latency_bl)
+  `CLM_TB_TEST("top_bloom_apply_idle", test_bloom_apply_idle)
+  `CLM_TB_TEST("top_bloom_apply_disable", test_bloom_apply_disable)
+  `CLM_TB_TEST("top_bloom_stall_apply", test_bloom_stall_apply)
+  `CLM_TB_TEST("top_bloom_dense", test_bloom_dense)
+  `CLM_TB_TEST_BL("top_bloom_flash_dense", test_flash_dense, 2, 2)
+  `CLM_TB_TEST("top_bloom_backpressure", test_bloom_backpressure)
+  `CLM_TB_TEST_BL("top_bloom_flash_backpressure", test_flash_backpressure, 1, 2)
+  `CLM_TB_TEST("top_bloom_mid_line", test_bloom_mid_line)
 endmodule
