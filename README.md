@@ -224,7 +224,8 @@ A test passes only if the simulator exits with 0 and its log holds
 per test, build and simulator, and closes with the line `N passed, N failed`.
 Known failures are listed in `dv/known_failures.txt`. They still run and are
 reported as XFAIL, and a listed test that passes fails the run, so the list
-stays current. It holds no run today.
+stays current. It holds one run, `top_bloom_retro_r1` in ch4 in the
+simulator (Known issues).
 
 ## Layout
 
@@ -352,8 +353,8 @@ tests that measure them, at one seed per test.
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
 | Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed, with blooming suppression, on the RTL of commit f369d3c: 398,915 nets routed, no router DRC violation, setup +360.7 ps (WC) and +944.3 ps (BC), hold +52.2 ps (WC) and +16.0 ps (BC) against zero, with the hold repair given a margin of 20 ps, each of the 881 ports (`o_tuser` among them) with a minimum and a maximum delay, 43 % utilization, 19.0 minutes for synthesis and flow on four cores of a machine loaded to about 15 jobs. Release 1.2: 389,025 nets, setup +325.1 ps (WC), hold +13.5 ps (BC) | `make pnr` |
 | Routed netlist against the RTL, ch4 | proof | proved equivalent in 694 s (9.8 GB), on the layout above, with the 34 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
-| Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2) and `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2), checked at the ports against the model from an unknown state | `make netlist-test` |
-| Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3 | `make netlist-reset` |
+| Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2), `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2) and `top_bloom_retro_r1` (retroreflectors marked with BL_MODE 1 and 2), checked at the ports, `o_tuser` included, against the model from an unknown state, on the RTL of f369d3c (863 s with the synthesis) | `make netlist-test` |
+| Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output, `o_tuser` included, known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3, on the RTL of f369d3c | `make netlist-reset` |
 
 `make ci` makes 379 test runs, every one of the 95 tests in both simulators
 in the default build (190 runs) and 189 runs of the other ten builds in the
@@ -802,6 +803,14 @@ time).
   channel pointer of `clm_dma` past the last channel, a value it never
   holds, reads the last channel, so the synthesis lint finds no read past
   the end of an array in ch21z3 either.
+- `top_bloom_retro_r1` fails in ch4 in the simulator at its CI seed and is
+  listed in `dv/known_failures.txt`. Its retroreflector scene draws stray
+  photons at random, and at that seed ghost channel 1 of the second line
+  gets no echo in the source's zone, so the model marks nothing there and
+  the test's own check that every ghost channel is marked fails. No beat of
+  the design differed from the model in that run. The scene needs more
+  stray light or a check of its draw before the line runs, which was not
+  done.
 - The full regression (`make regress`) has not been run on the RTL with
   blooming suppression, so release 1.3 is not declared. The blooming tests
   ran in default and ch1 in both simulators and in ch32 and ch21z3 in the
