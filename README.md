@@ -191,7 +191,12 @@ and backpressure tests of both modes and `top_flash_random`, and keep the
 line, zone, dense and random tests that drive those units. Of the spatial tests, ch1 (no neighbour at all)
 runs `top_spatial_line`, `top_spatial_edge` and `top_spatial_random`, rows1
 runs `top_spatial_flash` and `top_spatial_random`, and ch21z3 runs only
-`top_record_latency` and `top_record_latency_sp1`. The `ci-builds` column of `dv/tests.txt` names the
+`top_record_latency`, `top_record_latency_sp1` and `top_record_latency_bl`.
+Of the blooming tests, `top_bloom_dense` runs in the first ten builds and
+`top_record_latency_bl` where `top_record_latency` does, some scene tests
+in ch1, ch4 or rows1 as their column says, and the unit tests
+`bloom_directed` and `bloom_random` in default, ch1, ch4, ch32, zones1,
+zones3 and rows1. The `ci-builds` column of `dv/tests.txt` names the
 builds of each test, and the test plan (Run time) gives the reasons. The
 other top-level tests run outside the default build only in `make test` and
 `make regress`, which run every test in every build of its `builds` column
