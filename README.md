@@ -346,8 +346,8 @@ tests that measure them, at one seed per test.
 | Cover points of the test plan, top-level tests, default build | every point listed | 143 of 143 bins hit, those of blooming suppression among them (each BL_MODE and BL_RADIUS, a marked edge channel, a pair at the tolerance and at the intensity ratio, a chain, both lanes in one cycle, a slot waiting on final with the sink ready), at commit 7eef451 | `make ci` (its Verilator runs of the default build) |
 | Full regression with spatial coincidence, commit a84075f, the RTL and test list of commit ae1fa0e | every run passes, known failures listed | met: 2,278 of 2,278 passed, run build by build. On cores shared with other work: default 226 of 226 (28.4 minutes), ch1 218 of 218 (6.1 minutes), ch4 220 of 220 (10.7 minutes), rows1 222 of 222 (17.0 minutes), zones1 224 of 224 (16.8 minutes). On six cores (`taskset -c 2-7`) while the two-core CI ran on the other two, at commit ae1fa0e: spads4 224 of 224 (8.5 minutes), zones3 224 of 224 (10.7 minutes), ch32 224 of 224 (15.8 minutes), spads12 224 of 224 (8.4 minutes), win8 224 of 224 (8.0 minutes), ch24z3 48 of 48 (4.6 minutes) | `make regress BUILDS=default`, and the same for each build |
 | Full regression of release 1.1: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
-| CI on eight cores, clean clone, empty HOME | about 30 minutes | 35.7 minutes (2,142 s) and 16,051 CPU-s at commit 7eef451, with blooming suppression, on a machine shared with the netlist simulations of the layout and other test runs (load average 12 to 15), so its times are longer than on an idle machine. Wall and CPU seconds by stage: tests 2,141 and 12,888, planted faults 710 and 820, proofs 692 and 2,070, lint 204 and 254, elab 28 and 11, model checks 21 and 7. 461 of 462 test runs passed and `top_bloom_retro_r1` failed in ch4 (now a listed known failure), 24 proofs, 92 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Release 1.2 at commit ae1fa0e on an idle machine: 13.2 minutes and 5,971 CPU-s | `.ci/run` (`make -j8 ci`) |
-| CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | not measured with blooming suppression. Estimated at about an hour: the 83 new test runs took 2,098 CPU-s and the proofs 2,070 CPU-s in the loaded eight-core run above, in which the earlier test runs took 9,394 CPU-s against about 5,000 on an idle machine. Release 1.2: 44.2 minutes (2,651 s) and 5,132 CPU-s at commit ae1fa0e on cores 0 and 1 (`taskset -c 0,1`) while the regression ran on the other six | `.ci/run` (`make -j2 ci`) |
+| CI on eight cores, clean clone, empty HOME | about 30 minutes | 31.6 minutes (1,897 s) and 14,653 CPU-s at commit 0822f23, with blooming suppression, on a machine with no other work. Wall and CPU seconds by stage: tests 1,897 and 12,317, planted faults 565 and 704, proofs 392 and 1,400, lint 162 and 215, elab 7 and 10, model checks 5 and 7. 461 of 462 test runs passed and `top_bloom_retro_r1` in ch4 ended as its listed known failure, 24 proofs, 92 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Release 1.2 at commit ae1fa0e: 13.2 minutes and 5,971 CPU-s | `.ci/run` (`make -j8 ci`) |
+| CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | missed by estimate, not measured with blooming suppression: the 14,653 CPU-s of the eight-core run above would take about two hours on two cores, at the limit of CI's time (known issues). Release 1.2: 44.2 minutes (2,651 s) and 5,132 CPU-s at commit ae1fa0e on cores 0 and 1 (`taskset -c 0,1`) while the regression ran on the other six | `.ci/run` (`make -j2 ci`) |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +39 ps estimated with wires, +276.3 ps ideal clock (TNS 0) on the APB read (19 cells), 1,140k cells, 232.8k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros, 4.5 minutes and 3.1 GB, with blooming suppression, on the RTL of commit f369d3c. Without blooming suppression, after the ambient steps were split and the statistics clear decoded early (commit de16c65): +2 ps estimated, +213.8 ps ideal clock, 1,122k cells, 230.0k registers. Release 1.2: +42 ps estimated, +4.3 ps ideal clock in the statistics unit (50 cells), 1,124k cells, 229.6k registers | `make synth-full` |
 | Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,761 ps (ideal clock, no wires, before the layout's hold repair), every endpoint short of hold a data or enable pin of the register files of the output FIFO and the readout buffer. Before blooming suppression -15.7 ps, TNS -2,707 ps, and in release 1.2 -15.7 ps, TNS -2,354 ps | `make synth-full` |
 | Setup at the slow corner, 384 MHz, rows1, RTL of commit 389a34e | no negative slack | met, +55 ps estimated, +38.7 ps ideal clock, 897k cells, 174k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +17 ps, 752k cells, 138k registers) | `make synth-full SYNTH_FULL_BUILD=rows1` |
@@ -856,15 +856,16 @@ time).
 - Three of the blooming flow tests take more than a minute of CPU in the
   simulator (`top_bloom_mid_line` 52 s, `top_bloom_stall_apply` 65 s,
   `top_bloom_flash_backpressure` 91 s).
-- CI on two cores was not measured with blooming suppression. Its eight-core
-  run shared the machine with other work, and its CPU times, which are most
-  of what a two-core run takes, grew about twofold for the tests that did
-  not change, so the estimate of about an hour is rough. The blooming
-  proofs add about 700 CPU-s and the new test runs about 1,100 on an idle
-  machine by the same scaling. With spatial coincidence, CI on two cores
-  took 44.2 minutes, measured on two cores of this machine (`taskset -c
-  0,1`) while the regression ran on the other six, not on a machine with
-  two cores of its own. Profiles of
+- CI on two cores was not measured with blooming suppression, and by the
+  CPU of the eight-core run (14,653 CPU-s against 5,971 for release 1.2) it
+  would take about two hours on a machine of two cores, past the aim of 100
+  minutes and at CI's limit of 120. The test stage grew from 5,107 to
+  12,317 CPU-s, more than the 83 new test runs account for (about 2,100
+  CPU-s in a loaded run), and where the rest went was not profiled. The CI
+  selection must be cut or the runs made cheaper before the next landing
+  on a two-core machine. With spatial coincidence, CI on two cores took 44.2
+  minutes, measured on two cores of this machine (`taskset -c 0,1`) while
+  the regression ran on the other six. Profiles of
   single Verilator runs of the coverage build put about a quarter of each
   run in the spatial stage, whose flag path works out a window OR of every
   SPAD at every position in every cycle with `SP_MODE` 0 as well, and
