@@ -884,11 +884,16 @@ existing test checks that as well. The testbench stages ``BLOOM`` and
 ``BLOOM_SRC`` with the other settings and checks their read-back after each
 apply.
 
-The SPAD array model has a retroreflector: a return of 300 photons on one
-pixel, which saturates it, and stray light at the same range on the pixels
-one and two channels away in the same row, at 0.7 and 0.5 photons a shot.
-With ``N`` 1, ``KC`` 8 and ``KF`` 16 such a ghost is valid and more than
-twice as faint as its source in nearly every draw. Each test checks that
+The retroreflector scenes put a return of 300 photons on one pixel, which
+saturates it, and stray light at the same range on the pixels one and two
+channels away in the same row. The stray light is given as fixed hits
+rather than drawn photons, because a drawn ghost with a single coarse count
+could lose its zone to an ambient count at some seeds. A ghost has one hit
+in every coarse shot, so the zone finder always takes its bin, and hits in
+8 (one channel away) or 6 (two channels away) of the 16 fine shots, about
+what 0.7 and 0.5 photons a shot would detect. With ``N`` 1, ``KC`` 8 and
+``KF`` 16 every ghost is then valid at its source's range and more than
+twice as faint as the source, at every seed. Each test checks that
 the model's marks are the ones the scene is meant to give, so a draw that
 misses the case fails the test instead of passing it unseen. Where an
 intensity must stand in an exact relation, the pixels have fixed hits on

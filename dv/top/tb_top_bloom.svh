@@ -2,14 +2,16 @@
 
 // Retroreflector scenes
 // A retroreflector saturates its pixel with RETRO_PHOTONS, and its stray
-// light gives the pixels one and two channels away about 0.7 and 0.5
-// photons a shot at the same range. Those ghosts stay more than twice as
-// faint as the source over KF 16 shots, and KC 8 gives each a coarse zone
-// in nearly every draw.
+// light reaches the pixels one and two channels away at the same range.
+// The ghosts get fixed hits instead of drawn photons, one in every coarse
+// shot and one in RETRO_GHOST_SHOTS of the KF fine shots, because a drawn
+// ghost with one coarse count in KC 8 could lose its zone to an ambient
+// count. Eight and six of 16 fine shots are what about 0.7 and 0.5
+// photons a shot would detect, and keep each ghost more than twice as
+// faint as the saturated source.
 localparam real RETRO_PHOTONS = 300.0;
-localparam real RETRO_STRAY1 = 0.7 / RETRO_PHOTONS;
-localparam real RETRO_STRAY2 = 0.5 / RETRO_PHOTONS;
 localparam real RETRO_SIGMA = 0.5;
+localparam int RETRO_GHOST_SHOTS[2] = '{8, 6};
 
 // Lines of the last bloom_run, in run order
 clm_tb_line bloom_lines[$];
@@ -40,11 +42,29 @@ function automatic void bloom_cfg(int mode, int radius, int shift = 1, int tol =
   cfg.bl_src_min = src_min;
 endfunction
 
+// A ghost's fine hits are spread evenly over the fine shots, one bin early
+// in the first and one bin late in the last
+function automatic void bloom_ghost(int pixel, int gate, int shots);
+  clm_tb_scene sc;
+  sc = spad.scene[pixel];
+  sc.fixed_coarse.push_back(cfg.t0[pixel] + gate);
+  for (int i = 0; i < shots; i++) begin
+    int offset;
+    offset = i == 0 ? -1 : i == shots - 1 ? 1 : 0;
+    sc.fixed_shot.push_back(1 + i * cfg.kf / shots);
+    sc.fixed_shot_hit.push_back(cfg.t0[pixel] + gate + offset);
+  end
+endfunction
+
 function automatic void bloom_retro(int row, int chan, int gate, int radius);
-  real stray[$];
-  stray.push_back(RETRO_STRAY1);
-  if (radius > 1) stray.push_back(RETRO_STRAY2);
-  spad.add_retro(cfg, row, chan, real'(gate), RETRO_PHOTONS, stray, RETRO_SIGMA);
+  spad.scene[row*NUM_CH+chan].add_return(real'(cfg.t0[row*NUM_CH+chan] + gate), RETRO_SIGMA,
+                                         RETRO_PHOTONS);
+  for (int d = 1; d <= radius && d <= 2; d++)
+  for (int side = -1; side <= 1; side += 2) begin
+    int c;
+    c = chan + side * d;
+    if (c >= 0 && c < NUM_CH) bloom_ghost(row * NUM_CH + c, gate, RETRO_GHOST_SHOTS[d-1]);
+  end
 endfunction
 
 // Make the lines, run them and wait until every record has left
