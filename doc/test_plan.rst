@@ -451,6 +451,18 @@ photons a shot) with stray light of about 0.2 to 4 photons a shot on the
 channels beside it and less on up to two more each side. The raw draws are printed, and ``top_random``
 also prints the clamped settings.
 
+Such a reflector rarely gives a mark, because the drawn ``N`` and masks
+often stop the faint stray light, and the pixel's own returns take its
+zones. So when the drawn ``BL_MODE`` is not 0, three rows in four get a
+halo instead: a source of 200 to 400 photons a shot, which saturates at
+any ``N``, and a ghost on every channel within the clamped ``BL_RADIUS``
+at the source's range after ``CH_CAL``. A ghost's photons are set from
+``N`` and its pixel's mask, so that about two shots in five pass the
+coincidence, and the ghost pixel keeps fewer of its own returns than
+``ZONES``. Rows drawn with ``BL_MODE`` 0 take the same draws as before.
+Every test prints at its end the marked beats and those among them that
+left with ``VALID`` cleared (``BL_MODE`` 2).
+
 Histogram readout
 -----------------
 

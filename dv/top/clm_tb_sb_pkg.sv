@@ -796,7 +796,9 @@ package clm_tb_sb_pkg;
     endfunction
 
     // Records leave in pixel order: row, channel, echo
-    int tuser_marked = 0;
+    int tuser_marked  = 0;
+    // Marked beats of BL_MODE 2 lines, which leave with VALID cleared
+    int tuser_cleared = 0;
 
     function void beat(longint cycle, logic [BEAT_W-1:0] data, logic last, logic tuser);
       clm_tb_line line;
@@ -866,6 +868,7 @@ package clm_tb_sb_pkg;
              )
              ));
       if (tuser === 1'b1) tuser_marked++;
+      if (tuser === 1'b1 && line.cfg.bl_mode == 2) tuser_cleared++;
       if (beat_index % ZONES == ZONES - 1) returned++;
       if (line_end) begin
         lines_done++;

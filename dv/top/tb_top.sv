@@ -1813,9 +1813,9 @@ clm_cover_flash u_cover_flash (
       sb.fail("record latency not measured");
     end
     $display(
-        "shots %0d, zone loads %0d, fine buffers %0d, beats %0d (%0d marked), lines %0d, cycles %0d",
-        sb.shots, sb.zone_loads, sb.fine_checks, sb.beats_seen, sb.tuser_marked, sb.lines_done,
-        cycle);
+        "shots %0d, zone loads %0d, fine buffers %0d, beats %0d (%0d marked, %0d with VALID cleared), lines %0d, cycles %0d",
+        sb.shots, sb.zone_loads, sb.fine_checks, sb.beats_seen, sb.tuser_marked, sb.tuser_cleared,
+        sb.lines_done, cycle);
 
     errors = sb.errors + apb.errors + u_laser.errors + u_sink.errors;
     if (errors == 0) $display("TEST PASSED");

@@ -425,6 +425,10 @@ endfunction
 function automatic void flow_random_reflector(clm_tb_cfg c, int row);
   real stray[$];
   real part;
+  if ((c.bl_mode & 'h3) != 0 && $urandom_range(0, 3) != 0) begin
+    flow_random_halo(c, row);
+    return;
+  end
   if ($urandom_range(0, 2) == 0) return;
   part = log_uniform(0.01, 0.06);
   repeat ($urandom_range(
@@ -435,4 +439,44 @@ function automatic void flow_random_reflector(clm_tb_cfg c, int row);
   end
   spad.add_retro(c, row, $urandom_range(0, NUM_CH - 1), real'($urandom_range(0, GATE_BINS - 1)),
                  log_uniform(20.0, 60.0), stray, log_uniform(0.3, 1.5));
+endfunction
+
+// With blooming on, three rows in four get a halo that the rule can mark
+// in place of the reflector above: a source that saturates at any N, and
+// a ghost on every channel within BL_RADIUS at the source's range after
+// CH_CAL. Each SPAD of a ghost fires with the chance that makes about
+// N - 0.6 of its unmasked SPADs fire in a shot (0.4 at N 1), so that
+// roughly two shots in five pass the coincidence and the ghost stays far
+// fainter than the source. A ghost pixel keeps fewer returns of its own
+// than ZONES, which leaves a zone slot for the halo.
+function automatic void flow_random_halo(clm_tb_cfg c, int row);
+  int  radius;
+  int  chan;
+  int  source;
+  real gate;
+  radius = clamp(c.bl_radius & 'h3, 1, BL_RADIUS_MAX);
+  chan   = $urandom_range(0, NUM_CH - 1);
+  source = row * NUM_CH + chan;
+  gate   = real'($urandom_range(1000, GATE_BINS - 1000));
+  spad.scene[source].add_return(real'(c.t0[source]) + gate, 0.5, log_uniform(200.0, 400.0));
+  for (int d = -radius; d <= radius; d++) begin
+    clm_tb_scene sc;
+    int spads;
+    real fired;
+    real chance;
+    if (d == 0 || chan + d < 0 || chan + d >= NUM_CH) continue;
+    sc = spad.scene[source+d];
+    spads = $countones(c.mask[source+d] & ((1 << SPADS) - 1));
+    fired = c.coinc_n > 1 ? real'(c.coinc_n) - 0.6 : 0.4;
+    chance = spads > 0 ? fired / real'(spads) : 0.95;
+    if (chance > 0.95) chance = 0.95;
+    while (sc.return_pos.size() >= ZONES) begin
+      void'(sc.return_pos.pop_back());
+      void'(sc.return_sigma.pop_back());
+      void'(sc.return_photons.pop_back());
+    end
+    sc.add_return(real'(c.t0[source+d]) + gate + real'(c.cal[source] - c.cal[source+d]) / 256.0,
+                  0.5, -real'(SPADS) * $ln(1.0 - chance));
+  end
+  $display("halo on row %0d channel %0d at gate bin %0.0f, BL_RADIUS %0d", row, chan, gate, radius);
 endfunction
