@@ -1042,8 +1042,10 @@ Proof                            ROWS  Mode and rows
 ================================ ===== ===============================================================
 clm_coinc, clm_spatial            4     no row at the unit's ports, usable bits of every row free
 clm_spatial_confirm              2     row of each shot free, usable bits of each row free
-clm_out_stream, clm_out_order    4     line mode assumed, every result of row 0, BL_MODE free but held,
-                                       final pixels in pixel order, other settings free
+clm_out_stream, clm_out_order    4     line mode assumed, every result of row 0, final pixels in pixel
+                                       order, BL_MODE changed only at a reset or after a cycle with no
+                                       line open or starting and no pixel waiting to be handed over,
+                                       other settings free
 clm_fe_gate, clm_tap_timing      4     row of each shot free, T0 and mask from the pixel of that row
 clm_chist_incr                   4     line mode assumed, every shot of row 0, tracked word in row 0's
                                        region

@@ -6,10 +6,10 @@
 // channels of the oldest open line in echo order, and the sink stalls at
 // will. One slot, free but constant, has its payload followed end to end.
 // Every line is a line-mode line, so results carry row 0 and the settings
-// are free apart from the mode. BL_MODE is free but held for the whole
-// trace. Above 0, final pixels are handed over in pixel order, each no
-// earlier than the cycle in which its last result is written, with free
-// marks and clear bit.
+// are free apart from the mode. BL_MODE changes only at a reset or where the
+// sequencer could apply settings. Above 0, final pixels are handed over in
+// pixel order, each no earlier than the cycle in which its last result is
+// written, with free marks and clear bit.
 module clm_out_stream_proof
   import clm_pkg::*;
 (
@@ -95,15 +95,13 @@ module clm_out_stream_proof
 
   assign head = beat_t'(tdata);
 
-  // Tracked slot and blooming mode, constant after the first step
-  logic [     CH_W-1:0] track_chan_r;
-  logic [          1:0] track_echo_r;
-  logic [BL_MODE_W-1:0] bl_mode_r;
+  // Tracked slot, constant after the first step
+  logic [CH_W-1:0] track_chan_r;
+  logic [     1:0] track_echo_r;
 
   always_ff @(posedge i_clk) begin
     track_chan_r <= i_track_chan;
     track_echo_r <= i_track_echo;
-    bl_mode_r    <= i_cfg.bl_mode;
   end
 
   always_comb begin
@@ -112,7 +110,6 @@ module clm_out_stream_proof
     end else begin
       assume (i_track_chan == track_chan_r);
       assume (i_track_echo == track_echo_r);
-      assume (i_cfg.bl_mode == bl_mode_r);
     end
     assume (32'(i_track_chan) < NUM_CH);
     assume (32'(i_track_echo) < ZONES);
@@ -194,7 +191,7 @@ module clm_out_stream_proof
     ready_now = ready_r;
     for (int lane = 0; lane < LANES; lane++) begin
       if (i_res_valid[lane] && i_res[lane].echo == 2'(ZONES - 1)
-          && 32'(i_res[lane].chan) < NUM_CH) begin
+          && 32'(i_res[lane].chan) < NUM_CH && i_cfg.bl_mode != '0) begin
         ready_now[i_res[lane].parity][i_res[lane].chan] = 1'b1;
       end
     end
@@ -216,6 +213,12 @@ module clm_out_stream_proof
       ready_r        <= '0;
       final_parity_r <= 1'b0;
       final_chan_r   <= '0;
+    end else if (i_cfg.bl_mode == '0) begin
+      // Nothing is handed over with BL_MODE 0, so the pointer waits at the
+      // start of the lanes' next line
+      ready_r        <= ready_now;
+      final_parity_r <= parity_r[0];
+      final_chan_r   <= '0;
     end else begin
       ready_r <= ready_now;
       if (i_final_valid) begin
@@ -225,6 +228,29 @@ module clm_out_stream_proof
           final_parity_r <= ~final_parity_r;
         end
       end
+    end
+  end
+
+  // Blooming mode
+  // An apply happens "when every record of the started lines has been written
+  // to the output FIFO and, with BL_MODE above 0, every pixel of those lines
+  // is final" (interface specification, Staged settings), and the sequencer
+  // asserts a_apply_bloom_idle. We allow a change after any cycle in which no
+  // lane has a line open, none starts and no pixel waits for its hand-over.
+  logic [BL_MODE_W-1:0] bl_mode_r;
+  logic                 apply_ok;
+  logic                 apply_ok_r;
+
+  assign apply_ok = (open_r == '0) && !line_start && (ready_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    bl_mode_r  <= i_cfg.bl_mode;
+    apply_ok_r <= !rst_n || apply_ok;
+  end
+
+  always_comb begin
+    if (!init_r && !apply_ok_r) begin
+      assume (i_cfg.bl_mode == bl_mode_r);
     end
   end
 
