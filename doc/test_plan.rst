@@ -1636,7 +1636,23 @@ f60   clm_bloom_handover_r1 Done flags kept when the next row starts in  prove  
                             the cycle of the last hand-over                        no row open
 f61   clm_bloom_handover_r1 Clear bit set with BL_MODE 1                 prove     FAIL at step 4, clear bit
 f62   clm_out_stream        o_tuser read from the queue tail             prove     FAIL at step 11, o_tuser held
+f63   clm_out_stream        o_tuser gated by the current BL_MODE         prove     FAIL at step 10, o_tuser held
+f64   clm_out_order         VALID of a marked beat cleared only while    bmc, 12   FAIL at step 9, tracked payload
+                            BL_MODE is above 0
 ===== ===================== ============================================ ========= ===================================
+
+Faults f63 and f64 read the active BL_MODE where the packer must use the
+mark and clear bits stored at the hand-over, so only a mode change with beats
+of a marked line still in the packer can show them. With the mode held for a
+whole trace each is equivalent to the design, because a line ranged with
+BL_MODE 0 stores no mark. f63 drops ``o_tuser`` of a stalled beat when the
+mode changes to 0, and f64 lets a marked beat with the clear bit leave valid
+once the mode is 0. They were run with f62 (``run.py --ids f62,f63,f64``, one
+check at a time on two cores shared with other work). Both baselines passed
+(``clm_out_stream`` in 50 s, ``clm_out_order`` in 111 s) and all three faults
+failed from reset, in 240 s and 69 CPU-s for the whole run. Against the
+harness that held BL_MODE, f63 passed the full proof and f64 the bounded
+check, in 63 s and 135 s.
 
 
 Cover points
