@@ -1073,10 +1073,12 @@ clm_spatial_confirm Confirmation of each position by the rule of Spatial coincid
                     2 SPADs. Depth 17 reaches the first two beats of a gate
 clm_out_stream      Stream held stable while not ready, TUSER included, closed after a  unbounded (PDR)
                     port reset, 2 channels, final pixels handed over with free marks
-                    no earlier than their last result
-clm_out_order       Beats in channel and echo order with row 0, TLAST on the last      bounded, 12
+                    no earlier than their last result, BL_MODE changed between lines
+clm_out_order       Beats in channel and echo order with row 0, TLAST on the last      bounded, 14
                     beat, payload of one tracked slot, which leaves only once final,
-                    with VALID cleared for mark and clear and TUSER equal to its mark
+                    with VALID cleared for mark and clear and TUSER equal to its mark.
+                    Depth 14 reaches beats of the second line from step 12, also
+                    after a BL_MODE change
 clm_fe_gate         Beat j of a gate leaves the front end in cycle n0 + 3 + j, for j   k-induction, 4
                     from 0 to 767, with its index, flags and phase, and carries input
                     fine bins 8 n0 + 8j + shift onward of the SPADs that the mask of
@@ -1637,7 +1639,7 @@ f60   clm_bloom_handover_r1 Done flags kept when the next row starts in  prove  
 f61   clm_bloom_handover_r1 Clear bit set with BL_MODE 1                 prove     FAIL at step 4, clear bit
 f62   clm_out_stream        o_tuser read from the queue tail             prove     FAIL at step 11, o_tuser held
 f63   clm_out_stream        o_tuser gated by the current BL_MODE         prove     FAIL at step 10, o_tuser held
-f64   clm_out_order         VALID of a marked beat cleared only while    bmc, 12   FAIL at step 9, tracked payload
+f64   clm_out_order         VALID of a marked beat cleared only while    bmc, 14   FAIL at step 9, tracked payload
                             BL_MODE is above 0
 ===== ===================== ============================================ ========= ===================================
 
@@ -1648,11 +1650,12 @@ whole trace each is equivalent to the design, because a line ranged with
 BL_MODE 0 stores no mark. f63 drops ``o_tuser`` of a stalled beat when the
 mode changes to 0, and f64 lets a marked beat with the clear bit leave valid
 once the mode is 0. They were run with f62 (``run.py --ids f62,f63,f64``, one
-check at a time on two cores shared with other work). Both baselines passed
-(``clm_out_stream`` in 50 s, ``clm_out_order`` in 111 s) and all three faults
-failed from reset, in 240 s and 69 CPU-s for the whole run. Against the
-harness that held BL_MODE, f63 passed the full proof and f64 the bounded
-check, in 63 s and 135 s.
+check at a time on two cores shared with other work), with ``clm_out_order``
+at depth 14. Both baselines passed (``clm_out_stream`` in 32 s,
+``clm_out_order`` in 323 s) and all three faults failed from reset, in 432 s
+and 182 CPU-s for the whole run. f62's trace now ends at step 12. Against the
+harness that held BL_MODE, f63 passed the full proof (63 s) and f64 the
+bounded check to depth 12 (135 s) and to depth 14 (268 s).
 
 
 Cover points

@@ -1,9 +1,10 @@
 [options]
-# Bounded, 12 steps: the first beat can leave at step 8 and the first TLAST
-# at step 11, so this covers the first line only. Deeper runs exceed the
-# CI budget.
+# Bounded, 14 steps: the first beat can leave at step 8, the first TLAST at
+# step 11 and the first beat of the second line at step 12, also after a
+# BL_MODE change. A run to depth 16 was stopped in step 14 after more than
+# four CPU-minutes of the solver.
 mode bmc
-depth 12
+depth 14
 
 [engines]
 smtbmc bitwuzla
