@@ -1893,99 +1893,91 @@ module tb_clm_regs;
     check_all("one pixel per row applied");
   endtask
 
-  // Every value of each SPATIAL field through an apply, the others held legal
-  task automatic test_spatial_clamp();
-    int offset = clm_off_spatial();
-    int sp_fields[3] = '{sp_mode_field, sp_n_field, sp_win_field};
-    foreach (sp_fields[k]) begin
-      int i = sp_fields[k];
-      for (longint value = 0; value <= field_mask(i); value++) begin
-        longint expected = value;
-        bit [31:0] word = staged_word(offset);
-        word &= ~32'(field_mask(i) << fields[i].shift);
-        word |= 32'(value << fields[i].shift);
-        reg_write(offset, word);
-        reg_check(offset);
-        update_and_apply();
-        reg_check(offset);
-        // Legal ranges of the interface, written out
-        case (fields[i].name)
-          "SP_MODE": if (expected > 2) expected = 2;
-          "SP_N": begin
-            if (expected < 1) expected = 1;
-            if (expected > SPADS) expected = SPADS;
-          end
-          "SP_WIN":  if (expected > 8) expected = 8;
-          default:   fail($sformatf("no range for %s", fields[i].name));
-        endcase
-        if (dut_active(i) != expected) begin
-          fail($sformatf(
-               "%s written %0d: active %0d, expected %0d",
-               fields[i].name,
-               value,
-               dut_active(
-                   i
-               ),
-               expected
-               ));
-        end
-      end
-    end
-  endtask
+  // Clamps of the SPATIAL, BLOOM and BLOOM_SRC fields, with the legal ranges of
+  // the interface written out here rather than taken from the field model
+  typedef struct {
+    string name;
+    int offset;
+    int shift;
+    int width;
+    longint low;
+    longint high;
+  } clamp_field_t;
 
-  // Every value of BL_MODE, BL_RADIUS and BL_SHIFT through an apply, and
-  // random and extreme values of BL_TOL and BL_SRC_MIN, which take any value
-  task automatic test_bloom_clamp();
-    int bl_fields[5] = '{
-        bl_mode_field,
-        bl_radius_field,
-        bl_shift_field,
-        bl_tol_field,
-        bl_src_min_field
-    };
-    foreach (bl_fields[k]) begin
-      int i = bl_fields[k];
-      int offset = fields[i].offset;
+  clamp_field_t clamp_list[$];
+
+  function automatic void add_clamp(string name, int offset, int shift, int unsigned mask,
+                                    longint low, longint high);
+    clamp_list.push_back('{name, offset, shift, $countones(mask), low, high});
+  endfunction
+
+  function automatic void build_clamps();
+    add_clamp("SP_MODE", clm_off_spatial(), clm_spatial_mode_shift(), clm_spatial_mode_mask(), 0,
+              2);
+    add_clamp("SP_N", clm_off_spatial(), clm_spatial_n_shift(), clm_spatial_n_mask(), 1, SPADS);
+    add_clamp("SP_WIN", clm_off_spatial(), clm_spatial_win_shift(), clm_spatial_win_mask(), 0, 8);
+    add_clamp("BL_MODE", clm_off_bloom(), clm_bloom_mode_shift(), clm_bloom_mode_mask(), 0, 2);
+    add_clamp("BL_RADIUS", clm_off_bloom(), clm_bloom_radius_shift(), clm_bloom_radius_mask(), 1,
+              2);
+    add_clamp("BL_SHIFT", clm_off_bloom(), clm_bloom_shift_shift(), clm_bloom_shift_mask(), 1, 8);
+    add_clamp("BL_TOL", clm_off_bloom(), clm_bloom_tol_shift(), clm_bloom_tol_mask(), 0, 255);
+    add_clamp("BL_SRC_MIN", clm_off_bloom_src(), clm_bloom_src_min_shift(),
+              clm_bloom_src_min_mask(), 0, 131071);
+  endfunction
+
+  function automatic longint clamped(clamp_field_t field, longint value);
+    if (value < field.low) return field.low;
+    if (value > field.high) return field.high;
+    return value;
+  endfunction
+
+  function automatic int field_named(string name);
+    for (int i = 0; i < num_fields; i++) begin
+      if (fields[i].name == name) return i;
+    end
+    return -1;
+  endfunction
+
+  // A field of at most 32 values is walked through every value, a wider one
+  // through both ends and four random values. Each value goes through an
+  // apply with the other fields of its register held legal.
+  task automatic test_staged_clamp();
+    build_clamps();
+    foreach (clamp_list[k]) begin
+      clamp_field_t field = clamp_list[k];
+      longint mask = (longint'(1) << field.width) - 1;
+      int i = field_named(field.name);
       longint values[$];
-      if (fields[i].width <= 4) begin
-        for (longint value = 0; value <= field_mask(i); value++) values.push_back(value);
+      if (i < 0) begin
+        fail($sformatf("no model field for %s", field.name));
+        continue;
+      end
+      if (field.width <= 5) begin
+        for (longint value = 0; value <= mask; value++) values.push_back(value);
       end else begin
-        values = '{0, 1, field_mask(i) - 1, field_mask(i)};
-        repeat (4) values.push_back(longint'($urandom()) & field_mask(i));
+        values = '{0, 1, mask - 1, mask};
+        repeat (4) values.push_back(longint'($urandom()) & mask);
       end
       foreach (values[n]) begin
         longint value = values[n];
-        longint expected = value;
-        bit [31:0] word = staged_word(offset);
-        word &= ~32'(field_mask(i) << fields[i].shift);
-        word |= 32'(value << fields[i].shift);
-        reg_write(offset, word);
-        reg_check(offset);
+        bit [31:0] word = staged_word(field.offset);
+        word &= ~32'(mask << field.shift);
+        word |= 32'(value << field.shift);
+        reg_write(field.offset, word);
+        reg_check(field.offset);
         update_and_apply();
-        reg_check(offset);
-        // Legal ranges of the interface, written out
-        case (fields[i].name)
-          "BL_MODE": if (expected > 2) expected = 2;
-          "BL_RADIUS": begin
-            if (expected < 1) expected = 1;
-            if (expected > 2) expected = 2;
-          end
-          "BL_SHIFT": begin
-            if (expected < 1) expected = 1;
-            if (expected > 8) expected = 8;
-          end
-          "BL_TOL", "BL_SRC_MIN": ;
-          default: fail($sformatf("no range for %s", fields[i].name));
-        endcase
-        if (dut_active(i) != expected) begin
+        reg_check(field.offset);
+        if (dut_active(i) != clamped(field, value)) begin
           fail($sformatf(
                "%s written %0d: active %0d, expected %0d",
-               fields[i].name,
+               field.name,
                value,
                dut_active(
                    i
                ),
-               expected
+               clamped(
+                   field, value
+               )
                ));
         end
       end
@@ -2260,8 +2252,7 @@ module tb_clm_regs;
     test_reset_mid_access();
     test_new_after_reset();
     test_pixels();
-    test_spatial_clamp();
-    test_bloom_clamp();
+    test_staged_clamp();
     test_bloom_strobes();
     test_usable();
     test_flash();
