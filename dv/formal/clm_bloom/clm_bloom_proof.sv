@@ -5,6 +5,9 @@
 // pixel of a row can still be checked while the next row arrives.
 // HAND_CHECKS checks the order and row of the hand-over, BOUND_CHECKS its
 // bound, and MARK_CHECKS the mark of a tracked echo against the rule.
+// MARK_LEMMAS adds the lemmas that make the last two inductive, which tie the
+// harness's copy of the row to the unit's queue, table, pair results and
+// pointer.
 module clm_bloom_proof
   import clm_pkg::*;
 (
@@ -33,6 +36,7 @@ module clm_bloom_proof
   localparam int unsigned AGE_W = $clog2(BOUND + 1);
   localparam int unsigned DIFF_W = RANGE_W + 2;
   localparam int unsigned SCALED_W = INTENSITY_W + BL_SHIFT_MAX;
+  localparam int unsigned QUEUE_DEPTH = 2;
 
   typedef struct packed {
     logic [CH_W-1:0]   chan;
@@ -66,33 +70,61 @@ module clm_bloom_proof
   endfunction
 
   // Unit
-  logic                             final_valid;
-  bl_final_t                        final_pix;
-  logic                             idle;
-  logic                             hand_last;
-  logic                             cmp_valid;
-  slot_echo_t                       cmp;
-  bl_echo_t   [NBRS-1:0][ZONES-1:0] nbr;
-  logic                             mark_valid;
-  logic       [NBRS-1:0][ZONES-1:0] mark_echo;
-  logic       [NBRS-1:0][ZONES-1:0] mark_nbr;
+  logic                                                     final_valid;
+  bl_final_t                                                final_pix;
+  logic                                                     idle;
+  logic                                                     hand_last;
+  logic                                                     cmp_valid;
+  slot_echo_t                                               cmp;
+  bl_echo_t   [       NBRS-1:0][ZONES-1:0]                  nbr;
+  logic                                                     mark_valid;
+  logic       [       NBRS-1:0][ZONES-1:0]                  mark_echo;
+  logic       [       NBRS-1:0][ZONES-1:0]                  mark_nbr;
+  logic                                                     row_active;
+  logic                                                     row_parity;
+  logic       [      ROW_W-1:0]                             row;
+  logic       [            1:0]                             queue_cnt;
+  slot_echo_t [QUEUE_DEPTH-1:0]                             queue;
+  logic       [     NUM_CH-1:0][ZONES-1:0]                  tab_valid;
+  logic       [     NUM_CH-1:0][ZONES-1:0]                  tab_source;
+  logic       [     NUM_CH-1:0][ZONES-1:0][    RANGE_W-1:0] tab_range;
+  logic       [     NUM_CH-1:0][ZONES-1:0][INTENSITY_W-1:0] tab_intensity;
+  logic       [       CH_W-1:0]                             mark_chan;
+  logic       [     ZONE_W-1:0]                             mark_zone;
+  logic       [     NUM_CH-1:0][ZONES-1:0]                  mark;
+  logic       [     NUM_CH-1:0][ZONES-1:0]                  done;
+  logic       [       CH_W-1:0]                             unit_next;
 
   clm_bloom_probe u_probe (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cfg        (i_cfg),
-      .i_res_valid  (i_res_valid),
-      .i_res        (i_res),
-      .o_final_valid(final_valid),
-      .o_final      (final_pix),
-      .o_idle       (idle),
-      .o_hand_last  (hand_last),
-      .o_cmp_valid  (cmp_valid),
-      .o_cmp        (cmp),
-      .o_nbr        (nbr),
-      .o_mark_valid (mark_valid),
-      .o_mark_echo  (mark_echo),
-      .o_mark_nbr   (mark_nbr)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (i_cfg),
+      .i_res_valid    (i_res_valid),
+      .i_res          (i_res),
+      .o_final_valid  (final_valid),
+      .o_final        (final_pix),
+      .o_idle         (idle),
+      .o_hand_last    (hand_last),
+      .o_cmp_valid    (cmp_valid),
+      .o_cmp          (cmp),
+      .o_nbr          (nbr),
+      .o_mark_valid   (mark_valid),
+      .o_mark_echo    (mark_echo),
+      .o_mark_nbr     (mark_nbr),
+      .o_row_active   (row_active),
+      .o_row_parity   (row_parity),
+      .o_row          (row),
+      .o_queue_cnt    (queue_cnt),
+      .o_queue        (queue),
+      .o_tab_valid    (tab_valid),
+      .o_tab_source   (tab_source),
+      .o_tab_range    (tab_range),
+      .o_tab_intensity(tab_intensity),
+      .o_mark_chan    (mark_chan),
+      .o_mark_zone    (mark_zone),
+      .o_mark         (mark),
+      .o_done         (done),
+      .o_next         (unit_next)
   );
 
   // Reset in the first step
@@ -594,6 +626,212 @@ module clm_bloom_proof
   end
 `endif
 
+
+`ifdef MARK_LEMMAS
+  // Lemmas
+  // Each lemma is asserted and proved with the checks. Slots are the harness's
+  // copy of the row in the arrival bank, which is the unit's row while the
+  // unit has one, because a row starts only once the last one is handed over.
+  logic [NUM_CH-1:0][ZONES-1:0] row_seen;
+  logic [NUM_CH-1:0][ZONES-1:0] in_queue;
+  logic [NUM_CH-1:0][ZONES-1:0] in_cmp;
+  logic [NUM_CH-1:0][ZONES-1:0] in_mark;
+  logic [NUM_CH-1:0][ZONES-1:0] mark_pending;
+  logic [NUM_CH-1:0][ZONES-1:0] pair_marked;
+  bl_echo_t [NUM_CH-1:0][ZONES-1:0] tab_echo;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int z = 0; z < ZONES; z++) begin
+        row_seen[c][z] = arr_bank_r ? seen_r[1][c][z] : seen_r[0][c][z];
+        tab_echo[c][z].valid = tab_valid[c][z];
+        tab_echo[c][z].source = tab_source[c][z];
+        tab_echo[c][z].range = tab_range[c][z];
+        tab_echo[c][z].intensity = tab_intensity[c][z];
+        in_queue[c][z] = 1'b0;
+        for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+          if (32'(queue_cnt) > entry && queue[entry].chan == CH_W'(c) &&
+              queue[entry].zone == ZONE_W'(z)) begin
+            in_queue[c][z] = 1'b1;
+          end
+        end
+        in_cmp[c][z] = cmp_valid && cmp.chan == CH_W'(c) && cmp.zone == ZONE_W'(z);
+        in_mark[c][z] = mark_valid && mark_chan == CH_W'(c) && mark_zone == ZONE_W'(z);
+        mark_pending[c][z] = in_mark[c][z] && (mark_echo != '0);
+        for (int k = 0; k < NBRS; k++) begin
+          if (mark_valid && int'(mark_chan) + nbr_offset(k) == c && mark_nbr[k][z]) begin
+            mark_pending[c][z] = 1'b1;
+          end
+        end
+        pair_marked[c][z] = 1'b0;
+        for (int other = 0; other < NUM_CH; other++) begin
+          for (int oz = 0; oz < ZONES; oz++) begin
+            if (arr_bank_r ? pair_mark_r[1][c][z][other][oz] : pair_mark_r[0][c][z][other][oz])
+            begin
+              pair_marked[c][z] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      // Lanes
+      for (int lane = 0; lane < LANES; lane++) begin
+        assert (32'(lane_cnt_r[lane]) <= lane_slots(lane));
+        assert (arr_started_r || lane_cnt_r[lane] == '0);
+        assert (lane_chan_r[lane] == CH_W'(lane + 2 * (32'(lane_cnt_r[lane]) / ZONES)));
+        assert (32'(lane_echo_r[lane]) == 32'(lane_cnt_r[lane]) % ZONES);
+        assert (lane_gap_r[lane] != '0 && 32'(lane_gap_r[lane]) <= GAP);
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int z = 0; z < ZONES; z++) begin
+          assert (row_seen[c][z] == (arr_started_r && (c / 2) * ZONES + z < 32'(lane_cnt_r[c%2])));
+        end
+      end
+
+      // Row of the unit
+      if (arr_started_r && !arr_complete && i_cfg.bl_mode != '0) begin
+        assert (row_active);
+      end
+      if (row_active) begin
+        assert (arr_started_r);
+        assert (cfg_held_r);
+        assert (i_cfg.bl_mode != '0);
+        assert (row_parity == arr_parity_r && row == arr_row_r);
+      end else begin
+        assert (queue_cnt == '0);
+        assert (!cmp_valid && !mark_valid);
+        assert (tab_valid == '0 && tab_source == '0);
+        assert (mark == '0 && done == '0);
+        assert (unit_next == '0);
+      end
+
+      // Hand-over pointer
+      if (queued_r) begin
+        assert (row_active && unit_next == '0);
+        assert (queued_bank_r == arr_bank_r);
+        assert (queued_parity_r == arr_parity_r && queued_row_r == arr_row_r);
+        assert (hand_open_r == final_valid);
+        if (final_valid) begin
+          assert (next_pix_r == CH_W'(NUM_CH - 1));
+        end
+      end else if (row_active) begin
+        assert (hand_open_r && hand_bank_r == arr_bank_r);
+        assert (hand_parity_r == arr_parity_r && hand_row_r == arr_row_r);
+        assert (unit_next == (final_valid ? next_pix_r + 1'b1 : next_pix_r));
+        assert (!final_valid || next_pix_r != CH_W'(NUM_CH - 1));
+      end else if (final_valid) begin
+        assert (hand_open_r && next_pix_r == CH_W'(NUM_CH - 1));
+      end else begin
+        assert (!hand_open_r && next_pix_r == '0);
+      end
+      if (row_active) begin
+        for (int c = 0; c < NUM_CH; c++) begin
+          if (unit_next != '0 && c <= int'(unit_next) - 1 + int'(i_cfg.bl_radius)) begin
+            assert (done[c] == '1);
+          end
+        end
+      end
+
+      // Queue, table and compare
+      assert (32'(queue_cnt) <= QUEUE_DEPTH);
+      if (32'(queue_cnt) == QUEUE_DEPTH) begin
+        assert (32'(lane_gap_r[0]) < GAP || 32'(lane_gap_r[LANES-1]) < GAP);
+        assert (queue[0].chan != queue[1].chan || queue[0].zone != queue[1].zone);
+      end
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        if (32'(queue_cnt) > entry) begin
+          assert (32'(queue[entry].chan) < NUM_CH && 32'(queue[entry].zone) < ZONES);
+          assert (queue[entry].echo.valid);
+        end
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        for (int z = 0; z < ZONES; z++) begin
+          if (tab_source[c][z]) begin
+            assert (tab_valid[c][z]);
+          end
+          if (in_queue[c][z]) begin
+            assert (row_seen[c][z] && !tab_valid[c][z] && !done[c][z]);
+            for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+              if (32'(queue_cnt) > entry && queue[entry].chan == CH_W'(c) &&
+                  queue[entry].zone == ZONE_W'(z)) begin
+                assert (same_echo(queue[entry].echo, row_echo[c][z], i_cfg));
+              end
+            end
+          end
+          if (tab_valid[c][z]) begin
+            assert (row_seen[c][z]);
+            assert (same_echo(tab_echo[c][z], row_echo[c][z], i_cfg));
+          end
+          if (done[c][z]) begin
+            assert (row_seen[c][z]);
+            assert (tab_valid[c][z] == row_echo[c][z].valid);
+          end
+          if (row_active && row_seen[c][z]) begin
+            assert (row_echo[c][z].valid ? (tab_valid[c][z] || in_queue[c][z]) : done[c][z]);
+          end
+          if (in_cmp[c][z] || in_mark[c][z]) begin
+            assert (tab_valid[c][z] && !done[c][z]);
+          end
+          if (tab_valid[c][z] && !done[c][z]) begin
+            assert (in_cmp[c][z] != in_mark[c][z]);
+          end
+        end
+      end
+
+      // Pairs compared and their results
+      if (row_active) begin
+        for (int c = 0; c < NUM_CH; c++) begin
+          for (int z = 0; z < ZONES; z++) begin
+            for (int other = 0; other < NUM_CH; other++) begin
+              for (int oz = 0; oz < ZONES; oz++) begin
+                if (arr_bank_r ? pair_seen_r[1][c][z][other][oz] : pair_seen_r[0][c][z][other][oz])
+                begin
+                  assert (other != c && in_window(c, other, i_cfg.bl_radius));
+                  assert (tab_valid[c][z] && tab_valid[other][oz]);
+                  assert (!in_cmp[c][z] && !in_cmp[other][oz]);
+                end else begin
+                  assert (other == c || !in_window(
+                      c, other, i_cfg.bl_radius
+                  ) || !tab_valid[c][z] || !tab_valid[other][oz] || in_cmp[c][z] ||
+                      in_cmp[other][oz]);
+                  assert (arr_bank_r ? !pair_mark_r[1][c][z][other][oz] :
+                              !pair_mark_r[0][c][z][other][oz]);
+                end
+              end
+            end
+            assert ((mark[c][z] || mark_pending[c][z]) == pair_marked[c][z]);
+          end
+        end
+      end
+      if (mark_valid) begin
+        for (int k = 0; k < NBRS; k++) begin
+          for (int oz = 0; oz < ZONES; oz++) begin
+            int other;
+            other = int'(mark_chan) + nbr_offset(k);
+            if (other >= 0 && other < int'(NUM_CH)) begin
+              for (int c = 0; c < NUM_CH; c++) begin
+                for (int z = 0; z < ZONES; z++) begin
+                  if (mark_chan == CH_W'(c) && mark_zone == ZONE_W'(z)) begin
+                    assert (mark_echo[k][oz] == (arr_bank_r ? pair_mark_r[1][c][z][other][oz] :
+                        pair_mark_r[0][c][z][other][oz]));
+                    assert (mark_nbr[k][oz] == (arr_bank_r ? pair_mark_r[1][other][oz][c][z] :
+                        pair_mark_r[0][other][oz][c][z]));
+                  end
+                end
+              end
+            end else begin
+              assert (!mark_echo[k][oz] && !mark_nbr[k][oz]);
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
 
 `ifdef REACH_COVERS
   // Rows taken since reset, for the covers that show how far the bounded
