@@ -1,19 +1,35 @@
-// Lane contract, hand-over order and bound, and the marks of blooming suppression
+// Lane contract, hand-over order and bound, the marks of blooming suppression
+// and the invariants of its queue, table and compare
 module clm_bloom_sva
   import clm_pkg::*;
 #(
     // Cycles from the last echo of a pixel's window to its hand-over
-    parameter int unsigned BOUND = 9
+    parameter int unsigned BOUND = 9,
+    localparam int unsigned QUEUE_DEPTH = 2,
+    localparam int unsigned SLOT_W = CH_W + ZONE_W + $bits(bl_echo_t)
 ) (
-    input logic                  i_clk,
-    input logic                  i_port_rst_n,
-    input cfg_t                  i_cfg,
-    input logic      [LANES-1:0] i_res_valid,
-    input lane_res_t [LANES-1:0] i_res,
-    input logic                  i_final_valid,
-    input bl_final_t             i_final,
-    input logic                  i_idle,
-    input logic                  i_hand_last
+    input logic                                    i_clk,
+    input logic                                    i_port_rst_n,
+    input cfg_t                                    i_cfg,
+    input logic      [      LANES-1:0]             i_res_valid,
+    input lane_res_t [      LANES-1:0]             i_res,
+    input logic                                    i_final_valid,
+    input bl_final_t                               i_final,
+    input logic                                    i_idle,
+    input logic                                    i_hand_last,
+    input logic                                    i_row_active,
+    input logic      [            1:0]             i_queue_cnt,
+    input logic      [QUEUE_DEPTH-1:0][SLOT_W-1:0] i_queue,
+    input logic      [     NUM_CH-1:0][ ZONES-1:0] i_tab_valid,
+    input logic      [     NUM_CH-1:0][ ZONES-1:0] i_tab_source,
+    input logic                                    i_cmp_valid,
+    input logic      [     SLOT_W-1:0]             i_cmp,
+    input logic                                    i_mark_valid,
+    input logic      [       CH_W-1:0]             i_mark_chan,
+    input logic      [     ZONE_W-1:0]             i_mark_zone,
+    input logic      [     NUM_CH-1:0][ ZONES-1:0] i_mark,
+    input logic      [     NUM_CH-1:0][ ZONES-1:0] i_done,
+    input logic      [       CH_W-1:0]             i_next
 );
 
   localparam int unsigned LANE_GAP = 16;
@@ -26,6 +42,12 @@ module clm_bloom_sva
     logic [RANGE_W-1:0]     range;
     logic [INTENSITY_W-1:0] intensity;
   } echo_t;
+
+  typedef struct packed {
+    logic [CH_W-1:0]   chan;
+    logic [ZONE_W-1:0] zone;
+    bl_echo_t          echo;
+  } slot_echo_t;
 
   function automatic int unsigned lane_slots(int unsigned lane);
     return ((NUM_CH + 1 - lane) / 2) * ZONES;
@@ -281,6 +303,84 @@ module clm_bloom_sva
         "clm_bloom: marks %b of pixel %0d, the rule gives %b", i_final.mark, i_final.chan, mark_rule
     );
 
+  // Queue, table and compare
+  // A slot is in at most one place: the queue, the compare, or done. The
+  // marks proof proves these with the harness's lemmas, which read the same
+  // state.
+  slot_echo_t [QUEUE_DEPTH-1:0]            queue;
+  slot_echo_t                              cmp;
+  logic       [     NUM_CH-1:0][ZONES-1:0] in_queue;
+  logic       [     NUM_CH-1:0][ZONES-1:0] in_compare;
+  logic                                    queue_ok;
+  logic                                    compare_ok;
+  logic                                    handed_ok;
+
+  assign queue = i_queue;
+  assign cmp   = i_cmp;
+
+  always_comb begin
+    queue_ok   = 1'b1;
+    compare_ok = 1'b1;
+    handed_ok  = 1'b1;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (32'(i_queue_cnt) > entry &&
+          (!queue[entry].echo.valid || 32'(queue[entry].chan) >= NUM_CH ||
+           32'(queue[entry].zone) >= ZONES)) begin
+        queue_ok = 1'b0;
+      end
+    end
+    if (32'(i_queue_cnt) == QUEUE_DEPTH && queue[0].chan == queue[1].chan &&
+        queue[0].zone == queue[1].zone) begin
+      queue_ok = 1'b0;
+    end
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int z = 0; z < ZONES; z++) begin
+        in_queue[c][z] = 1'b0;
+        for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+          if (32'(i_queue_cnt) > entry && queue[entry].chan == CH_W'(c) &&
+              queue[entry].zone == ZONE_W'(z)) begin
+            in_queue[c][z] = 1'b1;
+          end
+        end
+        in_compare[c][z] = (i_cmp_valid && cmp.chan == CH_W'(c) && cmp.zone == ZONE_W'(z)) ||
+            (i_mark_valid && i_mark_chan == CH_W'(c) && i_mark_zone == ZONE_W'(z));
+        if (in_queue[c][z] && (i_tab_valid[c][z] || i_done[c][z])) begin
+          queue_ok = 1'b0;
+        end
+        if (i_tab_source[c][z] && !i_tab_valid[c][z]) begin
+          compare_ok = 1'b0;
+        end
+        if (in_compare[c][z] != (i_tab_valid[c][z] && !i_done[c][z])) begin
+          compare_ok = 1'b0;
+        end
+        if (i_next != '0 && c <= int'(i_next) - 1 + int'(i_cfg.bl_radius) && !i_done[c][z]) begin
+          handed_ok = 1'b0;
+        end
+      end
+    end
+    if (i_cmp_valid && i_mark_valid && cmp.chan == i_mark_chan && cmp.zone == i_mark_zone) begin
+      compare_ok = 1'b0;
+    end
+  end
+
+  a_rest_empty :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      !i_row_active |-> i_queue_cnt == '0 && !i_cmp_valid && !i_mark_valid && i_tab_valid == '0 &&
+      i_tab_source == '0 && i_mark == '0 && i_done == '0 && i_next == '0)
+  else $error("clm_bloom: echoes, marks or pointer left over with no row in progress");
+
+  a_queue_slots :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) queue_ok)
+  else $error("clm_bloom: queue entry invalid, repeated, or already in the table");
+
+  a_compare_slots :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) compare_ok)
+  else $error("clm_bloom: held echo neither in the compare nor done, or a source flag alone");
+
+  a_handed_done :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) i_row_active |-> handed_ok)
+  else $error("clm_bloom: pixel within the radius of a handed pixel not done");
+
   a_off_quiet :
   assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
       i_cfg.bl_mode == '0 |-> !i_final_valid && i_idle)
@@ -304,5 +404,18 @@ bind clm_bloom clm_bloom_sva u_bloom_sva (
     .i_final_valid(o_final_valid),
     .i_final      (o_final),
     .i_idle       (o_idle),
-    .i_hand_last  (hand_last)
+    .i_hand_last  (hand_last),
+    .i_row_active (row_active_r),
+    .i_queue_cnt  (queue_cnt_r),
+    .i_queue      (queue_r),
+    .i_tab_valid  (tab_valid_r),
+    .i_tab_source (tab_source_r),
+    .i_cmp_valid  (cmp_valid_r),
+    .i_cmp        (cmp_r),
+    .i_mark_valid (mark_valid_r),
+    .i_mark_chan  (mark_chan_r),
+    .i_mark_zone  (mark_zone_r),
+    .i_mark       (mark_r),
+    .i_done       (done_r),
+    .i_next       (next_r)
 );
