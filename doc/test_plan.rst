@@ -1054,89 +1054,92 @@ clm_fhist_incr                   4     line mode assumed, row of each event and 
 clm_fhist_flash, _handover       4     flash mode assumed, row of each event and zone load free
 clm_peak_bound_zones1 to 3       4     row of each pass free, passes at least 41 cycles apart
 clm_dma_proof, _reach, _end      1     one channel of one row, so every capture is a line-mode one
-clm_bloom_* (six jobs)           2     rows as the lanes deliver them, parity and row of each row free
+clm_bloom_* (eight jobs)         2     rows as the lanes deliver them, parity and row of each row free
 ================================ ===== ===============================================================
 
-=================== ================================================================== =================
-Proof               Property                                                           Kind, depth
-=================== ================================================================== =================
-clm_coinc           Events equal a one-position-per-step model, 4 SPADs, window up to  k-induction, 4
-                    8, any N and holdoff, across cycle boundaries
-clm_spatial         Raw flags of each beat two cycles after it, beats passed through   k-induction, 9
-                    with every position confirmed with SP_MODE 0 and SP_DELAY cycles
-                    later above 0, 4 SPADs, window up to 8
-clm_spatial_confirm Confirmation of each position by the rule of Spatial coincidence,  bounded, 17
-                    each usable neighbour's gate 0 to 4 cycles early or late at each
-                    shot, any flags, a neighbour that is not usable sending anything,
-                    2 SPADs. Depth 17 reaches the first two beats of a gate
-clm_out_stream      Stream held stable while not ready, TUSER included, closed after a  unbounded (PDR)
-                    port reset, 2 channels, final pixels handed over with free marks
-                    no earlier than their last result
-clm_out_order       Beats in channel and echo order with row 0, TLAST on the last      bounded, 12
-                    beat, payload of one tracked slot, which leaves only once final,
-                    with VALID cleared for mark and clear and TUSER equal to its mark
-clm_fe_gate         Beat j of a gate leaves the front end in cycle n0 + 3 + j, for j   k-induction, 4
-                    from 0 to 767, with its index, flags and phase, and carries input
-                    fine bins 8 n0 + 8j + shift onward of the SPADs that the mask of
-                    the shot's pixel enables, at or above BLANK. Nothing else leaves
-                    the front end, and the idle flag is low exactly while a shot
-                    waits or its gate runs
-clm_tap_timing      Front end, detector and accumulator of one channel together. Tap   k-induction, 4
-                    word w of a last coarse shot comes in cycle n0 + 16 + 8w, for w
-                    from 0 to 95, and no other tap comes, for any hits, settings and
-                    shot phases
-clm_chist_incr      Every bank write, tap word and readout of a readable bank carries  k-induction, 12
-                    in each bin the accepts since the bank's lazy clear, across bank
-                    swaps, and each tap word comes three cycles after the last beat
-                    of its word
-clm_chist_flash     As clm_chist_incr for every row region, in flash and line mode:    k-induction, 12
-                    each bin holds the accepts of its own row since that row's lazy
-                    clear, the tracked word is written three cycles after the last
-                    beat of that word of its own row and at no other time, and each
-                    tap word carries its row
-clm_fhist_incr      Every bin read through either lane port holds the fine accepts     k-induction, 3
-                    that the loaded zone set places in it since the clear, across
-                    buffer swaps, with every input free
-clm_fhist_flash     Every bin of each row's buffer, and every read of it through       k-induction, 3,
-                    either lane port, holds the accepts of that row that the row's     each job
-                    loaded zone set places in it since the row's clear. In its
-                    second job (``clm_fhist_handover``), a row's buffer is handed
-                    to the lanes only after the last beat of the row's last fine
-                    gate, and once before its release, and every completed buffer
-                    is waiting or presented until its release
-clm_peak_bound      The zone set of a pass loads within 151 cycles of tap word 95,     unbounded (PDR),
-                    before word 0 of the next pass and at no other time, with the      one job per ZONES
-                    row of its own pass, for any tap data, rows and settings, ZONES
-                    1, 2 and 3
-clm_dma_proof       Readout, 1 channel, abstract bank ports (any grant, data a fixed    k-induction, 4
-                    function of channel and word, lost when readable falls), an
-                    abstract AXI slave (any ready, any response after the last
-                    beat) and a beat buffer that keeps one tracked slot. Every W
-                    beat lies in a masked region, the tracked beat holds its two
-                    words, the tracked word is written at most once a capture,
-                    WLAST ends each burst at AWLEN and no beat precedes its AW. At
-                    every capture end every accepted burst has sent all its beats
-                    and has its response, and a capture that ends OK has written
-                    the tracked word. Reset only in the first cycle, the port
-                    reset with it.
-clm_dma_reach       The readout proof reaches a write of the tracked word and a W      cover, 24
-                    burst of more than one beat
-clm_dma_end         One capture with nothing stalled reaches its OK end with the        cover, 122
-                    tracked word written
-clm_bloom_handover  Every pixel of a row is handed over once, in channel order, with   unbounded (PDR),
-                    its row, parity and clear bit, no earlier than the cycle after     one job per
-                    the last echo of its window arrives and at most 9 cycles after     BL_RADIUS
-                    it, and nothing is handed over with BL_MODE 0, 4 channels, 2 zones
-clm_bloom_marks     The mark of a tracked echo at its pixel's hand-over follows the    bounded, 13
-                    rule of Blooming suppression over every echo of its window. The
-                    compare stage holds the row's echoes, and its pair results
-                    follow the rule on them, 4 channels, 2 zones, any radius. Depth
-                    13 reaches a marked echo of the second row
-clm_bloom_marks_ch2 As clm_bloom_marks with 2 channels                                 bounded, 15
-clm_bloom_reach     The marks checks reach the last pixel of the first row, a marked   cover, 13
-                    echo, the second row's compare and a marked echo of the second     and 15
-                    row, 4 channels (``_ch2``: 2 channels)
-=================== ================================================================== =================
+========================== ================================================================== =================
+Proof                      Property                                                           Kind, depth
+========================== ================================================================== =================
+clm_coinc                  Events equal a one-position-per-step model, 4 SPADs, window up to  k-induction, 4
+                           8, any N and holdoff, across cycle boundaries
+clm_spatial                Raw flags of each beat two cycles after it, beats passed through   k-induction, 9
+                           with every position confirmed with SP_MODE 0 and SP_DELAY cycles
+                           later above 0, 4 SPADs, window up to 8
+clm_spatial_confirm        Confirmation of each position by the rule of Spatial coincidence,  bounded, 17
+                           each usable neighbour's gate 0 to 4 cycles early or late at each
+                           shot, any flags, a neighbour that is not usable sending anything,
+                           2 SPADs. Depth 17 reaches the first two beats of a gate
+clm_out_stream             Stream held stable while not ready, TUSER included, closed after a  unbounded (PDR)
+                           port reset, 2 channels, final pixels handed over with free marks
+                           no earlier than their last result
+clm_out_order              Beats in channel and echo order with row 0, TLAST on the last      bounded, 12
+                           beat, payload of one tracked slot, which leaves only once final,
+                           with VALID cleared for mark and clear and TUSER equal to its mark
+clm_fe_gate                Beat j of a gate leaves the front end in cycle n0 + 3 + j, for j   k-induction, 4
+                           from 0 to 767, with its index, flags and phase, and carries input
+                           fine bins 8 n0 + 8j + shift onward of the SPADs that the mask of
+                           the shot's pixel enables, at or above BLANK. Nothing else leaves
+                           the front end, and the idle flag is low exactly while a shot
+                           waits or its gate runs
+clm_tap_timing             Front end, detector and accumulator of one channel together. Tap   k-induction, 4
+                           word w of a last coarse shot comes in cycle n0 + 16 + 8w, for w
+                           from 0 to 95, and no other tap comes, for any hits, settings and
+                           shot phases
+clm_chist_incr             Every bank write, tap word and readout of a readable bank carries  k-induction, 12
+                           in each bin the accepts since the bank's lazy clear, across bank
+                           swaps, and each tap word comes three cycles after the last beat
+                           of its word
+clm_chist_flash            As clm_chist_incr for every row region, in flash and line mode:    k-induction, 12
+                           each bin holds the accepts of its own row since that row's lazy
+                           clear, the tracked word is written three cycles after the last
+                           beat of that word of its own row and at no other time, and each
+                           tap word carries its row
+clm_fhist_incr             Every bin read through either lane port holds the fine accepts     k-induction, 3
+                           that the loaded zone set places in it since the clear, across
+                           buffer swaps, with every input free
+clm_fhist_flash            Every bin of each row's buffer, and every read of it through       k-induction, 3,
+                           either lane port, holds the accepts of that row that the row's     each job
+                           loaded zone set places in it since the row's clear. In its
+                           second job (``clm_fhist_handover``), a row's buffer is handed
+                           to the lanes only after the last beat of the row's last fine
+                           gate, and once before its release, and every completed buffer
+                           is waiting or presented until its release
+clm_peak_bound             The zone set of a pass loads within 151 cycles of tap word 95,     unbounded (PDR),
+                           before word 0 of the next pass and at no other time, with the      one job per ZONES
+                           row of its own pass, for any tap data, rows and settings, ZONES
+                           1, 2 and 3
+clm_dma_proof              Readout, 1 channel, abstract bank ports (any grant, data a fixed    k-induction, 4
+                           function of channel and word, lost when readable falls), an
+                           abstract AXI slave (any ready, any response after the last
+                           beat) and a beat buffer that keeps one tracked slot. Every W
+                           beat lies in a masked region, the tracked beat holds its two
+                           words, the tracked word is written at most once a capture,
+                           WLAST ends each burst at AWLEN and no beat precedes its AW. At
+                           every capture end every accepted burst has sent all its beats
+                           and has its response, and a capture that ends OK has written
+                           the tracked word. Reset only in the first cycle, the port
+                           reset with it.
+clm_dma_reach              The readout proof reaches a write of the tracked word and a W      cover, 24
+                           burst of more than one beat
+clm_dma_end                One capture with nothing stalled reaches its OK end with the        cover, 122
+                           tracked word written
+clm_bloom_handover         Every pixel of a row is handed over once, in channel order, with   unbounded (PDR),
+                           its row, parity and clear bit, no earlier than the cycle after     one job per
+                           the last echo of its window arrives and at most 9 cycles after     BL_RADIUS
+                           it, and nothing is handed over with BL_MODE 0, 4 channels, 2 zones
+clm_bloom_marks            The mark of a tracked echo at its pixel's hand-over follows the    bounded, 13
+                           rule of Blooming suppression over every echo of its window. The
+                           compare stage holds the row's echoes, and its pair results
+                           follow the rule on them, 4 channels, 2 zones, any radius. Depth
+                           13 reaches a marked echo of the second row
+clm_bloom_marks_ch2        As clm_bloom_marks with 2 channels                                 bounded, 15
+clm_bloom_marks_induct     The checks of clm_bloom_marks with the lemmas that make them       k-induction, 3
+                           inductive, 4 channels, 2 zones, any radius
+clm_bloom_marks_induct_ch2 As clm_bloom_marks_induct with 2 channels                          k-induction, 3
+clm_bloom_reach            The marks checks reach the last pixel of the first row, a marked   cover, 13
+                           echo, the second row's compare and a marked echo of the second     and 15
+                           row, 4 channels (``_ch2``: 2 channels)
+========================== ================================================================== =================
 
 The accumulator proof tracks one bank, one word and one bin, each free but
 constant, so it covers every bin. Its banks are a RAM model that keeps only
@@ -1352,8 +1355,7 @@ The marks proofs follow one tracked echo, free but constant, so they cover
 every echo. A direct comparison of the unit's marks with the rule over the
 harness's copy of the row took about a minute for each of steps 7 and 8 and
 longer with every step, because the solver has to match two ways of routing
-the same ranges through the queue and the table. An induction with lemmas on
-the unit's queue, table and marks did not close either. The proof therefore
+the same ranges through the queue and the table. The proof therefore
 checks the compare where it happens. In the unit's C1 step, the entering
 echo and every neighbour echo that the unit holds must equal the row's
 echoes from the lanes (valid, source, range and intensity), a neighbour
@@ -1362,23 +1364,55 @@ results must equal the rule applied to those two echoes. The harness keeps
 the result of every pair so compared. At the hand-over of the tracked echo's
 pixel, every pair of it with a valid echo of its window must have been
 compared, and its mark must equal the OR of its pair results, which by the
-checks before is the rule over the echoes of its window. The marks proofs
-are bounded checks only, and each further step roughly doubles their run
-time. Rows with many invalid echoes pass in few cycles, because an invalid
-echo may follow any result at once, so the depths still reach a second row.
-Two cover jobs show it: in ``clm_bloom_reach`` (4 channels, depth 13) the
-last pixel of the first row is handed over at step 8, the second row's first
-compare comes at step 9 and a marked echo of the second row is handed over
-at step 10, and in ``clm_bloom_reach_ch2`` (2 channels, depth 15) a marked
-echo of the second row is handed over at step 8. Longer rows and later rows
-are not reached (known issues).
+checks before is the rule over the echoes of its window.
+
+The bounded jobs ``clm_bloom_marks`` and ``clm_bloom_marks_ch2`` check this
+from reset, and each further step roughly doubles their run time. Rows with
+many invalid echoes pass in few cycles, because an invalid echo may follow
+any result at once, so the depths still reach a second row. Two cover jobs
+show it: in ``clm_bloom_reach`` (4 channels, depth 13) the last pixel of the
+first row is handed over at step 8, the second row's first compare comes at
+step 9 and a marked echo of the second row is handed over at step 10, and in
+``clm_bloom_reach_ch2`` (2 channels, depth 15) a marked echo of the second
+row is handed over at step 8.
+
+The jobs ``clm_bloom_marks_induct`` (4 channels) and
+``clm_bloom_marks_induct_ch2`` (2 channels) prove the same checks, with the
+hand-over checks, for rows of any number and length by k-induction in three
+steps, with ``BL_RADIUS`` 1 or 2 and the other settings free. They add
+lemmas, each asserted and proved with the checks and none assumed, that tie
+the harness's copy of the row in its arrival bank to the unit's state read
+through the probe:
+
+* the lanes' counters, and which slots of the row have arrived;
+* the unit's row, settings and hand-over pointer against the harness's
+  arrival and hand-over sides, and every pixel within the radius of a
+  handed-over pixel done;
+* each echo in the queue or the table equal to the harness's copy, every
+  arrived valid echo in the queue or the table, every arrived invalid echo
+  done, and a held echo that is not done in exactly one of the C1 and C2
+  steps;
+* a pair of held echoes compared exactly when both are in the table, within
+  the radius, and neither is in C1, a pair result set only for a compared
+  pair, and each mark of the unit, ORed with the C2 step's results not yet
+  written, equal to the OR of that echo's pair results.
+
+The lemmas on the unit alone (nothing left over with no row in progress,
+queue entries valid and apart from the table, held echoes in the compare or
+done, and the pixels of handed-over windows done) are also concurrent
+assertions in ``clm_bloom_sva``, so the top-level tests check them. The unit
+testbench does not bind ``clm_bloom_sva``.
 
 On a machine loaded to about ten jobs on eight cores,
 ``make formal-clm_bloom/clm_bloom_handover_r1`` took 387 s (340 CPU-s),
 ``make formal-clm_bloom/clm_bloom_handover_r2`` 502 s (321 CPU-s),
 ``make formal-clm_bloom/clm_bloom_marks`` 294 s (154 CPU-s) and
 ``make formal-clm_bloom/clm_bloom_marks_ch2`` 52 s (53 CPU-s), and the
-two cover jobs 9 s and 5 s. The two
+two cover jobs 9 s and 5 s. With the probe's lemma outputs added, on two
+cores shared with about five times as many jobs,
+``make formal-clm_bloom/clm_bloom_marks_induct`` took 294 s (76 CPU-s),
+``make formal-clm_bloom/clm_bloom_marks_induct_ch2`` 48 s (14 CPU-s) and
+``make formal-clm_bloom/clm_bloom_marks_ch2`` 236 s (71 CPU-s). The two
 hand-over proofs take more than the 5 minutes of one core that a proof is
 meant to stay well under (known issues).
 
@@ -1635,6 +1669,33 @@ f60   clm_bloom_handover_r1 Done flags kept when the next row starts in  prove  
 f61   clm_bloom_handover_r1 Clear bit set with BL_MODE 1                 prove     FAIL at step 4, clear bit
 f62   clm_out_stream        o_tuser read from the queue tail             prove     FAIL at step 11, o_tuser held
 ===== ===================== ============================================ ========= ===================================
+
+Faults f63 to f67 are f52 to f56 planted again against the assertions of
+``clm_bloom_marks_induct``, checks and lemmas together, and f68 and f69 sit
+on the row change that only the unbounded proof covers for every row: the
+table's source flags and the marks must both start empty. The lemmas are
+assertions, so they cannot hide a fault, and the first assertion to fail is
+often a lemma. f52 to f56 and f63 to f69 were run with the runner
+(``run.py --jobs 1 --ids f63,...,f69,f52,...,f56``) on cores shared with
+about five times as many jobs. Both baselines passed (``clm_bloom_marks_induct``
+abc 13 in 595 s, ``clm_bloom_marks`` abc 13 in 934 s), and all twelve faults
+failed from reset. Whether the bounded jobs also find f68 and f69 was not
+run.
+
+===== ====================== =========================================== ========= ===================================
+Fault Proof                  Planted fault                               Run       Outcome
+===== ====================== =========================================== ========= ===================================
+f63   clm_bloom_marks_induct As f52                                      bmc3, 13  FAIL at step 5
+f64   clm_bloom_marks_induct As f53                                      bmc3, 13  FAIL at step 5
+f65   clm_bloom_marks_induct As f54                                      bmc3, 13  FAIL at step 5
+f66   clm_bloom_marks_induct As f55                                      bmc3, 13  FAIL at step 2, queue entry against
+                                                                                   the row (lemma)
+f67   clm_bloom_marks_induct As f56                                      bmc3, 13  FAIL at step 5
+f68   clm_bloom_marks_induct Source flags of a row kept into the next    bmc3, 13  FAIL at step 9, source flag without
+                             row                                                   a held echo (lemma)
+f69   clm_bloom_marks_induct Marks of the row kept when the next row     bmc3, 13  FAIL at step 10, mark against the
+                             starts in the cycle of the last hand-over             pair results (lemma)
+===== ====================== =========================================== ========= ===================================
 
 
 Cover points
