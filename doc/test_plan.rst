@@ -101,6 +101,10 @@ the coverage runs. Each other build runs these tests in the simulator alone:
   modes and ``top_flash_random``, which run there in ``make test`` and
   ``make regress`` only. This saved about 800 CPU-s of CI
 * ``rng_lane_ranging`` and ``regs_apb``
+* ``top_bloom_dense`` in the builds that change the blooming unit or the
+  record packer (``ch1``, ``ch4``, ``ch32``, ``zones1``, ``zones3`` and
+  ``rows1``), and not in ``spads4``, ``spads12`` and ``win8``, whose two
+  units are those of the default build. ``top_dense`` still runs there
 * in ``ch21z3``, the build of 21 channels and three zones, only
   ``top_record_latency`` and ``top_record_latency_sp1``, since that build is
   there to measure the record bound at the largest ``NUM_CH * ZONES`` with

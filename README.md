@@ -192,7 +192,9 @@ line, zone, dense and random tests that drive those units. Of the spatial tests,
 runs `top_spatial_line`, `top_spatial_edge` and `top_spatial_random`, rows1
 runs `top_spatial_flash` and `top_spatial_random`, and ch21z3 runs only
 `top_record_latency`, `top_record_latency_sp1` and `top_record_latency_bl`.
-Of the blooming tests, `top_bloom_dense` runs in the first ten builds and
+Of the blooming tests, `top_bloom_dense` runs in default, ch1, ch4, ch32,
+zones1, zones3 and rows1, and not in spads4, spads12 and win8, whose
+blooming unit and record packer are those of the default build, and
 `top_record_latency_bl` where `top_record_latency` does, some scene tests
 in ch1, ch4 or rows1 as their column says, and the unit tests
 `bloom_directed` and `bloom_random` in default, ch1, ch4, ch32, zones1,
@@ -229,8 +231,7 @@ A test passes only if the simulator exits with 0 and its log holds
 per test, build and simulator, and closes with the line `N passed, N failed`.
 Known failures are listed in `dv/known_failures.txt`. They still run and are
 reported as XFAIL, and a listed test that passes fails the run, so the list
-stays current. It holds one run, `top_bloom_retro_r1` in ch4 in the
-simulator (Known issues).
+stays current. It holds no run at present.
 
 ## Layout
 
@@ -315,7 +316,7 @@ tests that measure them, at one seed per test.
 | Records bit-exact to the fixed-point model | every record | every record of every test | `make test` |
 | Readout at 32 channels, one coarse and one fine shot a line, period 960, ready memory | capture complete before any bank is reclaimed | complete 2,460 cycles after the last coarse shot, the first bank reclaimed at 3,859, no overrun | `make test` (`top_dma_bandwidth`, ch32) |
 | Flash mode: readout of every pixel at 32 channels and four rows, one coarse and one fine shot a line, period 960, ready memory | capture complete before any bank is reclaimed | complete 7,024 cycles after the last coarse shot, the first bank reclaimed at 12,485 (simulator), 7,091 and 12,481 (Verilator), every byte of the 128 pixels' regions equal to the model | `make test` (`top_dma_bandwidth`, ch32) |
-| Readout memory image against the model's coarse histograms, random masks, bases, memory timing, error responses and overruns | every masked byte, nothing outside | exact in every build, ch24z3 included | `make test` (`top_dma_*`, `top_dense`) |
+| Readout memory image against the model's coarse histograms, random masks, bases, memory timing, error responses and overruns | every masked byte, nothing outside | exact in every build, ch24z3 included, and in ch21z3 at seeds 0 and 1 in the simulator (the 14 `top_dma_*` tests and `top_flash_dma`) | `make test` (`top_dma_*`, `top_dense`) |
 | Statistics snapshots against the model over several periods, with returns, dark channels and saturating returns | every snapshot register | equal in every build | `make test` (`top_stat_periods`, `top_stat_alarms`) |
 | Flash mode: zone decision after each row's last coarse gate end | 160 cycles | 28 to 30 cycles in default, ch1, ch32, zones1 and zones3 (simulator) | `make test` (`top_flash_latency` and the other flash tests) |
 | Flash mode: last record after the last fine gate end, sink ready | 640 cycles | ch1 68, ch32 518, zones1 160, zones3 344, default 294 (simulator) | `make test` (`top_flash_line`, `top_flash_dense`, `top_flash_latency`) |
@@ -324,8 +325,8 @@ tests that measure them, at one seed per test.
 | Flash mode: `o_row` against every gate | never changes in a gate, settled ROW_SETTLE cycles before each gate of its shot, 0 after the last flash line | held in every test run, in the same builds | `make test` (every top-level test, `top_flash_row`) |
 | Flash mode: records bit-exact to the fixed-point model, one model call per row | every record | every record of the flash tests run | `make test` |
 | Coincidence detector against the one-position-per-step model, with a free confirmation of each position and the own-hit and confirmation terms when SP_MODE is above 0 and the plain N-of-M rule with SP_MODE 0, and no accept at a position without its confirmation or a hit of its own (four SPADs, window up to 8) | proof | proved by k-induction, depth 4 | `make formal` (`clm_coinc`) |
-| Stream held stable under backpressure, `o_tuser` with it, closed after a port reset (record packer, 2 channels, line mode with room for four rows, final pixels handed over as free inputs) | proof | proved (property-directed reachability) | `make formal` |
-| Beat order with row 0, TLAST, payload and `o_tuser` equal to the stored mark of the record packer, line mode | proof | bounded check to depth 12 only, about one line | `make formal` |
+| Stream held stable under backpressure, `o_tuser` with it, closed after a port reset (record packer, 2 channels, line mode with room for four rows, final pixels handed over as free inputs, BL_MODE changed between lines where the sequencer could apply settings) | proof | proved (property-directed reachability), 14 CPU-s on two loaded cores | `make formal` |
+| Beat order with row 0, TLAST, payload and `o_tuser` equal to the stored mark of the record packer, line mode, BL_MODE changed between lines | proof | bounded check to depth 14 only, about one line and the first beats of a second one after a BL_MODE change, 154 CPU-s on two loaded cores | `make formal` |
 | Front-end gate beats in time, in order and with the aligned, masked and blanked hits, after any shot of any row, with T0 and the mask of that row's pixel, the gate closed after its 768th beat, and the idle flag | proof | proved by k-induction, depth 4, with lemmas that tie the gate counter and the gate end to the count from the shot. Its induction step, run alone as a bounded check (`step 4`), passes, and fails on a gate one beat short (f21) | `make formal`, `make formal-faults` |
 | Tap word w of the last coarse shot in cycle n0 + 16 + 8w with SP_MODE 0 and SP_DELAY (9) cycles later with SP_MODE 1 or 2, and no other tap (front end, spatial stage, detector and accumulator together), shots of any row, SP_MODE free between shots | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers, the spatial delay line and the front end's gate end. Its induction step, run alone as a bounded check (`step 4`), passes, and fails on a gate one beat short (f25) | `make formal`, `make formal-faults` |
 | Spatial stage: raw flags of each beat from its own hits two cycles after the beat, beats passed through with every position confirmed with SP_MODE 0 and exactly SP_DELAY cycles later above 0 (four SPADs, window up to 8) | proof | proved by k-induction, depth 9 | `make formal` (`clm_spatial`) |
@@ -338,10 +339,10 @@ tests that measure them, at one seed per test.
 | Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build of one row, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
 | Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset. Spatial faults f36 to f45 on the coincidence, tap-timing and spatial-stage proofs: all 3 baselines passed and all 10 faults failed with a trace from reset, f45 only in the first cycle after reset. On the spatial RTL the tap-timing faults f22 to f25 and f35 and the front-end faults f18 to f21 and f34 were run again and ended as before, and f26 and f27 escaped as listed. With the detector and spatial-stage proofs on the shared gate environment, f36 to f45 were run again (`run.py --ids`): all 3 baselines passed and all 10 faults failed with a trace from reset, in 178 s and 328 CPU-s. Confirmation faults f46 to f51 on the confirmation proof (`clm_spatial_confirm`, bmc 17): the baseline passed in 90 s and all 6 faults failed with a trace from reset, five at step 15 (beat 0) and the beat j - 1 fault (f49) at step 16, in 91 s and 154 CPU-s | `make formal-faults` |
 | Blooming suppression: every pixel of a row handed to the record packer once, in pixel order, with its row, parity and clear bit, within 9 cycles of the last echo of its window and not before it, and nothing with BL_MODE 0 (4 channels, 2 zones, 2 rows, lane results free within the lanes' contract) | proof | proved (property-directed reachability) with BL_RADIUS 1 in 387 s and with BL_RADIUS 2 in 502 s, on a machine loaded to about 12 jobs | `make formal` (`clm_bloom_handover_r1`, `clm_bloom_handover_r2`) |
-| Blooming suppression: the mark of every echo equals the rule over every echo of its window, settings free | proof | bounded check only, depth 13 at 4 channels (294 s) and 15 at 2 channels (52 s), which reaches the hand-overs of a second row. Not proved for later rows (known issues) | `make formal` (`clm_bloom_marks`, `clm_bloom_marks_ch2`) |
-| Faults planted in copies of the RTL for the blooming proofs (f52 to f62) | each proof fails with a trace | all 4 baselines passed and all 11 faults failed with a trace from reset, between steps 3 and 13, in 499 s and 958 CPU-s | `make formal-faults` (`run.py --ids f52,...,f62`) |
+| Blooming suppression: the mark of every echo equals the rule over every echo of its window, settings free | proof | proved by k-induction (depth 3) at 4 channels (76 CPU-s) and at 2 channels (14 CPU-s), 2 zones, 2 rows, with lemmas on the unit's queue, table, compare steps and hand-over pointer, each one asserted and proved. The bounded checks of depth 13 at 4 channels and 15 at 2 channels also still run | `make formal` (`clm_bloom_marks_induct`, `clm_bloom_marks_induct_ch2`, `clm_bloom_marks`, `clm_bloom_marks_ch2`) |
+| Faults planted in copies of the RTL for the blooming proofs (f52 to f71) | each proof fails with a trace | f52 to f62: all 4 baselines passed and all 11 faults failed with a trace from reset, between steps 3 and 13, in 499 s and 958 CPU-s. f52 to f56 and f63 to f69 against the assertions of the marks induction (run as a bounded check of depth 13): both baselines passed and all 12 faults failed from reset, f68 and f69 (row change) on a lemma. f62, f70 and f71 (the packer read the active BL_MODE) with the packer's proofs: both baselines passed and all 3 failed from reset, and f70 and f71 passed the earlier harness that held BL_MODE. Those runs were made under the numbers f63 and f64 for f70 and f71, before they were renumbered | `make formal-faults` (`run.py --ids ...`) |
 | Array reads that can pass the end, synthesis lint | none | none in any of the eleven builds | `make elab` |
-| Planted faults | 30, at most two waived | met: 100 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw, 5 by the draw over its word-wide lines, 20 by the blooming draw, 1 added by hand for a row whose line is gone), 92 killed, 6 proved equivalent, 2 waived (`m11` and `m25`, known issues), 0 open. `m85` (the hit word of an idle cycle set to ones) is proved equivalent in the default build by k-induction of the spatial stage beside its mutant, under the front end's assertion that every gate opens with a first beat (14 s). Of the blooming draw's 20 rows 19 were killed by their unit tests and `m108` (the line term of BUSY) was proved equivalent the same way | `make mutants` |
+| Planted faults | 30, at most two waived | met: 100 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw, 5 by the draw over its word-wide lines, 20 by the blooming draw, 1 added by hand for a row whose line is gone), 92 killed, 6 proved equivalent, 2 waived (`m11` and `m25`, known issues), 0 open. `m85` (the hit word of an idle cycle set to ones) is proved equivalent in the default build by k-induction of the spatial stage beside its mutant, under the front end's assertion that every gate opens with a first beat (14 s). Of the blooming draw's 20 rows 19 were killed by their unit tests and `m108` (the line term of BUSY) was proved equivalent the same way, under the rule that a line's last credits come back only after it ends, which `a_credit_rule` (`dv/sva/clm_seq_sva.sv`) asserts in the top-level and sequencer tests. It fired on a copy of the packer that returns one credit too many | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.4 % of lines (2913 of 2931), 99.1 % of branches (1508 of 1522), no exclusion, at commit 7eef451, with blooming suppression | `make ci` (its Verilator runs of the default build) |
 | Cover points of the test plan, top-level tests, default build | every point listed | 143 of 143 bins hit, those of blooming suppression among them (each BL_MODE and BL_RADIUS, a marked edge channel, a pair at the tolerance and at the intensity ratio, a chain, both lanes in one cycle, a slot waiting on final with the sink ready), at commit 7eef451 | `make ci` (its Verilator runs of the default build) |
 | Full regression with spatial coincidence, commit a84075f, the RTL and test list of commit ae1fa0e | every run passes, known failures listed | met: 2,278 of 2,278 passed, run build by build. On cores shared with other work: default 226 of 226 (28.4 minutes), ch1 218 of 218 (6.1 minutes), ch4 220 of 220 (10.7 minutes), rows1 222 of 222 (17.0 minutes), zones1 224 of 224 (16.8 minutes). On six cores (`taskset -c 2-7`) while the two-core CI ran on the other two, at commit ae1fa0e: spads4 224 of 224 (8.5 minutes), zones3 224 of 224 (10.7 minutes), ch32 224 of 224 (15.8 minutes), spads12 224 of 224 (8.4 minutes), win8 224 of 224 (8.0 minutes), ch24z3 48 of 48 (4.6 minutes) | `make regress BUILDS=default`, and the same for each build |
@@ -358,7 +359,7 @@ tests that measure them, at one seed per test.
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
 | Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed, with blooming suppression, on the RTL of commit f369d3c: 398,915 nets routed, no router DRC violation, setup +360.7 ps (WC) and +944.3 ps (BC), hold +52.2 ps (WC) and +16.0 ps (BC) against zero, with the hold repair given a margin of 20 ps, each of the 881 ports (`o_tuser` among them) with a minimum and a maximum delay, 43 % utilization, 19.0 minutes for synthesis and flow on four cores of a machine loaded to about 15 jobs. Release 1.2: 389,025 nets, setup +325.1 ps (WC), hold +13.5 ps (BC) | `make pnr` |
 | Routed netlist against the RTL, ch4 | proof | proved equivalent in 694 s (9.8 GB), on the layout above, with the 34 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
-| Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2), `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2) and `top_bloom_retro_r1` (retroreflectors marked with BL_MODE 1 and 2), checked at the ports, `o_tuser` included, against the model from an unknown state, on the RTL of f369d3c (863 s with the synthesis) | `make netlist-test` |
+| Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2), `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2) and `top_bloom_retro_r1` (retroreflectors marked with BL_MODE 1 and 2), checked at the ports, `o_tuser` included, against the model from an unknown state, on the RTL of f369d3c (863 s with the synthesis). The scene of `top_bloom_retro_r1` has since been given fixed ghost hits, and the netlist was not run with it | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output, `o_tuser` included, known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3, on the RTL of f369d3c | `make netlist-reset` |
 
 `make ci` makes 462 test runs, every one of the 116 tests in both
@@ -803,34 +804,50 @@ time).
   it again.
 - In ch21z3 the readout tests (`dma_unit`, the `top_dma_*` tests and the
   others that read histograms through the readout) run only in `make test`
-  and `make regress`, not in CI, and were not run there when the build
-  replaced ch24z3. They passed in ch24z3 in both simulators at seed 0. A
+  and `make regress`, not in CI. The 14 `top_dma_*` tests, `top_flash_dma`
+  and `dma_unit` passed there in the simulator at seeds 0 and 1, and were
+  not run there in Verilator. A
   channel pointer of `clm_dma` past the last channel, a value it never
   holds, reads the last channel, so the synthesis lint finds no read past
   the end of an array in ch21z3 either.
-- `top_bloom_retro_r1` fails in ch4 in the simulator at its CI seed and is
-  listed in `dv/known_failures.txt`. Its retroreflector scene draws stray
-  photons at random, and at that seed ghost channel 1 of the second line
-  gets no echo in the source's zone, so the model marks nothing there and
-  the test's own check that every ghost channel is marked fails. No beat of
-  the design differed from the model in that run. The scene needs more
-  stray light or a check of its draw before the line runs, which was not
-  done.
-- The full regression (`make regress`) has not been run on the RTL with
-  blooming suppression, so release 1.3 is not declared. The blooming tests
-  ran in default and ch1 in both simulators and in ch32 and ch21z3 in the
-  simulator, and the unit tests in seven builds at seeds 0 to 2.
-- The mark of each echo is proved only to depth 13 at four channels and 15
-  at two, which reaches the hand-overs of a second row. A direct proof of
-  the marks against the rule grew by about a minute a step, and an
-  induction with lemmas on the queue, the table and the marks did not
-  close, so the check is split into local steps that read the unit's own
-  compare registers. The hand-over proofs take 321 and 340 CPU-s, the
-  longest proofs of `make formal`.
-- The record packer's proofs hold BL_MODE constant over a trace, so a mode
-  change with beats queued is checked in simulation only (`out_final`,
-  `top_bloom_stall_apply`). The mark and clear bits of the packer's slots
-  are not reset, because they are read only from final slots.
+- The retroreflector scenes of `top_bloom_retro_r1`, `top_bloom_retro_r2`
+  and `top_bloom_neighbours` drew the ghosts' stray photons at random, and
+  at some seeds a ghost got no echo in the source's zone, so the model
+  marked nothing there and the test's own check that every ghost is marked
+  failed (`top_bloom_retro_r1` in ch4, and in the regression
+  `top_bloom_retro_r2` in ch32 in both simulators and in rows1 in
+  Verilator). No beat of the design differed from the model in those runs.
+  The ghosts now get fixed hits, one in every coarse shot and one in 8 or 6
+  of the 16 fine shots at the source's range, so every ghost gets a zone
+  there. `top_bloom_retro_r1` passed in ch4 at seeds 0 to 19,
+  `top_bloom_retro_r2` and `top_bloom_neighbours` in ch4 at seeds 0 to 4,
+  the three tests in ch32 and ch21z3 and the two retroreflector tests in
+  ch1 at seed 0, all in the simulator. Drawn
+  stray light on ghosts is now left to the random tests and the halo scene
+  of the flow tests.
+- The full regression (`make regress`) has been run only in part on the
+  RTL with blooming suppression (Measured results), so release 1.3 is not
+  declared. Its remaining builds, and the runs of the tests whose scenes
+  changed after it started (the three retroreflector tests and the random
+  tests, which now place halos), must still run on the same RTL.
+- The marks proof is unbounded at four and two channels only, with two
+  zones, two rows and lane results at least two cycles apart. Its lemmas
+  name the unit's queue, table, compare steps and pointer through a probe,
+  so they must follow any change of those registers. Its base case is three
+  steps, so a fault makes the induction end undecided rather than fail, and
+  the faults are shown by a bounded check of depth 13 over the same
+  assertions. The four lemmas that are properties of the design alone are
+  also bound in the top-level tests, but the unit's own testbench does not
+  read that file. The hand-over proof of BL_RADIUS 1 took 706 CPU-s on two
+  loaded cores, the longest proof of `make formal`.
+- The record packer's order check is bounded at depth 14, which reaches a
+  second line but no wrap of the buffer, so a slot reused after a BL_MODE
+  change is checked in simulation only (`out_final`,
+  `top_bloom_stall_apply`). The packer's harness lets BL_MODE change up to
+  two cycles before the sequencer could apply settings, allows BL_MODE 3,
+  and leaves the clear bit free of the mode, which keeps the proof sound but
+  wider than the block. The mark and clear bits of the packer's slots are
+  not reset, because they are read only from final slots.
 - The blooming unit hands over one pixel a cycle, so the row's last pixel
   leaves up to 7 + BL_RADIUS cycles after the row's last echo. Its idle
   output has a combinational term from the lane results, and the apply and
@@ -839,20 +856,26 @@ time).
   would change no mark, and no test can tell. The lanes deliver invalid
   zone slots in one cycle, faster than the 16 cycles of a valid echo, and
   the unit lets them skip its queue and compare.
-- The random top-level tests draw the blooming settings and retroreflector
-  scenes and compare every beat with the model, but their drawn
-  calibration, walk tables and coincidence settings keep faint echoes away
-  from their sources, so they mark almost nothing (3 marked beats in 9
-  runs). Marking is covered by the directed tests. `top_bloom_lanes` tries
+- The random top-level tests draw the blooming settings and compare every
+  beat with the model. With BL_MODE above 0, three rows in four now get a
+  halo: a source of 200 to 400 photons a shot and a ghost on every channel
+  within the radius at the source's range. Drawn settings that cannot mark
+  (KF 1, a large BL_SHIFT, a BL_TOL of 0 or 1) and BL_MODE 0 in a quarter
+  of the draws still leave most runs without a mark: `top_random` marked in
+  3 of 10 runs in ch4 (none of 10 before) and in none of 3 in default, and
+  one run in ch4 drew a halo that marked nothing, for a reason not found.
+  The end line of each test gives its marked beats and those with VALID
+  cleared. Marking is covered by the directed tests. `top_bloom_lanes` tries
   T0 patterns until both lanes deliver neighbouring pixels in one cycle, so
   a change of the lanes' schedule could make it fail. The flow tests check
   the apply's wait only at the ports, because no port shows when a pixel
   becomes final.
 - The blooming draw of planted faults ran in the default build only. No row
   lies on the wiring of the new settings in the register block or in
-  `clm_top`, and the proof of `m108` rests on the rule that a line's last
-  credits come back only after the line has ended, which no assertion
-  states.
+  `clm_top`. The proof of `m108` rests on the rule that a line's last
+  credits come back only after the line has ended. `a_credit_rule` checks
+  that rule in simulation, over the credit patterns the tests make, and no
+  proof shows that the packer keeps it.
 - Three of the blooming flow tests take more than a minute of CPU in the
   simulator (`top_bloom_mid_line` 52 s, `top_bloom_stall_apply` 65 s,
   `top_bloom_flash_backpressure` 91 s).
