@@ -31,7 +31,8 @@ clock now that the ambient and threshold steps of the zone finder take two
 registered steps each. Blooming suppression is in the RTL, with its unit
 and top-level tests, proofs, planted faults, cover points, synthesis and a
 layout at four channels proved equal to its RTL. Release 1.3 is not
-declared, because the full regression has not been run on it. Each figure
+declared, because the full regression, run in part, found the blooming
+unit's hand-over bound broken in the one-zone build (Known issues). Each figure
 under Measured results names the make target that measured it and says
 which RTL it was taken on.
 
@@ -345,6 +346,7 @@ tests that measure them, at one seed per test.
 | Planted faults | 30, at most two waived | met: 100 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw, 5 by the draw over its word-wide lines, 20 by the blooming draw, 1 added by hand for a row whose line is gone), 92 killed, 6 proved equivalent, 2 waived (`m11` and `m25`, known issues), 0 open. `m85` (the hit word of an idle cycle set to ones) is proved equivalent in the default build by k-induction of the spatial stage beside its mutant, under the front end's assertion that every gate opens with a first beat (14 s). Of the blooming draw's 20 rows 19 were killed by their unit tests and `m108` (the line term of BUSY) was proved equivalent the same way, under the rule that a line's last credits come back only after it ends, which `a_credit_rule` (`dv/sva/clm_seq_sva.sv`) asserts in the top-level and sequencer tests. It fired on a copy of the packer that returns one credit too many | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.4 % of lines (2913 of 2931), 99.1 % of branches (1508 of 1522), no exclusion, at commit 7eef451, with blooming suppression | `make ci` (its Verilator runs of the default build) |
 | Cover points of the test plan, top-level tests, default build | every point listed | 143 of 143 bins hit, those of blooming suppression among them (each BL_MODE and BL_RADIUS, a marked edge channel, a pair at the tolerance and at the intensity ratio, a chain, both lanes in one cycle, a slot waiting on final with the sink ready), at commit 7eef451 | `make ci` (its Verilator runs of the default build) |
+| Full regression with blooming suppression, in parts on the RTL of commit f369d3c with the tests of commit a6c3618 | every run passes, known failures listed | not met, and not finished. On six cores (`taskset -c 2-7`) shared with other work: default 276 of 276 (18.9 minutes), zones3 274 of 274 (30.0 minutes), ch4 269 of 270 and its listed known failure (9.0 minutes), ch32 272 of 274 (46.6 minutes), rows1 271 of 272 (16.3 minutes), spads4 272 of 274 (43.7 minutes) and ch21z3 85 of 86 (57.6 minutes on two cores), whose failures were all the scene check of the retroreflector tests, which has since been mended (the failing runs of ch32 and rows1 passed with the new scene, those of spads4 and ch21z3 were not run again), and zones1 266 of 274 (20.6 minutes). In zones1 `a_final_bound` failed in eight runs of `top_random`, `top_flash_random`, `top_spatial_random` and `top_bloom_flash`, with every record equal to the model (known issues). spads12, win8 and ch1 were not run | `make regress BUILDS=default`, and the same for each build |
 | Full regression with spatial coincidence, commit a84075f, the RTL and test list of commit ae1fa0e | every run passes, known failures listed | met: 2,278 of 2,278 passed, run build by build. On cores shared with other work: default 226 of 226 (28.4 minutes), ch1 218 of 218 (6.1 minutes), ch4 220 of 220 (10.7 minutes), rows1 222 of 222 (17.0 minutes), zones1 224 of 224 (16.8 minutes). On six cores (`taskset -c 2-7`) while the two-core CI ran on the other two, at commit ae1fa0e: spads4 224 of 224 (8.5 minutes), zones3 224 of 224 (10.7 minutes), ch32 224 of 224 (15.8 minutes), spads12 224 of 224 (8.4 minutes), win8 224 of 224 (8.0 minutes), ch24z3 48 of 48 (4.6 minutes) | `make regress BUILDS=default`, and the same for each build |
 | Full regression of release 1.1: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | 31.6 minutes (1,897 s) and 14,653 CPU-s at commit 0822f23, with blooming suppression, on a machine with no other work. Wall and CPU seconds by stage: tests 1,897 and 12,317, planted faults 565 and 704, proofs 392 and 1,400, lint 162 and 215, elab 7 and 10, model checks 5 and 7. 461 of 462 test runs passed and `top_bloom_retro_r1` in ch4 ended as its listed known failure, 24 proofs, 92 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Release 1.2 at commit ae1fa0e: 13.2 minutes and 5,971 CPU-s | `.ci/run` (`make -j8 ci`) |
@@ -362,15 +364,16 @@ tests that measure them, at one seed per test.
 | Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2), `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2) and `top_bloom_retro_r1` (retroreflectors marked with BL_MODE 1 and 2), checked at the ports, `o_tuser` included, against the model from an unknown state, on the RTL of f369d3c (863 s with the synthesis). The scene of `top_bloom_retro_r1` has since been given fixed ghost hits, and the netlist was not run with it | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output, `o_tuser` included, known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3, on the RTL of f369d3c | `make netlist-reset` |
 
-`make ci` makes 462 test runs, every one of the 116 tests in both
-simulators in the default build (232 runs) and 230 runs of the other ten
-builds in the simulator. It also runs the reference models' own checks, 24
+`make ci` makes 459 test runs, every one of the 116 tests in both
+simulators in the default build (232 runs) and 227 runs of the other ten
+builds in the simulator. It also runs the reference models' own checks, 26
 proofs and 100 planted faults. Its coverage figures come from its Verilator
 runs of the top-level tests in the default build. `make test` makes 2,358
 test runs (116 tests, most of them in every build, in both simulators), and
 `make regress` makes 2,806, because the eleven random tests also run at
 seeds 1 and 2. The full regression of release 1.2 passed build by build
-(its row above), and no full regression has been run on the blooming RTL.
+(its row above). On the blooming RTL the regression has run in part and
+not passed (its row above).
 `top_stat_random` once failed in ch1 in the simulator, because no echo
 of its scenes was valid and unsaturated. Its scenes now place such an echo
 on purpose (test plan, Statistics).
@@ -825,6 +828,20 @@ time).
   ch1 at seed 0, all in the simulator. Drawn
   stray light on ghosts is now left to the random tests and the halo scene
   of the flow tests.
+- In zones1 (one zone a channel) the blooming unit does not always hand a
+  pixel over within 9 cycles of the last echo of its window, the bound of
+  its assertion `a_final_bound` and of the hand-over proofs, which were run
+  with two zones only. The assertion failed in eight of 274 regression runs
+  in zones1 (`top_random` in Verilator at seed 0, `top_flash_random` in
+  the simulator at seed 1 and in Verilator at seeds 0 to 2,
+  `top_spatial_random` in the simulator at seed 1 and `top_bloom_flash` in
+  both simulators at seed 0), always for a pixel of channels 11 to 15. In
+  each run every record and mark still equalled the model, and
+  `top_bloom_flash` gave a last record 82 cycles after the last fine gate,
+  inside the bound of 640. Whether the unit or the assertion is wrong for
+  one zone was not found. The runs are not in `dv/known_failures.txt`,
+  because CI runs these tests in zones1 at other seeds, where they pass,
+  and a listed run that passes fails CI.
 - The full regression (`make regress`) has been run only in part on the
   RTL with blooming suppression (Measured results), so release 1.3 is not
   declared. Its remaining builds, and the runs of the tests whose scenes
@@ -880,15 +897,19 @@ time).
   simulator (`top_bloom_mid_line` 52 s, `top_bloom_stall_apply` 65 s,
   `top_bloom_flash_backpressure` 91 s).
 - CI on two cores was not measured with blooming suppression, and by the
-  CPU of the eight-core run (14,653 CPU-s against 5,971 for release 1.2) it
-  would take about two hours on a machine of two cores, past the aim of 100
-  minutes and at CI's limit of 120. The test stage grew from 5,107 to
-  12,317 CPU-s, more than the 83 new test runs account for (about 2,100
-  CPU-s in a loaded run), and where the rest went was not profiled. The CI
-  selection must be cut or the runs made cheaper before the next landing
-  on a two-core machine. With spatial coincidence, CI on two cores took 44.2
-  minutes, measured on two cores of this machine (`taskset -c 0,1`) while
-  the regression ran on the other six. Profiles of
+  CPU of the eight-core runs (about 14,600 CPU-s) it would take about two
+  hours on a machine of two cores, past the aim of 100 minutes and at CI's
+  limit of 120. Old and new runs of the same tests at the same seed and
+  load, the commit before blooming suppression against the current one,
+  cost the same within the load's noise, and a profile of a Verilator
+  coverage run put the blooming assertions and cover points at under 2 %
+  of it. Run on this machine, the tests of release 1.2 alone would cost
+  about 10,000 CPU-s of CI, against the 5,107 of its record, which was
+  taken before this machine's tools were installed, so most of the growth
+  is probably the machine's speed and not the tests. The old commit's whole
+  CI was not run here to settle it. About 40 % of CI's CPU must be cut
+  before CI fits a two-core machine. Each simulator run also spends about
+  2.5 CPU-s starting, about 900 CPU-s of CI. Profiles of
   single Verilator runs of the coverage build put about a quarter of each
   run in the spatial stage, whose flag path works out a window OR of every
   SPAD at every position in every cycle with `SP_MODE` 0 as well, and
