@@ -3,7 +3,8 @@
 module clm_bloom_sva
   import clm_pkg::*;
 #(
-    // Cycles from the last echo of a pixel's window to its hand-over
+    // Cycles from the last echo of a pixel's window, or from the hand-over
+    // of the pixel before it if that is later, to its hand-over
     parameter int unsigned BOUND = 9,
     localparam int unsigned QUEUE_DEPTH = 2,
     localparam int unsigned SLOT_W = CH_W + ZONE_W + $bits(bl_echo_t)
@@ -188,6 +189,7 @@ module clm_bloom_sva
   // Windows in for a cycle, how long, and the rule of the next pixel
   logic [NUM_CH-1:0]       window_seen;
   logic [NUM_CH-1:0][31:0] age_r;
+  logic [NUM_CH-1:0][31:0] turn_age_r;
   logic [NUM_CH-1:0]       pending;
   logic [ ZONES-1:0]       mark_rule;
 
@@ -217,11 +219,15 @@ module clm_bloom_sva
 
   always_ff @(posedge i_clk) begin
     if (!i_port_rst_n || hand_switch) begin
-      age_r <= '0;
+      age_r      <= '0;
+      turn_age_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         if (window_seen[c] && age_r[c] < BOUND) begin
           age_r[c] <= age_r[c] + 1;
+        end
+        if (window_seen[c] && hand_open_r && next_pix_r == CH_W'(c) && turn_age_r[c] < BOUND) begin
+          turn_age_r[c] <= turn_age_r[c] + 1;
         end
       end
     end
@@ -386,11 +392,24 @@ module clm_bloom_sva
       i_cfg.bl_mode == '0 |-> !i_final_valid && i_idle)
   else $error("clm_bloom: hand-over with BL_MODE 0");
 
+  // Pixels leave one a cycle. With one zone the two lanes can deliver two
+  // pixels a cycle, so pixels whose windows are in can wait behind the
+  // pixels before them, and the bound counts from the later of the last
+  // echo of the window and the hand-over of the pixel before. With two
+  // zones or more the lanes deliver at most one pixel a cycle, and the
+  // bound also holds from the window's last echo alone.
   for (genvar c = 0; c < NUM_CH; c++) begin : g_pixel
-    a_final_bound :
+    a_final_turn :
     assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
-        pending[c] && window_seen[c] |-> age_r[c] + 2 < BOUND)
-    else $error("clm_bloom: pixel %0d not handed over within %0d cycles", c, BOUND);
+        pending[c] && window_seen[c] && next_pix_r == CH_W'(c) |-> turn_age_r[c] + 2 < BOUND)
+    else $error("clm_bloom: pixel %0d not handed over within %0d cycles of its turn", c, BOUND);
+
+    if (ZONES > 1) begin : g_zones
+      a_final_bound :
+      assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+          pending[c] && window_seen[c] |-> age_r[c] + 2 < BOUND)
+      else $error("clm_bloom: pixel %0d not handed over within %0d cycles", c, BOUND);
+    end
   end
 
 endmodule
