@@ -899,7 +899,13 @@ H1     ``o_final_valid`` with the pixel                          *n* + 5
 A pixel whose last needed echo is valid is therefore handed over 5 cycles
 after that echo is on ``i_res``, or 6 if the echo waited in the queue behind
 the other lane's echo of the same cycle. If the last needed echo is invalid
-it takes 2 cycles. Pixels that become final together leave one a cycle. With
+it takes 2 cycles. Pixels that become final together leave one a cycle, so
+a pixel is handed over within those cycles of its window's last echo or in
+the cycle after the pixel before it, whichever is later. With two zones or
+more the lanes deliver at most one pixel a cycle and the pointer keeps up.
+With one zone the lanes can deliver two pixels a cycle when their echoes are
+invalid, and pixels then wait for their turn, as they would in the record
+packer, which then sends one beat a pixel. With
 the lanes' channel order the last echo of a row frees at most
 ``BL_RADIUS + 2`` pixels, and since the record packer sends ``ZONES`` beats
 per pixel, only the first of them adds to the stream's latency.

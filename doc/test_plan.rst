@@ -275,15 +275,28 @@ and those of the model, and fails where they differ. Because an invalid echo
 has intensity 0, it can never be brighter than another echo, so a source
 term that ignored ``VALID`` would change no mark and cannot be told apart.
 
-The hand-over latency is counted from the cycle in which the last echo that
-a pixel needs reaches the unit. The unit aims at about 6 cycles, and the
-testbench fails above 12. That bound is the testbench's and not the
-specification's, chosen because the record bound of the specification leaves
-at most that much room. Both tests print the largest latency of the run as
-``MEASURE bloom_latency``. Over the runs of ``make regress
-TESTS='bloom_directed bloom_random'`` in the default, ch1, ch4, ch32, zones1,
-zones3 and rows1 builds it was 8 cycles in both simulators, and 5 with one
-channel.
+The hand-over latency is counted from the later of two cycles: the one in
+which the last echo that a pixel needs reaches the unit, and the one in
+which the pixel before it is handed over. Pixels leave one a cycle, and with
+one zone the two lanes can deliver two pixels a cycle, so a pixel whose
+window is in can wait behind the pixels before it. The unit aims at about 6
+cycles, and the testbench fails above 12. That bound is the testbench's and
+not the specification's, chosen because the record bound of the
+specification leaves at most that much room. With two zones or more the
+lanes deliver at most one pixel a cycle, and the testbench also fails a
+hand-over more than 12 cycles after the window's last echo alone. Both tests
+print the largest latency of the run as ``MEASURE bloom_latency``, and the
+largest from the window's last echo alone on the line before it.
+
+Besides rows with every result 16 cycles apart, with extra gaps or with the
+lanes in step, a fifth of the rows come as fast as the lane contract
+allows: an invalid echo in the cycle after any result, a valid one 16 cycles
+after the lane's last valid echo. ``bloom_random`` fails if no such row was
+driven. Before those rows were added, no row of the unit testbench brought
+two pixels a cycle, and the per-pixel bound from the window alone, which does
+not hold with one zone, was not found here but by the top-level random tests
+in zones1 (13 cycles after the window's last echo in ``bloom_random`` at
+SEED 0 in zones1, 6 after the pixel's turn).
 
 ``regs_apb`` compares the usable-neighbour bits in every cycle from the
 first clock edge that samples reset low. They must show the reset values

@@ -4,8 +4,12 @@ module tb_clm_bloom;
 
   localparam longint WATCHDOG_CYCLES = 4_000_000;
   localparam int ERROR_LIMIT = 10;
-  // We fail a hand-over later than this. The unit aims at about six cycles,
-  // and the record bound of the specification leaves at most this much.
+  // We fail a hand-over later than this after the later of the last echo of
+  // its window and the hand-over of the pixel before it. The unit aims at
+  // about six cycles, and the record bound of the specification leaves at
+  // most this much. With two zones or more the lanes deliver at most one
+  // pixel a cycle, and the bound also holds from the window's last echo
+  // alone.
   localparam int LATENCY_LIMIT = 12;
   localparam int IDLE_LIMIT = 32;
   localparam int HANDOVER_TIMEOUT = 2000;
@@ -39,7 +43,8 @@ module tb_clm_bloom;
     STYLE_LOCKSTEP = 0,
     STYLE_SHIFTED  = 1,
     STYLE_APART    = 2,
-    STYLE_FULL     = 3
+    STYLE_FULL     = 3,
+    STYLE_BURST    = 4
   } style_e;
 
   logic clk = 1'b0;
@@ -141,14 +146,14 @@ module tb_clm_bloom;
 
   // Rows handed to the monitor, two at a time: the one being handed over
   // and the next one, which may start in the cycle after its last pixel
-  echo_t               ctx_echo             [2]              [NUM_CH] [ZONES];
-  logic    [ZONES-1:0] ctx_mark             [2]              [NUM_CH];
-  bl_set_t             ctx_set              [2];
-  int                  ctx_row              [2];
-  int                  ctx_parity           [2];
+  echo_t               ctx_echo              [2]              [NUM_CH] [ZONES];
+  logic    [ZONES-1:0] ctx_mark              [2]              [NUM_CH];
+  bl_set_t             ctx_set               [2];
+  int                  ctx_row               [2];
+  int                  ctx_parity            [2];
 
   // Counts of the cases that occurred in rows handed over whole
-  int                  rows_mode            [3] = '{0, 0, 0};
+  int                  rows_mode             [3] = '{0, 0, 0};
   int                  rows_flash = 0;
   int                  pixels_handed = 0;
   int                  marks_seen = 0;
@@ -169,6 +174,9 @@ module tb_clm_bloom;
   int                  cleared_marks = 0;
   int                  echoes_mode0 = 0;
   int                  max_latency = -1;
+  int                  max_turn_latency = -1;
+  int                  burst_rows = 0;
+  int                  waited_turns = 0;
   int                  max_idle_wait = 0;
   int                  resets = 0;
   int                  back_to_back = 0;
@@ -280,6 +288,7 @@ module tb_clm_bloom;
     int        c;
     bl_set_t   s;
     longint    last;
+    longint    turn;
     bit        ready;
     bl_final_t want;
     if (rows_done >= rows_started) begin
@@ -325,8 +334,20 @@ module tb_clm_bloom;
     if (!ready) begin
       fail($sformatf("row %0d channel %0d handed over before it is final", ctx_row[k], c));
     end else begin
+      turn = (c > 0 && last_handover > last) ? last_handover : last;
+      if (c > 0 && last_handover > last + 1) waited_turns++;
       if (int'(cycle - last) > max_latency) max_latency = int'(cycle - last);
-      if (cycle - last > LATENCY_LIMIT) begin
+      if (int'(cycle - turn) > max_turn_latency) max_turn_latency = int'(cycle - turn);
+      if (cycle - turn > LATENCY_LIMIT) begin
+        fail($sformatf(
+             "row %0d channel %0d handed over %0d cycles after its turn, bound %0d",
+             ctx_row[k],
+             c,
+             cycle - turn,
+             LATENCY_LIMIT
+             ));
+      end
+      if (ZONES > 1 && cycle - last > LATENCY_LIMIT) begin
         fail($sformatf(
              "row %0d channel %0d handed over %0d cycles after its last echo, bound %0d",
              ctx_row[k],
@@ -450,7 +471,7 @@ module tb_clm_bloom;
 
   function automatic int extra_gap(style_e style);
     int pick;
-    if (style == STYLE_FULL) return 0;
+    if (style == STYLE_FULL || style == STYLE_BURST) return 0;
     pick = $urandom_range(0, 99);
     if (pick < 50) return 0;
     if (pick < 85) return $urandom_range(1, 20);
@@ -487,6 +508,23 @@ module tb_clm_bloom;
       for (int i = 0; i < sched_n[0]; i++) sched_time[0][i] = common[i];
       for (int i = 0; i < sched_n[1]; i++) begin
         sched_time[1][i] = common[(style==STYLE_SHIFTED)?i+int'(ZONES) : i];
+      end
+    end else if (style == STYLE_BURST) begin
+      // As fast as the lane contract allows: an invalid echo in the cycle
+      // after any result, a valid echo LANE_SPACING cycles after the last
+      // valid one. With one zone both lanes can then deliver a pixel a cycle.
+      for (int lane = 0; lane < int'(LANES); lane++) begin
+        int last_valid;
+        t = $urandom_range(0, 3);
+        last_valid = -LANE_SPACING;
+        for (int i = 0; i < sched_n[lane]; i++) begin
+          if (line_echo[sched_row[lane][i]][sched_chan[lane][i]][sched_echo[lane][i]].valid) begin
+            if (t < last_valid + LANE_SPACING) t = last_valid + LANE_SPACING;
+            last_valid = t;
+          end
+          sched_time[lane][i] = t;
+          t++;
+        end
       end
     end else begin
       for (int lane = 0; lane < int'(LANES); lane++) begin
@@ -637,7 +675,12 @@ module tb_clm_bloom;
         ctx_row[k]    = flash ? r : 0;
         ctx_parity[k] = line_count % 2;
         rows_started <= rows_started + 1;
-        make_schedule(r, 1, style_e'((force_style >= 0) ? force_style : $urandom_range(0, 3)));
+        begin
+          style_e style;
+          style = style_e'((force_style >= 0) ? force_style : $urandom_range(0, 4));
+          if (style == STYLE_BURST) burst_rows++;
+          make_schedule(r, 1, style);
+        end
         handed = 0;
         drive(flash, (r == stop_row) ? stop_at : 0, stopped);
         if (stopped) begin
@@ -1167,13 +1210,18 @@ module tb_clm_bloom;
     $display("%0d rows started in the cycle after the last hand-over of the row before",
              back_to_back);
     $display("longest wait for o_idle after a line %0d cycles", max_idle_wait);
-    $display("MEASURE bloom_latency %0d %0d", max_latency, LATENCY_LIMIT);
+    $display(
+        "%0d rows driven as fast as the lane contract allows, %0d pixels waited for their turn",
+        burst_rows, waited_turns);
+    $display("longest hand-over after the window's last echo %0d cycles", max_latency);
+    $display("MEASURE bloom_latency %0d %0d", max_turn_latency, LATENCY_LIMIT);
 
     require(pixels_handed > 0, "pixel handed over");
     require(rows_mode[0] > 0 && rows_mode[1] > 0 && rows_mode[2] > 0, "row of every BL_MODE");
     if (ROWS > 1) require(rows_flash > 0, "flash row above row 0");
     if (test == "bloom_random") begin
       require(resets > 0, "reset in mid-row");
+      require(burst_rows > 0, "row driven as fast as the lane contract allows");
       if (ROWS > 1) require(back_to_back > 0, "row started right after the row before");
     end
     if (NUM_CH == 1) begin
