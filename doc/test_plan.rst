@@ -415,7 +415,11 @@ top_bloom_apply_idle         An apply to ``BL_MODE`` 0 that also changes ``KF``,
                              ``UPD_PENDING`` and ``BUSY`` read 1 until the apply,
                              which comes after the last gate and before the sink
                              takes a beat. Both lines then leave under ``BL_MODE`` 2,
-                             and a line with the new settings follows
+                             and a line with the new settings follows. The last
+                             channel of the second line has a bright return in every
+                             zone, so that in ``ch1`` the line's last echo is valid
+                             and its pixel becomes final only after the line has
+                             been written
 top_bloom_apply_disable      The same apply written after ``EN`` was cleared in the
                              second line of an endless run, with the sink ready in
                              half the cycles
@@ -929,8 +933,9 @@ top_bloom_chain         The chain of the specification from a generated case: ch
 top_bloom_lanes         Bright and faint pixels in turn along the row, so that every pair of
                         neighbours holds a source and its ghost. The test watches ``res_valid``
                         of both lanes and fails unless the lanes deliver neighbouring pixels,
-                        one a source of the other, in the same cycle. Passes move the channels'
-                        readiness with T0 until they do
+                        one a source of the other, in the same cycle, and unless one lane
+                        delivers alone in some cycle. Passes move the channels' readiness
+                        with T0 until both are seen
 ======================= =========================================================================
 
 Every record is compared with the model, so the tests check the marks and

@@ -454,11 +454,14 @@ task automatic test_bloom_chain();
 endtask
 
 // Both lanes delivering echoes of neighbouring pixels in the same cycle,
-// one a source of the other. Bright and faint pixels alternate, so every
-// pair of neighbours holds a source and its ghost. Passes move the
-// readiness of the channels with T0 until the case is seen.
+// one a source of the other, and one lane delivering alone. Bright and
+// faint pixels alternate, so every pair of neighbours holds a source and
+// its ghost. Passes move the readiness of the channels with T0 until both
+// cases are seen. A lane alone must be taken with its own result, which
+// lanes in step cannot show.
 int bloom_lane_pairs = 0;
 int bloom_lane_both = 0;
+int bloom_lane_alone = 0;
 bit bloom_lane_watch = 0;
 
 function automatic bit bloom_marks_res(lane_res_t victim, lane_res_t source);
@@ -472,6 +475,8 @@ endfunction
 
 `ifndef CLM_TB_PORTS_ONLY
 always @(negedge clk) begin
+  if (rst_n === 1'b1 && bloom_lane_watch && (u_dut.res_valid[0] ^ u_dut.res_valid[1]) === 1'b1)
+    bloom_lane_alone++;
   if (rst_n === 1'b1 && bloom_lane_watch && u_dut.res_valid[0] === 1'b1 &&
       u_dut.res_valid[1] === 1'b1) begin
     lane_res_t first;
@@ -493,7 +498,7 @@ end
 `endif
 
 task automatic test_bloom_lanes();
-  for (int pass = 0; pass < 4 && bloom_lane_pairs == 0; pass++) begin
+  for (int pass = 0; pass < 4 && (bloom_lane_pairs == 0 || bloom_lane_alone == 0); pass++) begin
     int gate;
     scene_clear();
     bloom_fixed_cfg();
@@ -523,9 +528,11 @@ task automatic test_bloom_lanes();
     $display(
         "pass %0d: both lanes delivered in %0d cycles so far, %0d of them neighbours with a source",
         pass, bloom_lane_both, bloom_lane_pairs);
+    $display("pass %0d: one lane alone delivered in %0d cycles so far", pass, bloom_lane_alone);
   end
   if (bloom_lane_pairs == 0)
     sb.fail("the lanes never delivered neighbouring pixels, one a source of the other, together");
+  if (bloom_lane_alone == 0) sb.fail("no lane ever delivered alone");
 endtask
 
 // Flash mode with fixed hits: a saturated source on one row, ghosts with

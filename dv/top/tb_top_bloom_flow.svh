@@ -45,6 +45,16 @@ function automatic void flow_halo_scene(clm_tb_cfg c);
   end
 endfunction
 
+// ZONES bright returns on the last channel of each row, after the halo's
+// gates, so that every echo of that pixel is valid. With one channel its
+// last echo is the line's last, and the pixel becomes final a few cycles
+// after the line has been written, which an apply must wait for.
+function automatic void flow_last_echoes(clm_tb_cfg c);
+  for (int row = 0; row < c.rows(); row++)
+  for (int zone = 0; zone < ZONES; zone++)
+  spad.add_target(c, row, NUM_CH - 1, 1, real'(3000 + 900 * zone), 2.5, 12.0);
+endfunction
+
 // Marked beats of a line as the model gives them
 function automatic int flow_marks(clm_tb_line line);
   flow_marks = 0;
@@ -128,7 +138,8 @@ endtask
 // An apply to BL_MODE 0 that also changes KF, requested while the last
 // line's records are not yet final: right after the last shot of a
 // counted run with the sink stalled, or after EN was cleared in mid-line
-// with the sink ready at random. Both lines must leave whole under the
+// with the sink ready at random. The second line's last channel has a
+// valid echo in every zone. Both lines must leave whole under the
 // settings they were ranged with, and a line with the new settings follows.
 task automatic flow_apply_pass(bit stop);
   clm_tb_cfg first;
@@ -151,8 +162,9 @@ task automatic flow_apply_pass(bit stop);
   cfg.line_count = stop ? 0 : 2;
   cfg.clamp_all();
   first = cfg;
-  repeat (2) begin
+  for (int i = 0; i < 2; i++) begin
     flow_halo_scene(first);
+    if (i == 1) flow_last_echoes(first);
     sb.make_line(first, spad);
     lines.push_back(sb.drive_q[$]);
   end
