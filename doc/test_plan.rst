@@ -1933,6 +1933,16 @@ own tests by ``make mutants``. A later draw only adds rows, for a unit that
 had none or was built later (``clm_coinc``, ``clm_out``, ``clm_dma`` and
 ``clm_stat``), and a row leaves the table only when it does not build or its
 line is gone. The flash-mode draw added 20 rows, ten in control and ten in
-data logic, on the lines that flash mode added or rewrote. The table and the fate of every survivor are kept with the
-mutation scripts.
+data logic, on the lines that flash mode added or rewrote. Ten more rows
+(``m109`` to ``m118``) were placed by hand on the blooming registers, their
+clamps, staging and apply, and on the top level's wiring of the blooming
+unit, two of them in ``ch1``. Eight were killed by their tests at once.
+``m112`` (the sequencer's blooming idle input tied to 1) and ``m113`` (the
+unit's lane valid flags crossed) survived, and are now killed after
+``top_bloom_apply_idle`` gave its last line a pixel whose last echo is valid
+and ``top_bloom_lanes`` was made to see a lane deliver alone. The table now
+holds 110 rows, 56 in control and 54 in data logic, of which 102 are
+killed, 6 proved equivalent and 2 waived, counting the last whole-table run
+for the first 100 and the runs of the ten on their own. The table and the
+fate of every survivor are kept with the mutation scripts.
 
