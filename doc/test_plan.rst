@@ -428,7 +428,11 @@ top_bloom_apply_idle         An apply to ``BL_MODE`` 0 that also changes ``KF``,
                              ``UPD_PENDING`` and ``BUSY`` read 1 until the apply,
                              which comes after the last gate and before the sink
                              takes a beat. Both lines then leave under ``BL_MODE`` 2,
-                             and a line with the new settings follows
+                             and a line with the new settings follows. The last
+                             channel of the second line has a bright return in every
+                             zone, so that in ``ch1`` the line's last echo is valid
+                             and its pixel becomes final only after the line has
+                             been written
 top_bloom_apply_disable      The same apply written after ``EN`` was cleared in the
                              second line of an endless run, with the sink ready in
                              half the cycles
@@ -942,8 +946,9 @@ top_bloom_chain         The chain of the specification from a generated case: ch
 top_bloom_lanes         Bright and faint pixels in turn along the row, so that every pair of
                         neighbours holds a source and its ghost. The test watches ``res_valid``
                         of both lanes and fails unless the lanes deliver neighbouring pixels,
-                        one a source of the other, in the same cycle. Passes move the channels'
-                        readiness with T0 until they do
+                        one a source of the other, in the same cycle, and unless one lane
+                        delivers alone in some cycle. Passes move the channels' readiness
+                        with T0 until both are seen
 ======================= =========================================================================
 
 Every record is compared with the model, so the tests check the marks and
@@ -1941,6 +1946,16 @@ own tests by ``make mutants``. A later draw only adds rows, for a unit that
 had none or was built later (``clm_coinc``, ``clm_out``, ``clm_dma`` and
 ``clm_stat``), and a row leaves the table only when it does not build or its
 line is gone. The flash-mode draw added 20 rows, ten in control and ten in
-data logic, on the lines that flash mode added or rewrote. The table and the fate of every survivor are kept with the
-mutation scripts.
+data logic, on the lines that flash mode added or rewrote. Ten more rows
+(``m109`` to ``m118``) were placed by hand on the blooming registers, their
+clamps, staging and apply, and on the top level's wiring of the blooming
+unit, two of them in ``ch1``. Eight were killed by their tests at once.
+``m112`` (the sequencer's blooming idle input tied to 1) and ``m113`` (the
+unit's lane valid flags crossed) survived, and are now killed after
+``top_bloom_apply_idle`` gave its last line a pixel whose last echo is valid
+and ``top_bloom_lanes`` was made to see a lane deliver alone. The table now
+holds 110 rows, 56 in control and 54 in data logic, of which 102 are
+killed, 6 proved equivalent and 2 waived, counting the last whole-table run
+for the first 100 and the runs of the ten on their own. The table and the
+fate of every survivor are kept with the mutation scripts.
 
