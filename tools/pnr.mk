@@ -11,10 +11,10 @@ PNR_TIMEOUT ?= 5400
 PNR_EQ_TIMEOUT ?= 3600
 PNR_SEED ?= 1
 # The spatial tests run the spatial stage with SP_MODE 1 and 2, which the
-# other two leave in bypass, and the blooming test marks ghosts with BL_MODE
-# 1 and 2
+# other two leave in bypass. The blooming tests mark ghosts in line mode at
+# BL_MODE 2 and in flash mode at BL_MODE 1 and 2.
 PNR_NETLIST_TESTS ?= top_line top_flash_line top_spatial_line top_spatial_flash \
-  top_bloom_retro_r1
+  top_bloom_retro_r1 top_bloom_flash
 PNR_EXE ?= $(shell command -v laypnr)
 
 PNR_DIR = $(abspath $(or $(OUT),build))/pnr
