@@ -7,7 +7,7 @@ abc pdr
 [script]
 # The packer's own properties use implications, which read_slang does not
 # take, so the unit is read without them and the harness on its own.
-read_slang --ignore-assertions -D CLM_NUM_CH=2 -D CLM_ZONES=2 -D SYNTHESIS clm_pkg.sv clm_ram_1r1w.sv clm_out.sv --top clm_out
+read_slang --ignore-assertions -D CLM_NUM_CH=2 -D CLM_ZONES=2 -D SYNTHESIS clm_pkg.sv clm_ram_1r1w.sv clm_out.sv clm_out_probe.sv --top clm_out_probe
 read_slang -D CLM_NUM_CH=2 -D CLM_ZONES=2 -D SYNTHESIS -D FORMAL clm_pkg.sv clm_out_order_model.sv clm_out_stream_proof.sv --top clm_out_stream_proof
 prep -top clm_out_stream_proof
 
@@ -16,4 +16,5 @@ prep -top clm_out_stream_proof
 ../../../rtl/clm_ram_1r1w.sv
 ../../../rtl/clm_out.sv
 ../../sva/clm_out_order_model.sv
+clm_out_probe.sv
 clm_out_stream_proof.sv

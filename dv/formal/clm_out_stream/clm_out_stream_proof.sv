@@ -65,32 +65,102 @@ module clm_out_stream_proof
   assign port_rst_n = i_pin_rst_n & rst_n;
 
   // Packer
-  logic               credit;
-  logic               line_written;
-  logic               line_sent;
-  logic               tvalid;
-  logic  [BEAT_W-1:0] tdata;
-  logic               tlast;
-  logic               tuser;
-  beat_t              head;
+  localparam int unsigned SLOT_W = (FIFO_BEATS > 1) ? $clog2(FIFO_BEATS) : 1;
+  localparam int unsigned BANKS = (NUM_CH > 1) ? LANES : 1;
+  localparam int unsigned RAM_ADDR_W = $clog2(2 * ROWS * ((NUM_CH + 1) / 2) * ZONES);
+  localparam int unsigned QUEUE_DEPTH = 3;
+  localparam int unsigned QUEUE_PTR_W = 2;
 
-  clm_out u_dut (
-      .i_clk         (i_clk),
-      .i_rst_n       (rst_n),
-      .i_port_rst_n  (port_rst_n),
-      .i_cfg         (i_cfg),
-      .i_res_valid   (i_res_valid),
-      .i_res         (i_res),
-      .i_final_valid (i_final_valid),
-      .i_final       (i_final),
-      .o_credit      (credit),
-      .o_line_written(line_written),
-      .o_line_sent   (line_sent),
-      .o_tvalid      (tvalid),
-      .i_tready      (i_tready),
-      .o_tdata       (tdata),
-      .o_tlast       (tlast),
-      .o_tuser       (tuser)
+  logic                                               credit;
+  logic                                               line_written;
+  logic                                               line_sent;
+  logic                                               tvalid;
+  logic  [     BEAT_W-1:0]                            tdata;
+  logic                                               tlast;
+  logic                                               tuser;
+  beat_t                                              head;
+  logic  [      LANES-1:0]                            wr_en;
+  logic  [      LANES-1:0]                            wr_parity;
+  logic  [      LANES-1:0][    SLOT_W-1:0]            wr_slot;
+  logic  [      LANES-1:0][RAM_ADDR_W-1:0]            wr_addr;
+  beat_t [      LANES-1:0]                            wr_beat;
+  logic                                               final_valid;
+  logic  [     SLOT_W-1:0]                            final_slot;
+  logic  [      ZONES-1:0]                            final_mark;
+  logic                                               final_clear;
+  logic  [ FIFO_BEATS-1:0]                            written;
+  logic  [ FIFO_BEATS-1:0]                            slot_final;
+  logic  [ FIFO_BEATS-1:0]                            slot_mark;
+  logic  [ FIFO_BEATS-1:0]                            slot_clear;
+  logic  [     SLOT_W-1:0]                            rd_slot;
+  logic                                               rd_parity;
+  logic  [      ROW_W-1:0]                            rd_row;
+  logic  [       CH_W-1:0]                            rd_chan;
+  logic  [            1:0]                            rd_echo;
+  logic                                               inflight;
+  logic                                               inflight_last;
+  logic                                               inflight_bank;
+  logic                                               inflight_mark;
+  logic                                               inflight_clear;
+  beat_t [      BANKS-1:0]                            bank_data;
+  beat_t [QUEUE_DEPTH-1:0]                            queue_data;
+  logic  [QUEUE_DEPTH-1:0]                            queue_last;
+  logic  [QUEUE_DEPTH-1:0]                            queue_user;
+  logic  [QUEUE_PTR_W-1:0]                            queue_head;
+  logic  [QUEUE_PTR_W-1:0]                            queue_tail;
+  logic  [QUEUE_PTR_W-1:0]                            queue_cnt;
+  logic                                               credit_pending;
+  beat_t [            1:0][    NUM_CH-1:0][ZONES-1:0] line_word;
+
+  clm_out_probe u_dut (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_port_rst_n    (port_rst_n),
+      .i_cfg           (i_cfg),
+      .i_res_valid     (i_res_valid),
+      .i_res           (i_res),
+      .i_final_valid   (i_final_valid),
+      .i_final         (i_final),
+      .o_credit        (credit),
+      .o_line_written  (line_written),
+      .o_line_sent     (line_sent),
+      .o_tvalid        (tvalid),
+      .i_tready        (i_tready),
+      .o_tdata         (tdata),
+      .o_tlast         (tlast),
+      .o_tuser         (tuser),
+      .o_wr_en         (wr_en),
+      .o_wr_parity     (wr_parity),
+      .o_wr_slot       (wr_slot),
+      .o_wr_addr       (wr_addr),
+      .o_wr_beat       (wr_beat),
+      .o_final_valid   (final_valid),
+      .o_final_slot    (final_slot),
+      .o_final_mark    (final_mark),
+      .o_final_clear   (final_clear),
+      .o_written       (written),
+      .o_final         (slot_final),
+      .o_mark          (slot_mark),
+      .o_clear         (slot_clear),
+      .o_rd_slot       (rd_slot),
+      .o_rd_parity     (rd_parity),
+      .o_rd_row        (rd_row),
+      .o_rd_chan       (rd_chan),
+      .o_rd_echo       (rd_echo),
+      .o_inflight      (inflight),
+      .o_inflight_last (inflight_last),
+      .o_inflight_bank (inflight_bank),
+      .o_inflight_mark (inflight_mark),
+      .o_inflight_clear(inflight_clear),
+      .o_bank_data     (bank_data),
+      .o_queue_data    (queue_data),
+      .o_queue_last    (queue_last),
+      .o_queue_user    (queue_user),
+      .o_queue_head    (queue_head),
+      .o_queue_tail    (queue_tail),
+      .o_queue_cnt     (queue_cnt),
+      .o_credit_pending(credit_pending),
+      .o_line_word     (line_word)
   );
 
   assign head = beat_t'(tdata);
@@ -333,8 +403,7 @@ module clm_out_stream_proof
     end
   end
 
-  // Order and payload, bounded run only. Their induction did not finish
-  // within the time budget.
+  // Order and payload
 `ifdef ORDER_CHECKS
   always_comb begin
     if (!init_r && tvalid) begin
@@ -346,6 +415,333 @@ module clm_out_stream_proof
         assert (track_final_r[out_parity]);
         assert (head == track_sent);
         assert (tuser == track_mark_r[out_parity]);
+      end
+    end
+  end
+`endif
+
+`ifdef ORDER_LEMMAS
+  localparam int unsigned RING = 2 * LINE_BEATS;
+  localparam int unsigned INDEX_W = $clog2(RING + QUEUE_DEPTH + 1);
+
+  typedef logic [INDEX_W-1:0] index_t;
+
+  function automatic logic [SLOT_W-1:0] line_slot(logic parity, int unsigned chan,
+                                                  int unsigned echo);
+    return SLOT_W'((parity ? FLASH_BEATS : 0) + chan * ZONES + echo);
+  endfunction
+
+  function automatic logic [RAM_ADDR_W-1:0] line_addr(logic parity, int unsigned chan,
+                                                      int unsigned echo);
+    int unsigned per_row;
+    per_row = ((NUM_CH + 1 - (chan % 2)) / 2) * ZONES;
+    return RAM_ADDR_W'((parity ? ROWS * per_row : 0) + (chan / 2) * ZONES + echo);
+  endfunction
+
+  // Queue entry a given number of places after the head
+  function automatic logic [QUEUE_PTR_W-1:0] queue_at(logic [QUEUE_PTR_W-1:0] offset);
+    logic [QUEUE_PTR_W:0] place;
+    place = (QUEUE_PTR_W + 1)'(queue_head) + (QUEUE_PTR_W + 1)'(offset);
+    return QUEUE_PTR_W'((place >= (QUEUE_PTR_W + 1)'(QUEUE_DEPTH)) ? place - QUEUE_DEPTH : place);
+  endfunction
+
+  function automatic logic is_line_slot(int unsigned slot);
+    int unsigned base;
+    base = (slot >= FLASH_BEATS) ? slot - FLASH_BEATS : slot;
+    return base < LINE_BEATS;
+  endfunction
+
+  // Lines started whose last beat has not left
+  logic [1:0] held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= held_r + 2'(line_start) - 2'(tvalid && i_tready && tlast);
+    end
+  end
+
+  // Beats are counted from the first beat of the line at the stream head,
+  // so index a lies in line a / LINE_BEATS after it. A lane has delivered
+  // every beat of its channels below its front.
+  index_t             out_index;
+  index_t             rd_index;
+  index_t [LANES-1:0] front;
+  logic               live;
+  logic   [LANES-1:0] lane_busy;
+
+  assign live = port_rst_n && !init_r;
+
+  always_comb begin
+    out_index = INDEX_W'(out_chan) * INDEX_W'(ZONES) + INDEX_W'(out_echo);
+    rd_index = ((rd_parity != out_parity) ? INDEX_W'(LINE_BEATS) : '0) +
+        INDEX_W'(rd_chan) * INDEX_W'(ZONES) + INDEX_W'(rd_echo);
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_busy[lane] = (lane_chans(lane) > 0);
+      front[lane] = (INDEX_W'(held_r) - INDEX_W'(open_r[lane])) * INDEX_W'(LINE_BEATS);
+      if (open_r[lane] != '0) begin
+        front[lane] += INDEX_W'(chan_r[lane]) * INDEX_W'(ZONES) + INDEX_W'(echo_r[lane]);
+      end
+    end
+  end
+
+  // Reset, stream head, read position and queue
+  always_comb begin
+    if (!init_r) begin
+      assert (!stage_r[RST_STAGES-1] || stage_r[0]);
+    end
+    if (live) begin
+      assert (out_row == '0);
+      assert (32'(out_chan) < NUM_CH);
+      assert (32'(out_echo) < ZONES);
+      assert (32'(held_r) <= 2);
+      assert (held_r != '0 || out_index == '0);
+      assert (32'(credit_r) + 32'(credit_pending) == CREDITS - 32'(held_r) * NUM_CH + 32'(out_chan));
+
+      assert (rd_row == '0);
+      assert (32'(rd_chan) < NUM_CH);
+      assert (32'(rd_echo) < ZONES);
+      assert (rd_slot == line_slot(rd_parity, 32'(rd_chan), 32'(rd_echo)));
+      assert (rd_index == out_index + INDEX_W'(queue_cnt) + INDEX_W'(inflight));
+
+      assert (32'(queue_cnt) + 32'(inflight) <= QUEUE_DEPTH);
+      assert (32'(queue_head) < QUEUE_DEPTH);
+      assert (queue_tail == queue_at(queue_cnt));
+      assert (tvalid == (queue_cnt != '0));
+    end
+  end
+
+  // Lanes against the lines held
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_lemma
+    always_comb begin
+      if (live && lane_busy[lane]) begin
+        assert (open_r[lane] <= held_r);
+        assert (32'(chan_r[lane]) % LANES == lane);
+        assert (32'(chan_r[lane]) < NUM_CH);
+        assert (32'(echo_r[lane]) < ZONES);
+        assert (open_r[lane] != '0 || (32'(chan_r[lane]) == lane && echo_r[lane] == '0));
+        assert (parity_r[lane] == (out_parity ^ 1'(held_r - open_r[lane])));
+      end
+    end
+
+    // Result in the write stage
+    always_comb begin
+      if (live && wr_en[lane]) begin
+        assert (lane_busy[lane]);
+        assert (wr_beat[lane].row == '0);
+        assert (32'(wr_beat[lane].chan) % LANES == lane);
+        assert (32'(wr_beat[lane].chan) < NUM_CH);
+        assert (32'(wr_beat[lane].echo) < ZONES);
+        assert (wr_slot[lane] == line_slot(
+            wr_parity[lane], 32'(wr_beat[lane].chan), 32'(wr_beat[lane].echo)
+        ));
+        assert (wr_addr[lane] == line_addr(
+            wr_parity[lane], 32'(wr_beat[lane].chan), 32'(wr_beat[lane].echo)
+        ));
+        assert (!apply_ok_r);
+        if (32'(wr_beat[lane].chan) == 32'(track_chan_r)
+            && wr_beat[lane].echo == track_echo_r) begin
+          assert (wr_beat[lane] == track_beat_r[wr_parity[lane]]);
+        end
+      end
+    end
+  end
+
+  // Hand-over in the final stage, and pixels waiting for it
+  logic [1:0][NUM_CH-1:0] final_hit;
+
+  always_comb begin
+    for (int parity = 0; parity < 2; parity++) begin
+      for (int chan = 0; chan < NUM_CH; chan++) begin
+        final_hit[parity][chan] = final_valid && (final_slot == line_slot(parity[0], chan, 0));
+      end
+    end
+    if (live) begin
+      if (final_valid) begin
+        assert (final_hit != '0);
+        assert (!apply_ok_r);
+        assert (bl_mode_r != '0);
+      end
+      if (ready_r != '0) begin
+        assert (!apply_ok_r);
+        assert (bl_mode_r != '0);
+      end
+    end
+  end
+
+  // With BL_MODE above 0, nothing from the hand-over pointer on is final
+  // or read, and the pointer does not pass a lane. Once every pixel of two
+  // held lines is handed over, the pointer waits at the start of the first
+  // parity again, which counts as the end of the ring.
+  logic   lanes_idle;
+  logic   pointer_wrapped;
+  index_t pointer_index;
+  logic   bloom_on;
+
+  assign bloom_on = (bl_mode_r != '0) && (i_cfg.bl_mode != '0);
+
+  always_comb begin
+    lanes_idle = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_busy[lane] && open_r[lane] != '0) begin
+        lanes_idle = 1'b0;
+      end
+    end
+    pointer_wrapped = (final_chan_r == '0) && (final_parity_r == out_parity) && (held_r == 2'd2) &&
+        lanes_idle && (ready_r == '0);
+    pointer_index = pointer_wrapped ? INDEX_W'(RING) :
+        ((final_parity_r != out_parity) ? INDEX_W'(LINE_BEATS) : '0) +
+        INDEX_W'(final_chan_r) * INDEX_W'(ZONES);
+    if (live) begin
+      if (apply_ok_r) begin
+        assert (lanes_idle);
+        assert (ready_r == '0);
+      end
+      if (bloom_on) begin
+        assert (rd_index <= pointer_index);
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (lane_busy[lane]) begin
+            assert (pointer_index <= front[lane] - front[lane] % INDEX_W'(ZONES));
+          end
+        end
+      end
+    end
+  end
+
+  // Every slot of both line parities. A slot is written or in the write
+  // stage exactly when its lane has delivered it and the read has not
+  // passed it.
+  for (genvar parity = 0; parity < 2; parity++) begin : g_parity_lemma
+    for (genvar chan = 0; chan < NUM_CH; chan++) begin : g_chan_lemma
+      localparam int unsigned LANE = chan % LANES;
+
+      for (genvar echo = 0; echo < ZONES; echo++) begin : g_echo_lemma
+        localparam logic [SLOT_W-1:0] SLOT = line_slot(parity[0], chan, echo);
+
+        index_t index;
+        logic   pending;
+        logic   delivered;
+        logic   held;
+        logic   tracked;
+
+        assign index = ((parity[0] != out_parity) ? INDEX_W'(LINE_BEATS) : '0) +
+            INDEX_W'(chan * ZONES + echo);
+        assign pending = wr_en[LANE] && (wr_slot[LANE] == SLOT);
+        assign delivered = (index < front[LANE]);
+        assign held = written[SLOT] || pending;
+        assign tracked = (chan == 32'(track_chan_r)) && (echo == 32'(track_echo_r));
+
+        always_comb begin
+          if (live) begin
+            assert (held == (delivered && index >= rd_index));
+            assert (index >= rd_index || delivered);
+            assert (!(written[SLOT] && pending));
+            assert (!slot_final[SLOT] || written[SLOT]);
+            if (written[SLOT]) begin
+              assert (line_word[parity][chan][echo].row == '0);
+              assert (line_word[parity][chan][echo].chan == 5'(chan));
+              assert (line_word[parity][chan][echo].echo == 2'(echo));
+            end
+            if (final_hit[parity][chan] || ready_r[parity][chan]) begin
+              assert (held && !slot_final[SLOT]);
+            end
+            if (ready_r[parity][chan]) begin
+              assert (!final_hit[parity][chan]);
+              assert (!bloom_on || index >= pointer_index);
+            end
+            if (bloom_on && index >= pointer_index) begin
+              assert (!slot_final[SLOT] && !final_hit[parity][chan]);
+            end
+            if (tracked && written[SLOT]) begin
+              assert (line_word[parity][chan][echo] == track_beat_r[parity]);
+            end
+            if (tracked && held) begin
+              assert (track_final_r[parity] ==
+                  (slot_final[SLOT] || final_hit[parity][chan] || (pending && bl_mode_r == '0)));
+            end
+            if (tracked && slot_final[SLOT]) begin
+              assert (slot_mark[SLOT] == track_mark_r[parity]);
+              assert (slot_clear[SLOT] == track_clear_r[parity]);
+            end
+            if (tracked && final_hit[parity][chan]) begin
+              assert (final_mark[echo] == track_mark_r[parity]);
+              assert (final_clear == track_clear_r[parity]);
+            end
+            if (tracked && pending && bl_mode_r == '0) begin
+              assert (!track_mark_r[parity] && !track_clear_r[parity]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Slots of rows above 0 stay empty
+  always_comb begin
+    if (live) begin
+      for (int slot = 0; slot < FIFO_BEATS; slot++) begin
+        if (!is_line_slot(slot)) begin
+          assert (!written[slot] && !slot_final[slot]);
+        end
+      end
+    end
+  end
+
+  // Queue entries and the read in flight carry the beats that follow the
+  // stream head in order
+  function automatic beat_t sent_of(logic parity);
+    beat_t beat;
+    beat       = track_beat_r[parity];
+    beat.valid = beat.valid && !(track_mark_r[parity] && track_clear_r[parity]);
+    return beat;
+  endfunction
+
+  for (genvar entry = 0; entry <= QUEUE_DEPTH; entry++) begin : g_entry_lemma
+    index_t                   index;
+    index_t                   in_line;
+    logic                     parity;
+    logic   [       CH_W-1:0] chan;
+    logic   [            1:0] echo;
+    logic   [QUEUE_PTR_W-1:0] place;
+    logic                     tracked;
+    beat_t                    beat;
+    beat_t                    read;
+
+    assign index   = out_index + INDEX_W'(entry);
+    assign in_line = (index >= INDEX_W'(LINE_BEATS)) ? index - INDEX_W'(LINE_BEATS) : index;
+    assign parity  = out_parity ^ (index >= INDEX_W'(LINE_BEATS));
+    assign chan    = CH_W'(in_line / INDEX_W'(ZONES));
+    assign echo    = 2'(in_line % INDEX_W'(ZONES));
+    assign place   = queue_at(QUEUE_PTR_W'(entry));
+    assign tracked = (chan == track_chan_r) && (echo == track_echo_r);
+    assign beat    = queue_data[place];
+    assign read    = bank_data[(BANKS>1)?inflight_bank : 1'b0];
+
+    always_comb begin
+      if (live && entry < QUEUE_DEPTH && QUEUE_PTR_W'(entry) < queue_cnt) begin
+        assert (beat.row == '0);
+        assert (beat.chan == 5'(chan));
+        assert (beat.echo == echo);
+        assert (queue_last[place] == (in_line == INDEX_W'(LINE_BEATS - 1)));
+        if (tracked) begin
+          assert (track_final_r[parity]);
+          assert (beat == sent_of(parity));
+          assert (queue_user[place] == track_mark_r[parity]);
+        end
+      end
+      if (live && inflight && QUEUE_PTR_W'(entry) == queue_cnt) begin
+        assert (BANKS == 1 || inflight_bank == chan[0]);
+        assert (read.row == '0);
+        assert (read.chan == 5'(chan));
+        assert (read.echo == echo);
+        assert (inflight_last == (in_line == INDEX_W'(LINE_BEATS - 1)));
+        if (tracked) begin
+          assert (track_final_r[parity]);
+          assert (read == track_beat_r[parity]);
+          assert (inflight_mark == track_mark_r[parity]);
+          assert (inflight_clear == track_clear_r[parity]);
+        end
       end
     end
   end
