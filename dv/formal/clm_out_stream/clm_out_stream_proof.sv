@@ -571,9 +571,9 @@ module clm_out_stream_proof
   end
 
   // With BL_MODE above 0, nothing from the hand-over pointer on is final
-  // or read, and the pointer does not pass a lane. Once every pixel of two
-  // held lines is handed over, the pointer waits at the start of the first
-  // parity again, which counts as the end of the ring.
+  // or read, and the pointer passes no lane and no waiting pixel. Once
+  // every pixel of two held lines is handed over, the pointer waits at the
+  // start of the head line's parity again, which counts as the end of both.
   logic   lanes_idle;
   logic   pointer_wrapped;
   index_t pointer_index;
