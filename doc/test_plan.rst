@@ -1078,11 +1078,11 @@ clm_spatial_confirm        Confirmation of each position by the rule of Spatial 
 clm_out_stream             Stream held stable while not ready, TUSER included, closed after a  unbounded (PDR)
                            port reset, 2 channels, final pixels handed over with free marks
                            no earlier than their last result, BL_MODE changed between lines
-clm_out_order              Beats in channel and echo order with row 0, TLAST on the last      bounded, 14
+clm_out_order              Beats in channel and echo order with row 0, TLAST on the last      k-induction, 2
                            beat, payload of one tracked slot, which leaves only once final,
-                           with VALID cleared for mark and clear and TUSER equal to its mark.
-                           Depth 14 reaches beats of the second line from step 12, also
-                           after a BL_MODE change
+                           with VALID cleared for mark and clear and TUSER equal to its mark,
+                           for any number of lines and buffer wraps, BL_MODE changed between
+                           lines, 2 channels
 clm_fe_gate                Beat j of a gate leaves the front end in cycle n0 + 3 + j, for j   k-induction, 4
                            from 0 to 767, with its index, flags and phase, and carries input
                            fine bins 8 n0 + 8j + shift onward of the SPADs that the mask of
@@ -1312,6 +1312,64 @@ rather than proof:
   description (Front end) gives 929 cycles as the least spacing of two shots,
   and ``clm_fe`` asserts in simulation that no shot arrives inside an open
   gate, but no proof covers the sequencer's shot timing.
+
+The packer proofs drive ``clm_out`` with lanes that deliver their own
+channels of the oldest open line in echo order, line starts against the
+sequencer's record credits, final pixels in pixel order and a sink that
+stalls at will. The stream proof holds as it stands. The order proof
+(``clm_out_order``) is a k-induction of two steps, so its checks hold for
+any number of lines and across every wrap of the two-line buffer. The
+harness counts the lines started whose last beat has not left, and numbers
+the beats of those lines from the first beat of the line at the stream
+head. A probe (``dv/formal/clm_out_stream/clm_out_probe.sv``) brings out
+the packer's registers by hierarchical names, and the lemmas name them:
+the write stage (``wr_en_r``, ``wr_parity_r``, ``wr_slot_r``,
+``wr_addr_r``, ``wr_beat_r``), the hand-over stage (``final_valid_r``,
+``final_slot_r``, ``final_mark_r``, ``final_clear_r``), the slot flags
+(``written_r``, ``final_r``, ``mark_r``, ``clear_r``), the read position
+(``rd_slot_r``, ``rd_parity_r``, ``rd_row_r``, ``rd_chan_r``,
+``rd_echo_r``), the read in flight (``inflight_r``, ``inflight_last_r``,
+``inflight_bank_r``, ``inflight_mark_r``, ``inflight_clear_r`` and
+``bank_data``), the output queue (``queue_data_r``, ``queue_last_r``,
+``queue_user_r``, ``queue_head_r``, ``queue_tail_r``, ``queue_cnt_r``),
+the credit pulse (``credit_r``) and the buffer word of every row 0 slot
+(``g_bank[b].u_ram.g_flops.mem_r``). A rename of any of them must follow
+in the probe. Each lemma is asserted and proved with the checks, and none
+is assumed:
+
+* the credits left equal two lines' worth, less the held lines, plus the
+  pixels of the head line that have left, and each lane works in a held
+  line of the right parity;
+* the read position lies the queue count and the read in flight beyond
+  the stream head, and queue entry k and the read in flight carry the row,
+  channel, echo and TLAST of the beat k places after the head, with the
+  tracked payload, mark and clear where that beat is the tracked one;
+* a slot is written, or in the write stage, exactly when its lane has
+  delivered it and the read has not passed it, and only row 0 slots are
+  used. Every written word holds its own row, channel and echo, and the
+  tracked slot's word and its final, mark and clear bits equal the
+  harness's copy;
+* with BL_MODE above 0 in this cycle and the last, no slot from the
+  hand-over pointer on is final or has been read, the pointer passes no
+  lane and no waiting pixel, and a waiting pixel or a hand-over in the
+  final stage names slots that are written, or in the write stage, and not
+  final. A result in the write stage, a hand-over in the final stage or a
+  waiting pixel keeps BL_MODE from changing in the next cycle. Once every
+  pixel of two held lines is handed over, the pointer is back at the start
+  of the head line's parity, and the lemma counts it as the end of the two
+  lines.
+
+The lemmas are not repeated in the packer's bind.
+
+Before the lemmas, PDR was run on the checks alone. It had proved 6 of its
+outputs after 431 s of solver time and was stopped at 900 s of wall time.
+A first form of the lemmas, with 32-bit index arithmetic, passed with four
+induction steps and Yices in 539 s of wall time. With the indices narrowed
+to the width they need and with Bitwuzla, two steps suffice. On three cores
+shared with other jobs, at a load average of about 35,
+``make formal-clm_out_stream/clm_out_order`` took 196 s (19 CPU-s) and
+``make formal-clm_out_stream/clm_out_stream``, which now reads the packer
+through the probe, 145 s (11 CPU-s).
 
 The blooming-suppression proofs drive ``clm_bloom`` alone, with free lane
 results and settings, in a build of 4 channels, 2 zones and 2 rows. The
@@ -1722,6 +1780,43 @@ faults failed from reset, in 432 s and 182 CPU-s for the whole run. f62's
 trace now ends at step 12. Against the harness that held BL_MODE, f70
 passed the full proof (63 s) and f71 the bounded check to depth 12 (135 s)
 and to depth 14 (268 s).
+
+Since ``clm_out_order`` became a k-induction, its fault rows run a bounded
+check of its assertions, checks and lemmas together, with ABC to depth 24
+(``abc 24``), because a base case of two steps reaches no beat. Faults f80
+and f81 sit where only a buffer wrap shows them at the stream. f80 keeps
+the read parity at 1 after the second line, so the third line is read from
+the words of the second. f81 keeps a slot's final flag when the slot is
+read, so with BL_MODE above 0 a slot that is written again after a wrap
+leaves at once, before its pixel is handed over and with the marks of the
+line two before. f80 changes nothing before the read wraps, and a lemma
+fails in the very cycle of the wrong wrap. Its check found no failure
+before step 14, so the earlier bounded check to depth 14, which ends at
+step 13, could not find it. The lemmas find f81 at the first read of a
+slot, where a final flag stays on a slot that is no longer written. With
+the checks alone (a copy of the job without ``ORDER_LEMMAS``), the same
+check of f81 passed to step 14 (depth 15) and was stopped there after 26
+minutes of wall time, so the step at which the checks alone first fail is
+not known.
+
+They were run with f71 (``run.py --jobs 2 --ids f71,f80,f81``) on three
+cores shared with other jobs. The baseline (``abc 24`` on the unchanged
+RTL) passed in 2,054 s, and the whole run took 2,059 s of wall time and 468
+CPU-s. All three faults failed from reset. f62 and f70 were also planted
+against ``clm_out_order`` to depth 24 with the runner's own functions, under
+the ids x62 and x70, which are not rows of the table. Both failed from
+reset at step 9 on TUSER of the tracked beat, in 69 s and 56 s.
+
+===== ============= ============================================ ======== ========================================
+Fault Proof         Planted fault                                Run      Outcome
+===== ============= ============================================ ======== ========================================
+f71   clm_out_order VALID of a marked beat cleared only while    bmc3, 24 FAIL at step 9, tracked payload
+                    BL_MODE is above 0
+f80   clm_out_order Read parity kept at 1 after the second line  bmc3, 24 FAIL at step 14, read slot against its
+                                                                          position (lemma)
+f81   clm_out_order Final flag kept at the read                  bmc3, 24 FAIL at step 7, final flag of a slot not
+                                                                          written (lemma)
+===== ============= ============================================ ======== ========================================
 
 
 Cover points
