@@ -165,6 +165,51 @@ Verilator coverage build took about 310 s, its 54 coverage runs about
 1,350 s, and the other nine builds' top-level runs in the simulator about
 2,700 s to 3,050 s.
 
+Each testbench is built once per build and simulator, and every run of it
+in that build and simulator starts from that build. The fixed cost of a
+test run is therefore its share of a build plus the start of the run. We
+measured both on two cores (``taskset -c 0,1``) shared with other work, so
+the figures can be up to half as long again as on an idle machine.
+
+========================================================= ==========================================
+Work                                                      CPU time
+========================================================= ==========================================
+Verilator coverage build of the top-level testbench       597 s (``make coverage``)
+The same build without coverage                           609 s (``make test``)
+Verilator builds of the 14 unit testbenches, default      413 s in all, 3.5 s (``mutant_seq``) to
+                                                          97 s (``clm_regs``) (``make test``)
+Verilator's own library in a build, compiler cache empty  about 17 s at ``-Os``, 20 s with coverage
+Simulator build step of a testbench (parse, elaborate)    under 0.6 s, 0.3 s more with a DPI source
+Simulator start of a top-level run, 13 cycles after reset 2.6 s to 3.4 s (3.0 s on average), 2.8 s
+                                                          on average with the DPI library built once
+Simulator run of a unit test, start included              0.1 s to 0.4 s for most
+Reference model process, start                            0.3 s to 0.4 s
+========================================================= ==========================================
+
+The library figure is paid by the first builds alone, because the compiler
+cache serves the later ones. The largest unit builds are ``clm_regs`` (23 s
+of it in Verilator itself), ``clm_bloom`` (63 s) and ``clm_fe`` (51 s). The
+stimulus process of ``clm_bloom`` becomes one C++ coroutine of about
+240,000 lines, because the functions and tasks it calls are inlined into
+it. Verilator refused a ``no_inline`` setting for tasks. With loops of more
+than four passes kept as loops in the unit testbenches, their 14 builds
+took 289 s instead of 413 s and ``clm_bloom`` gave 4.8 MB of C++ instead of
+19 MB, but ``spatial_directed`` then failed in Verilator at each of eight
+seeds and ``rng_lane_ranging`` at seed 0, while with the loops unrolled
+``spatial_directed`` passed at the same eight seeds and
+``rng_lane_ranging`` at seed 0. The logs of ``regs_apb`` and ``stat_limits`` showed other random
+choices at the same seed. The cause of the failures was not found, and
+the unit testbenches still unroll loops of up to 32 passes.
+
+The simulator compiles the testbench again at the start of every run, and
+none of its ways to keep or share that compile works with the random start
+state that every test uses (the simulator notes in ``tools/`` give the
+details). The DPI source is now compiled once in the build step, and each
+run loads that library. Running several tests in one start of the simulator
+would need a testbench that resets fully between tests, and each test would
+lose the seed of its own start, so every test still runs in a start of its
+own.
+
 Unit tests
 ----------
 
