@@ -111,6 +111,15 @@ module clm_tb_laser_mon
     return int'(i_row) == next_row() && i_cycle >= row_since + slot_settle();
   endfunction
 
+  // Earliest cycle in which the laser can fire. A slot that has passed still
+  // fires at its dithered cycle, up to 31 cycles later, and a held slot can
+  // open in any cycle once the row has settled.
+  function longint next_fire();
+    if (slot_open) return expected_fire;
+    if (held) return i_cycle;
+    return next_slot;
+  endfunction
+
   function void open_slot();
     slots++;
     expected_dither = slot_dither_en() ? int'(slot_state() & 16'hFF) : 0;

@@ -1106,7 +1106,7 @@ endtask
 function automatic bit stat_counts_quiet(longint at);
   if (pending.num() != 0 || spad_hit != '0) return 0;
   if (stat_last_hit >= 0 && stat_last_hit > at - STAT_CLEAR_GAP) return 0;
-  if (u_laser.next_slot <= at + 2) return 0;
+  if (u_laser.next_fire() <= at + 2) return 0;
   return 1;
 endfunction
 
