@@ -600,9 +600,14 @@ interrupt model expects it.
 ``CNT_CLR`` in mid-run is written only between two shots. The ports do not
 show when a hit is counted, so the write waits until every hit of the shots
 fired so far has been driven, the last one at least 40 cycles before, and
-comes before the next slot. ``SINGLES`` and ``ACCEPTS`` then hold the shots
-still to come, whose passed hits and accepts the statistics model gives per
-shot from the line's events. The statistics themselves must not change.
+until the next fire is at least four cycles after the write's access phase.
+The next fire is taken from the laser monitor. It is the next slot, or the
+dithered fire of a slot that has already passed, which can come up to 31
+cycles after its slot. A slot held for the row select can open in any cycle,
+so the write also waits while a slot is held. ``SINGLES`` and ``ACCEPTS``
+then hold the shots still to come, whose passed hits and accepts the
+statistics model gives per shot from the line's events. The statistics
+themselves must not change.
 
 The scenes mix three kinds of channel. A return channel has a fixed coarse
 peak and a weak return that only some fine shots detect, so its echo is valid
