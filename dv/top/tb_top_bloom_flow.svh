@@ -394,14 +394,17 @@ task automatic test_bloom_mid_line();
 endtask
 
 // Bloom settings of a random test, past their legal ranges as well, so
-// that the apply's clamps are exercised. Small shifts and wide tolerances
-// are drawn more often, because the random CAL and WALK tables move a
-// faint echo away from its source and a few fine shots cannot give an
-// echo hundreds of times fainter than a saturated one.
+// that the apply's clamps are exercised. BL_MODE is 0 in one draw of
+// eight. In seven draws of eight BL_SHIFT is at most the largest shift
+// that still marks a halo ghost at the drawn KF (flow_shift_reach), because
+// a ghost of one fine accept is only about four times fainter than its
+// saturated source at KF 3 and never fainter than half at KF 2. Wide
+// tolerances come more often, for the ghosts drawn as stray light.
 function automatic void flow_random_bloom(clm_tb_cfg c);
-  c.bl_mode = $urandom_range(0, 3);
+  c.bl_mode = $urandom_range(0, 7) == 0 ? 0 : $urandom_range(1, 3);
   c.bl_radius = $urandom_range(0, 3);
-  c.bl_shift = $urandom_range(0, 3) == 0 ? $urandom_range(0, 15) : $urandom_range(0, 2);
+  c.bl_shift = $urandom_range(0, 7) == 0 ? $urandom_range(0, 15) :
+      $urandom_range(1, flow_shift_reach(c.kf));
   c.bl_tol = $urandom_range(0, 2) == 0 ? $urandom_range(0, 16) : $urandom_range(16, 255);
   case ($urandom_range(
       0, 4
@@ -425,7 +428,7 @@ endfunction
 function automatic void flow_random_reflector(clm_tb_cfg c, int row);
   real stray[$];
   real part;
-  if ((c.bl_mode & 'h3) != 0 && $urandom_range(0, 3) != 0) begin
+  if ((c.bl_mode & 'h3) != 0 && $urandom_range(0, 7) != 0) begin
     flow_random_halo(c, row);
     return;
   end
@@ -441,42 +444,140 @@ function automatic void flow_random_reflector(clm_tb_cfg c, int row);
                  log_uniform(20.0, 60.0), stray, log_uniform(0.3, 1.5));
 endfunction
 
-// With blooming on, three rows in four get a halo that the rule can mark
+// Ranging arithmetic without ambient: LN[n], the intensity of a source
+// saturated in every fine shot, that of a ghost with one fine accept, and
+// the walk correction of an intensity
+localparam int FLOW_LN2 = 2839;
+
+function automatic int flow_ln(int n);
+  return n > 1 ? int'(4096.0 * $ln(real'(n))) : 0;
+endfunction
+
+function automatic int flow_source_inten(int kf);
+  return flow_ln(kf) + FLOW_LN2;
+endfunction
+
+// At KF 2 the ghost also has the count of flow_halo_ghost in its last
+// ambient group, which takes 1/16 of that count off it
+function automatic int flow_ghost_inten(int kf);
+  if (kf > 2) return flow_ln(kf) - flow_ln(kf - 1);
+  if (kf == 2) return FLOW_LN2 - (FLOW_LN2 >> 4);
+  return FLOW_LN2;
+endfunction
+
+function automatic int flow_walk(clm_tb_cfg c, int inten);
+  int t;
+  t = inten >> 12;
+  if (t >= WALK_ENTRIES - 1) return c.walk[WALK_ENTRIES-1];
+  return c.walk[t] + (((c.walk[t+1] - c.walk[t]) * ((inten >> 4) & 255)) >>> 8);
+endfunction
+
+// Largest BL_SHIFT at which a ghost of one fine accept is marked, at
+// least 1
+function automatic int flow_shift_reach(int kf);
+  int ghost;
+  int source;
+  ghost = flow_ghost_inten(kf);
+  source = flow_source_inten(kf);
+  flow_shift_reach = 1;
+  while (flow_shift_reach < BL_SHIFT_MAX && (ghost << (flow_shift_reach + 1)) < source)
+  flow_shift_reach++;
+endfunction
+
+// A pixel of a halo keeps fewer returns of its own than ZONES, none of
+// them within MIN_SEP of the halo, so that the halo has a zone. A clean
+// pixel is also dark and has no hot SPAD and no afterpulse, because an
+// accept in the holdoff before a ghost's one count or in the source's
+// ambient groups would change their intensities.
+function automatic void flow_halo_pixel(clm_tb_cfg c, int pixel, real gate, bit clean);
+  clm_tb_scene sc;
+  real near;
+  real centre;
+  sc = spad.scene[pixel];
+  near = 8.0 * real'(c.min_sep + 8);
+  centre = real'(c.t0[pixel]) + gate;
+  for (int r = sc.return_pos.size() - 1; r >= 0; r--)
+  if (r >= ZONES - 1 || (sc.return_pos[r] > centre - near && sc.return_pos[r] < centre + near))
+  begin
+    sc.return_pos.delete(r);
+    sc.return_sigma.delete(r);
+    sc.return_photons.delete(r);
+  end
+  if (!clean) return;
+  sc.ambient = $urandom_range(0, 3) == 0 ? 0.0 : log_uniform(1.0e-6, 1.0e-4);
+  sc.hot.delete();
+  sc.afterpulse = 0.0;
+endfunction
+
+// A ghost of fixed hits on every SPAD at gate bin bin, in every coarse
+// shot and in the first fine shot, so that its zone is sure and its
+// intensity is that of one accept in KF shots. At KF 2 that is exactly
+// half the source, so the second fine shot also gets a count in data bin
+// 63 of the ghost's zone (outside the peak search) to give it an ambient
+// above 0. The zone's place follows from the coarse hits alone.
+function automatic void flow_halo_ghost(clm_tb_cfg c, int pixel, int bin);
+  clm_tb_scene sc;
+  int offset;
+  int data_bin;
+  sc = spad.scene[pixel];
+  offset = c.t0[pixel] + bin;
+  data_bin = (bin & 7) + 4 * c.boxcar + 24;
+  for (int s = 0; s < SPADS; s++) begin
+    sc.fixed_coarse.push_back((s << OFFSET_BITS) | offset);
+    sc.fixed_first_fine.push_back((s << OFFSET_BITS) | offset);
+    if (c.kf == 2) begin
+      sc.fixed_shot.push_back(2);
+      sc.fixed_shot_hit.push_back((s << OFFSET_BITS) | (offset + 63 - data_bin));
+    end
+  end
+endfunction
+
+// With blooming on, seven rows in eight get a halo that the rule can mark
 // in place of the reflector above: a source that saturates at any N, and
 // a ghost on every channel within BL_RADIUS at the source's range after
-// CH_CAL. Each SPAD of a ghost fires with the chance that makes about
-// N - 0.6 of its unmasked SPADs fire in a shot (0.4 at N 1), so that
-// roughly two shots in five pass the coincidence and the ghost stays far
-// fainter than the source. A ghost pixel keeps fewer returns of its own
-// than ZONES, which leaves a zone slot for the halo.
+// CH_CAL and the walk correction. The ghosts one channel away have fixed
+// hits (flow_halo_ghost). Those two channels away get stray light of
+// which each SPAD fires with the chance that makes about N - 0.6 of its
+// unmasked SPADs fire in a shot (0.4 at N 1), so that roughly two shots
+// in five pass the coincidence and their marks vary. The source and the
+// fixed ghosts are clean pixels in seven halos of eight.
 function automatic void flow_random_halo(clm_tb_cfg c, int row);
   int  radius;
   int  chan;
   int  source;
+  int  source_walk;
+  int  ghost_walk;
   real gate;
+  bit  clean;
   radius = clamp(c.bl_radius & 'h3, 1, BL_RADIUS_MAX);
-  chan   = $urandom_range(0, NUM_CH - 1);
+  chan = $urandom_range(0, NUM_CH - 1);
   source = row * NUM_CH + chan;
-  gate   = real'($urandom_range(1000, GATE_BINS - 1000));
+  gate = real'($urandom_range(1000, GATE_BINS - 1000));
+  clean = $urandom_range(0, 7) != 0;
+  source_walk = flow_walk(c, flow_source_inten(c.kf));
+  ghost_walk = flow_walk(c, flow_ghost_inten(c.kf));
+  flow_halo_pixel(c, source, gate, clean);
   spad.scene[source].add_return(real'(c.t0[source]) + gate, 0.5, log_uniform(200.0, 400.0));
   for (int d = -radius; d <= radius; d++) begin
     clm_tb_scene sc;
     int spads;
+    real place;
     real fired;
     real chance;
     if (d == 0 || chan + d < 0 || chan + d >= NUM_CH) continue;
+    flow_halo_pixel(c, source + d, gate, clean && (d == -1 || d == 1));
+    place = gate + real'(c.cal[source] - c.cal[source+d] + source_walk - ghost_walk) / 256.0;
+    if (d == -1 || d == 1) begin
+      flow_halo_ghost(c, source + d, int'(place));
+      continue;
+    end
     sc = spad.scene[source+d];
     spads = $countones(c.mask[source+d] & ((1 << SPADS) - 1));
     fired = c.coinc_n > 1 ? real'(c.coinc_n) - 0.6 : 0.4;
     chance = spads > 0 ? fired / real'(spads) : 0.95;
     if (chance > 0.95) chance = 0.95;
-    while (sc.return_pos.size() >= ZONES) begin
-      void'(sc.return_pos.pop_back());
-      void'(sc.return_sigma.pop_back());
-      void'(sc.return_photons.pop_back());
-    end
-    sc.add_return(real'(c.t0[source+d]) + gate + real'(c.cal[source] - c.cal[source+d]) / 256.0,
-                  0.5, -real'(SPADS) * $ln(1.0 - chance));
+    sc.add_return(real'(c.t0[source+d]) + place, 0.5, -real'(SPADS) * $ln(1.0 - chance));
   end
-  $display("halo on row %0d channel %0d at gate bin %0.0f, BL_RADIUS %0d", row, chan, gate, radius);
+  $display("halo on row %0d channel %0d at gate bin %0.0f, BL_RADIUS %0d, %s pixels", row, chan,
+           gate, radius, clean ? "clean" : "drawn");
 endfunction

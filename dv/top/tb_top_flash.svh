@@ -682,10 +682,10 @@ endfunction
 
 function automatic void flash_draw(clm_tb_cfg c, int period);
   c.draw_random();
-  flow_random_bloom(c);
   c.flash = $urandom_range(0, 1);
   c.kc = $urandom_range(1, c.flash ? 2 : 4);
   c.kf = $urandom_range(1, c.flash ? 3 : 5);
+  flow_random_bloom(c);
   c.period = period;
   case ($urandom_range(
       0, 3
