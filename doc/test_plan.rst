@@ -323,6 +323,7 @@ top_disable_mid_line    EN cleared in mid-line finishes the line
 top_update_busy         An update written during a run is applied at the drained line boundary
 top_clamp_apply         Out-of-range settings, SPATIAL's among them, are clamped at the apply
 top_random              A whole random configuration, scene and sink per seed, with updates in mid-run
+                        and a blooming halo in most lines (Blooming suppression through the block)
 top_w1c_collide         IRQ_STATUS cleared in the cycle in which LINE, DONE, DMA and STAT
                         each recur: the bit stays set and o_irq stays high
 top_write_in_apply      A staged write in the cycle of an apply at a line boundary: the
@@ -443,17 +444,65 @@ top_bloom_mid_line           ``BLOOM`` and ``BLOOM_SRC`` written in a fine shot 
 
 The random tests draw the blooming settings with every other setting,
 outside their legal ranges as well so that the apply clamps them:
-``BL_MODE`` 0 to 3, ``BL_RADIUS`` 0 to 3, ``BL_SHIFT`` 0 to 2 (0 to 15 in
-one draw of four), ``BL_TOL`` 16 to 255 (0 to 16 in one draw of three) and
-``BL_SRC_MIN`` 0, 0x1FFFF, 0x8000 or at random. Small shifts and wide
-tolerances come more often, because the drawn ``CH_CAL`` and ``WALK``
-tables move a faint echo away from its source, and a few fine shots cannot
-give an echo hundreds of times fainter than a saturated one. In the
-scenes of ``top_random``, ``top_flash_random`` and ``top_spatial_random``
-two rows in three also have a retroreflector on one channel (20 to 60
-photons a shot) with stray light of about 0.2 to 4 photons a shot on the
-channels beside it and less on up to two more each side. The raw draws are printed, and ``top_random``
-also prints the clamped settings.
+``BL_MODE`` 0 in one draw of eight and 1 to 3 otherwise, ``BL_RADIUS`` 0 to
+3, ``BL_TOL`` 16 to 255 (0 to 16 in one draw of three) and ``BL_SRC_MIN``
+0, 0x1FFFF, 0x8000 or at random. ``BL_SHIFT`` is 0 to 15 in one draw of
+eight, and otherwise 1 up to the largest shift that marks a ghost of one
+fine accept at the drawn ``KF`` (below). The raw draws are printed, and
+``top_random`` also prints the clamped settings.
+
+With blooming on, seven rows in eight of the scenes of ``top_random``,
+``top_flash_random`` and ``top_spatial_random`` get a halo, and the other
+rows a retroreflector as with blooming off (in two rows of three, 20 to 60
+photons a shot on one channel, with stray light of about 0.2 to 4 photons a
+shot on the channels beside it and less on up to two more each side). A
+halo is a source of 200 to 400 photons a shot on a random channel, which
+saturates at any ``N``, and a ghost on every channel within ``BL_RADIUS`` at
+the source's range after ``CH_CAL`` and the walk correction. The ghosts
+beside the source have fixed hits on every SPAD in every coarse shot and in
+the first fine shot, so their zone is certain and their intensity is that of
+one accept in ``KF`` shots. The ghosts two channels away get drawn stray
+light that passes the coincidence in about two shots in five, so their marks
+vary. Every pixel of a halo keeps fewer returns of its own than ``ZONES``,
+none of them within ``MIN_SEP`` of the halo. In seven halos of eight the
+source and the fixed ghosts are also dark (ambient of at most 1e-4 per SPAD and
+fine bin, no hot SPAD, no afterpulse), because an accept in the holdoff before a ghost or in
+the source's ambient groups would change their intensities.
+
+The intensity rule sets what a halo can show. A source saturated in every
+fine shot has an intensity of ``LN[KF] + LN2``, and a ghost of one accept
+``LN[KF] - LN[KF - 1]``. The largest shift that marks it is 2 at ``KF`` 3
+and 4, 3 at 5 and 6 and 4 at 7 and 8. At ``KF`` 2 the ghost is exactly half
+as bright as the source, so its halo also puts a count in data bin 63 of the
+ghost's zone in the second fine shot. That bin lies outside the peak search,
+and its ambient of 1/16 of the count takes the ghost below half, so
+``BL_SHIFT`` 1 marks it. At ``KF`` 1 a ghost's one accept saturates like the
+source, and nothing can be marked. With spatial coincidence on, a source
+beside fixed ghosts is confirmed only in the shots in which they fire, so it
+does not saturate and its ghosts are mostly not marked.
+
+Each run's closing line gives its marked beats and those with ``VALID``
+cleared. A run without marks does not fail, because the draws above leave
+some runs unmarked on purpose. The runs with marks at seeds 0 to 9 of
+``make test TESTS=<test> BUILDS=<build> SIMS=sim SEED=<n>`` were:
+
+==================== ======= ================ ===========================
+Test                 Build   Runs with marks  Runs with ``VALID`` cleared
+==================== ======= ================ ===========================
+top_random           ch4     6 of 10          6 of 10
+top_random           default 6 of 10          5 of 10
+top_flash_random     ch4     10 of 10         10 of 10
+top_flash_random     default 9 of 10          6 of 10
+top_spatial_random   ch4     10 of 10         9 of 10
+top_spatial_random   default 4 of 10          4 of 10
+==================== ======= ================ ===========================
+
+``top_flash_random`` has three to eight settings a run and up to four rows
+a line, so nearly every run marks. ``top_spatial_random`` marks mostly in
+its lines at ``SP_MODE`` 0, of which it has two to four a run. Most runs of
+``top_random`` have one setting and one row, and a draw of ``KF`` 1,
+``BL_MODE`` 0, a wide ``BL_SHIFT``, a row without a halo or a halo of drawn
+pixels, each about one draw in eight, leaves such a run unmarked.
 
 Histogram readout
 -----------------
@@ -740,7 +789,8 @@ top_flash_random        Three or four runs, each in one mode or switching mode i
                         keep their KC and KF and dim their scenes to the hit budget, the others
                         cut KC and KF first, and the last run keeps KC 2 and KF 2 or 3 if no
                         earlier flash line had both above 1. Every line's modelled KC and KF
-                        are checked against the settings written
+                        are checked against the settings written. Blooming is drawn after KC and
+                        KF, and most rows get a halo (Blooming suppression through the block)
 top_flash_run_control   An endless flash run stopped by clearing ``EN`` in its second line, ``EN``
                         cleared and set again inside a flash line, an apply of new flash settings
                         between two flash lines, and a counted flash run that clears ``EN``
@@ -859,7 +909,8 @@ top_spatial_flash       Flash mode at SP_MODE 1 and 2, each row with its own T0 
 top_spatial_random      Two or three runs of random settings and scenes with single- and
                         multi-channel targets, each run changing SP_MODE at an apply in mid-run
                         (0 to on, on to 0, then at random), in line and flash mode, with random
-                        SP_N, SP_WIN, T0 walks and sink timing
+                        SP_N, SP_WIN, T0 walks and sink timing. The halos of the flash tests'
+                        scenes are marked mostly in the lines at SP_MODE 0
 ======================= =========================================================================
 
 CI runs every spatial test in the default build, ``top_spatial_line``,
