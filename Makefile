@@ -81,7 +81,7 @@ RUN_TESTS := python3 dv/run_tests.py --jobs $(JOBS) --build-cores $(BUILD_CORES)
   --seed $(SEED) --timeout $(TIMEOUT) \
   --list $(TEST_LIST) --known $(KNOWN_LIST) \
   $(if $(TESTS),--tests '$(TESTS)') $(if $(BUILDS),--builds '$(BUILDS)') \
-  $(if $(KEEP),--keep)
+  $(if $(KEEP),--keep) $(if $(CI_FORM),--ci-form)
 
 .PHONY: all ci ci-stages ci-test lint elab test regress model-test model-bias formal
 .PHONY: mutants coverage clean lint-files lint-format lint-refused
@@ -267,7 +267,7 @@ coverage:
 	python3 dv/run_tests.py --jobs $(JOBS) --build-cores $(BUILD_CORES) \
 	  --seed $(SEED) --timeout $(TIMEOUT) \
 	  --list $(TEST_LIST) --known $(KNOWN_LIST) --dirs '$(COVER_DIRS)' \
-	  $(if $(TESTS),--tests '$(TESTS)') \
+	  $(if $(TESTS),--tests '$(TESTS)') $(if $(CI_FORM),--ci-form) \
 	  --builds default --sims coverage --out $(OUT)/coverage \
 	  || { echo "coverage: some runs failed, and the figures include them"; status=1; }; \
 	$(call cover_report,$(OUT)/coverage,$(OUT)/coverage) || status=1; \

@@ -526,6 +526,10 @@ def main():
     parser.add_argument("--ci",
                         action="store_true",
                         help="only the builds of each test's CI column")
+    parser.add_argument("--ci-form",
+                        action="store_true",
+                        help="run every test in its CI form (+ci), which "
+                        "--ci implies")
     parser.add_argument("--ci-sims",
                         default="",
                         help="with --ci, the simulators of every build but "
@@ -583,6 +587,8 @@ def main():
     want_builds = set(opts.builds.replace(",", " ").split())
     want_dirs = {d.rstrip("/") for d in opts.dirs.replace(",", " ").split()}
     several = opts.regress or len(given_seeds) > 1
+    # The longest tests run fewer lines or shots in their CI form
+    form = ("+ci",) if opts.ci or opts.ci_form else ()
     items = []
     for name, tb_dir, builds, ci_builds, test_seeds, plusargs in tests:
         if want_tests and name not in want_tests:
@@ -600,8 +606,8 @@ def main():
             run_sims = ci_sims if opts.ci and build != "default" else sims
             for sim in run_sims:
                 for seed in seeds:
-                    items.append((name, tb_dir, build, sim, tuple(plusargs),
-                                  seed, several))
+                    items.append((name, tb_dir, build, sim,
+                                  tuple(plusargs) + form, seed, several))
     if not items:
         print("no test selected")
         print("0 passed, 0 failed")
