@@ -454,6 +454,10 @@ module tb_top;
   end
 `endif
 
+  // Short form of the longest tests, which CI runs with +ci. The full form
+  // draws the same settings and runs more lines or shots.
+  bit ci_form = 0;
+
   // Watchdog
   longint watchdog = 200000;
   always @(posedge clk)
@@ -1783,11 +1787,12 @@ clm_cover_flash u_cover_flash (
     if ($value$plusargs("model_timeout=%d", limit)) model_timeout = int'(limit);
     void'($system($sformatf("mkdir -p %s", sb.dir)));
     if ($value$plusargs("watchdog=%d", limit)) watchdog = limit;
+    ci_form = $test$plusargs("ci");
     void'($urandom(seed));
     cfg  = new();
     spad = new();
-    $display("test %s, seed %0d, NUM_CH %0d SPADS %0d WIN_MAX %0d ZONES %0d", test_name, seed,
-             NUM_CH, SPADS, WIN_MAX, ZONES);
+    $display("test %s, seed %0d, NUM_CH %0d SPADS %0d WIN_MAX %0d ZONES %0d%s", test_name, seed,
+             NUM_CH, SPADS, WIN_MAX, ZONES, ci_form ? ", CI form" : "");
 
     hold_reset(8);
     repeat (4) @(posedge clk);

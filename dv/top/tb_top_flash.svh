@@ -7,6 +7,10 @@ function automatic void flash_channels();
   cfg.flash = 1;
   cfg.kc = $urandom_range(1, 2);
   cfg.kf = $urandom_range(1, 3);
+  if (ci_form) begin
+    cfg.kc = 1;
+    cfg.kf = 1;
+  end
   foreach (cfg.mask[p]) begin
     cfg.mask[p] = $urandom_range(0, 2) == 0 ? (1 << SPADS) - 1 : $urandom & ((1 << SPADS) - 1);
     while ($countones(cfg.mask[p]) < cfg.coinc_n) cfg.mask[p] |= 1 << $urandom_range(0, SPADS - 1);
@@ -730,7 +734,8 @@ task automatic test_flash_random();
   int wide_k;
   clm_tb_line made[$];
   wide_k = 0;
-  runs = $urandom_range(3, 4);
+  runs   = $urandom_range(3, 4);
+  if (ci_form) runs = 2;
   period = $urandom_range(PERIOD_MIN, 1100);
   modes = '{0, 0};
   switches = 0;

@@ -973,6 +973,7 @@ task automatic test_spatial_random();
   int changes;
   clm_tb_line made[$];
   runs = $urandom_range(2, 3);
+  if (ci_form) runs = 2;
   period = $urandom_range(PERIOD_MIN, 1100);
   lines = '{0, 0, 0};
   flash_lines = 0;

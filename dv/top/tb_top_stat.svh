@@ -1379,6 +1379,7 @@ task automatic test_stat_random();
   cfg.coinc_n = 1;
   cfg.period = $urandom_range(0, 1) ? $urandom_range(960, 1100) : $urandom_range(1100, 1300);
   runs = $urandom_range(4, 6);
+  if (ci_form) runs = 4;
   forced = $urandom_range(0, NUM_CH - 1);
   $display("random statistics: %0d runs, P %0d, channel %0d forced in the first run", runs,
            cfg.period, forced);
