@@ -85,30 +85,38 @@ than what they check needs (``top_backpressure``, ``top_line_count``,
 ``top_flash_mid_gate`` and the four readout overrun and 4 KB tests). Each
 still reaches what its row below says.
 
-CI measures the targets in every build whose parameters change the units
-on their path, and runs each unit testbench in the builds whose parameters
-change its unit. The default build runs every
-test in both simulators, and its Verilator runs of the top-level tests are
-the coverage runs. Each other build runs these tests in the simulator alone:
+CI measures each target in the builds whose parameters move it, and runs
+each unit testbench in the builds whose parameters change its unit. The
+default build runs every test in both simulators, and its Verilator runs of
+the top-level tests are the coverage runs. Each other build runs these tests
+in the simulator alone:
 
-* the tests that measure the targets in line and flash mode (``top_line``,
-  ``top_zone_latency``, ``top_record_latency``, ``top_dense``,
-  ``top_backpressure``, ``top_random``, ``top_flash_line``,
-  ``top_flash_latency``, ``top_flash_dense``, ``top_flash_backpressure`` and
-  ``top_flash_random``), and ``top_dma_bandwidth`` in ``ch32``. ``spads4``,
-  ``spads12`` and ``win8`` change only the front end, the detector and the
-  spatial stage, so they leave out the record and backpressure tests of both
-  modes and ``top_flash_random``, which run there in ``make test`` and
-  ``make regress`` only. This saved about 800 CPU-s of CI
-* ``rng_lane_ranging`` and ``regs_apb``
+* ``top_line``, ``top_zone_latency`` and ``top_flash_line`` in every build
+  but ``ch21z3``, as the smoke of line and flash mode. With one row the flash
+  test also checks that the MODE write is ignored
+* ``top_record_latency``, ``top_record_latency_bl``, ``top_backpressure`` and
+  ``top_flash_backpressure`` in ``ch1``, ``ch4``, ``ch32``, ``zones1``,
+  ``zones3`` and ``rows1``, and ``top_flash_latency`` in the same builds but
+  ``rows1``, because the records of a line, the output FIFO and the record
+  packer change with NUM_CH, ZONES and ROWS. ``top_dma_bandwidth`` runs in
+  ``ch32``
+* ``top_dense`` in ``spads4``, ``spads12``, ``win8``, ``zones1``, ``zones3``
+  and ``rows1``, whose front end, detector, zone finder or coarse histogram
+  differ from the default build's
+* ``top_flash_dense`` and ``top_random`` in ``ch32`` and ``zones3``, and
+  ``top_flash_random`` in ``ch32`` and ``zones1``
+* ``rng_lane_ranging`` in ``ch1``, ``ch4``, ``ch32``, ``zones1``, ``zones3``
+  and ``rows1``, and ``regs_apb`` in every build but ``ch21z3``
+* the spatial and blooming scene tests that their own sections name for
+  ``ch1``, ``ch4`` and ``rows1``
 * ``top_bloom_dense`` in the builds that change the blooming unit or the
   record packer (``ch1``, ``ch4``, ``ch32``, ``zones1``, ``zones3`` and
   ``rows1``), and not in ``spads4``, ``spads12`` and ``win8``, whose two
-  units are those of the default build. ``top_dense`` still runs there
+  units are those of the default build
 * in ``ch21z3``, the build of 21 channels and three zones, only
-  ``top_record_latency`` and ``top_record_latency_sp1``, since that build is
-  there to measure the record bound at the largest ``NUM_CH * ZONES`` with
-  three zones
+  ``top_record_latency``, ``top_record_latency_sp1`` and
+  ``top_record_latency_bl``, since that build is there to measure the record
+  bound at the largest ``NUM_CH * ZONES`` with three zones
 * the tests of each unit testbench whose unit changes with the build's
   parameters, as in the next table
 
@@ -121,6 +129,7 @@ clm_fhist   ZONES, ROWS                ``fhist_release_collide`` has no rows1 bu
 clm_fe      SPADS, ROWS
 clm_coinc   SPADS, WIN_MAX
 clm_spatial SPADS, WIN_MAX
+clm_rng     NUM_CH, ZONES, ROWS        ``rng_lane_ranging``
 clm_out     NUM_CH, ZONES, ROWS
 clm_bloom   NUM_CH, ZONES, ROWS
 clm_dma     NUM_CH, ROWS
@@ -141,11 +150,82 @@ builds. Now only the default build has one. The simulator runs one thread a
 run. Verilator compiles the top-level testbench at ``-O1`` and the unit
 testbenches at ``-O0``.
 
+To bring CI within two cores, some runs were taken out of the CI builds
+other than the default one. Each still runs there in ``make test`` and
+``make regress``.
+
+================= ============================== ==============================================
+Test              Left out of CI in              Reason
+================= ============================== ==============================================
+rng_lane_ranging  spads4, spads12, win8          The ranging lane and its testbench take
+                                                 NUM_CH, ZONES and ROWS only, so these builds
+                                                 compile the lane of the default build
+top_flash_dense   spads4, spads12, win8          These builds change the front end, detector
+                                                 and spatial stage, which ``top_dense`` loads
+                                                 with every SPAD firing in the same builds. The
+                                                 flash layout and its readout are those of the
+                                                 default build
+top_random        spads4, spads12, win8          The same three units are drawn at random in
+                                                 these builds by ``coinc_random`` and
+                                                 ``spatial_random``
+top_flash_latency rows1                          With one row the test runs line-mode lines,
+                                                 whose latency ``top_zone_latency`` and
+                                                 ``top_record_latency`` measure in rows1
+top_flash_dense   rows1                          With one row it runs a dense line-mode line,
+                                                 as ``top_dense`` does in rows1
+top_flash_random  rows1                          With one row it runs line-mode lines. The
+                                                 ignored MODE write is checked in rows1 by
+                                                 ``top_flash_line`` and
+                                                 ``top_flash_backpressure``
+top_dense         ch1, ch4, ch32                 Every SPAD firing loads each channel's own
+                                                 detector and histograms, which do not change
+                                                 with NUM_CH
+top_flash_dense   ch1, ch4, zones1               Kept in ch32 and zones3, which have the most
+                                                 pixels and zones a flash line packs and reads
+                                                 out
+top_random        ch1, ch4, zones1, rows1        Random runs, kept in ch32 and zones3
+top_flash_random  ch1, ch4, zones3               Random runs, kept in ch32 and in zones1, whose
+                                                 single zone lets two pixels reach the blooming
+                                                 hand-over in one cycle
+================= ============================== ==============================================
+
+The last three rows are not moves of a test whose point is the same in
+every build. Their random and dense runs in those builds now come from
+``make regress`` alone, so a fault that only they would show there is
+found later than before.
+
+The longest tests also have a short form, which CI runs. The runner passes
+``+ci`` to every run of ``make ci``, and to those of ``make test`` and
+``make coverage`` given ``CI_FORM=1``, which is how a CI failure is
+replayed. The first line of the log then ends in "CI form". ``make test``
+and ``make regress`` run the full form. The short form draws the same
+settings as the full one and then runs fewer lines or shots, and every
+check stays as it is.
+
+============================= ========================================== ==========================
+Test                          Full form                                  CI form
+============================= ========================================== ==========================
+top_flash_line                KC 1 or 2 and KF 1 to 3 in each flash      KC 1 and KF 1
+                              setting that ``flash_channels`` draws
+top_flash_backpressure        the same                                   KC 1 and KF 1
+top_bloom_flash_backpressure  the same                                   KC 1 and KF 1
+top_flash_run_control         the same                                   KC 1 and KF 1
+top_flash_random              three or four runs                         two runs
+top_spatial_random            two or three runs                          two runs
+top_stat_random               four to six runs                           four runs
+============================= ========================================== ==========================
+
+In CI, flash lines with KC and KF above 1 still come from
+``top_flash_latency`` and its spatial forms (KC 2 and KF 2) and from
+``top_flash_random``, whose last run keeps KC 2 and KF 2 or 3 when no
+earlier flash line had both above 1.
+
 ``make ci`` times each of its stages with GNU ``time`` and prints the
 wall and CPU seconds of each stage and of the whole run before the test
-summary, and ``.ci/run`` prints the CPU time of its install steps. With this
-selection a clean run took the following wall and CPU seconds. The two-core
-run shared the machine with a regression on its other six cores.
+summary, and ``.ci/run`` prints the CPU time of its install steps. An
+earlier selection, on earlier RTL, took the following wall and CPU seconds
+in a clean run. The two-core run shared the machine with a regression on
+its other six cores.
 
 =========== =============== ===============
 Stage       Two cores       Eight cores
@@ -159,11 +239,20 @@ model-test  3 / 3           3 / 4
 whole run   4,421 / 8,633   1,539 / 8,059
 =========== =============== ===============
 
-The tests are nearly all of it. Of their CPU time the default build's
-Verilator coverage build took about 310 s, its 54 coverage runs about
-1,600 s to 1,900 s, its simulator runs of the top-level tests about
-1,350 s, and the other nine builds' top-level runs in the simulator about
-2,700 s to 3,050 s.
+The tests are nearly all of it. In the per-run times of an eight-core
+``make ci`` with the selection before the moves above (459 runs), the runs
+took 11,262 CPU-s and the test stage 12,317 CPU-s with its builds. The
+default build took 7,094 s, of which 3,642 s were Verilator's coverage runs
+and 3,452 s the simulator's, 116 runs each. The 227 simulator runs of the
+other builds took 4,168 s (ch32 1,106 s, zones3 736 s, rows1 447 s, ch4
+388 s, zones1 359 s, spads4 301 s, spads12 276 s, win8 254 s, ch1 174 s
+and ch21z3 129 s). The top-level tests took 10,506 s and the unit tests
+756 s. By feature, the flash tests took 3,722 s in 66 runs, the line-mode
+tests 2,612 s, blooming 1,683 s, spatial coincidence 1,177 s, the readout
+759 s and the statistics 552 s. The 37 runs of over 60 s took 3,397 s, led
+by ``top_flash_run_control`` and ``top_bloom_flash_backpressure`` in
+Verilator (about 160 s each) and ``top_flash_backpressure``,
+``top_flash_latency`` and ``top_flash_random`` in ch32 (134 s to 151 s).
 
 Unit tests
 ----------
