@@ -91,9 +91,12 @@ default build runs every test in both simulators, and its Verilator runs of
 the top-level tests are the coverage runs. Each other build runs these tests
 in the simulator alone:
 
-* ``top_line``, ``top_zone_latency`` and ``top_flash_line`` in every build
-  but ``ch21z3``, as the smoke of line and flash mode. With one row the flash
-  test also checks that the MODE write is ignored
+* ``top_line`` and ``top_flash_line`` in every build but ``ch21z3``, as the
+  smoke of line and flash mode. With one row the flash test also checks
+  that the MODE write is ignored
+* ``top_zone_latency`` in ``spads4``, ``spads12``, ``win8``, ``zones1``,
+  ``zones3`` and ``rows1``, whose front end, detector, zone finder or
+  histograms differ from the default build's
 * ``top_record_latency``, ``top_record_latency_bl``, ``top_backpressure`` and
   ``top_flash_backpressure`` in ``ch1``, ``ch4``, ``ch32``, ``zones1``,
   ``zones3`` and ``rows1``, and ``top_flash_latency`` in the same builds but
@@ -180,6 +183,9 @@ top_flash_random  rows1                          With one row it runs line-mode 
 top_dense         ch1, ch4, ch32                 Every SPAD firing loads each channel's own
                                                  detector and histograms, which do not change
                                                  with NUM_CH
+top_zone_latency  ch1, ch4, ch32                 The zone finder sits in each channel and
+                                                 takes ZONES and ROWS only, so NUM_CH does not
+                                                 move the zone decision
 top_flash_dense   ch1, ch4, zones1               Kept in ch32 and zones3, which have the most
                                                  pixels and zones a flash line packs and reads
                                                  out
