@@ -226,6 +226,15 @@ In CI, flash lines with KC and KF above 1 still come from
 ``top_flash_random``, whose last run keeps KC 2 and KF 2 or 3 when no
 earlier flash line had both above 1.
 
+In the per-run times of the eight-core run above, the runs that the moves
+take out of CI took 777 CPU-s, and 431 runs remain. The seven CI forms in
+the simulator, default build, took 331 CPU-s against 550 CPU-s for the
+full forms in that run (``make test CI_FORM=1 SIMS=sim``, one run at a
+time on a machine loaded with other work). In ch1 and ch4,
+``top_flash_backpressure`` and ``top_flash_line`` took 48 CPU-s against
+87 CPU-s. The CI forms were not timed in Verilator, and ``make ci`` was not
+run as a whole with them.
+
 ``make ci`` times each of its stages with GNU ``time`` and prints the
 wall and CPU seconds of each stage and of the whole run before the test
 summary, and ``.ci/run`` prints the CPU time of its install steps. An
