@@ -26,7 +26,8 @@ module clm_bloom_proof
   localparam int unsigned GAP = `BL_GAP;
 
   // A pixel is handed over at most BOUND cycles after the last echo of its
-  // window arrives
+  // window arrives, or after the hand-over of the pixel before it if that is
+  // later
   localparam int unsigned BOUND = `BL_BOUND;
 
   localparam int unsigned NBRS = 2 * BL_RADIUS_MAX;
@@ -388,9 +389,11 @@ module clm_bloom_proof
     end
   end
 
-  // Pixels whose window has been in for a cycle, and for how long
+  // Pixels whose window has been in for a cycle, for how long, and for how
+  // long with their turn come
   logic [NUM_CH-1:0]            window_seen;
   logic [NUM_CH-1:0][AGE_W-1:0] age_r;
+  logic [NUM_CH-1:0][AGE_W-1:0] turn_age_r;
   logic [NUM_CH-1:0]            pending;
 
   always_comb begin
@@ -410,11 +413,16 @@ module clm_bloom_proof
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || hand_switch) begin
-      age_r <= '0;
+      age_r      <= '0;
+      turn_age_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
         if (window_seen[c] && 32'(age_r[c]) < BOUND) begin
           age_r[c] <= age_r[c] + 1'b1;
+        end
+        if (window_seen[c] && hand_open_r && next_pix_r == CH_W'(c) &&
+            32'(turn_age_r[c]) < BOUND) begin
+          turn_age_r[c] <= turn_age_r[c] + 1'b1;
         end
       end
     end
@@ -466,10 +474,24 @@ module clm_bloom_proof
 `endif
 
 `ifdef BOUND_CHECKS
+  // Pixels leave one a cycle. With one zone both lanes can free a pixel in
+  // the same cycle, so a pixel may wait behind the pixels before it, and its
+  // bound counts from its turn. The bound from the window alone is asserted
+  // only with two zones or more. WINDOW_BOUND asserts it with one zone as
+  // well, for a bounded check that shows it fail.
+`ifdef WINDOW_BOUND
+  localparam bit WINDOW_ALONE = 1'b1;
+`else
+  localparam bit WINDOW_ALONE = (ZONES > 1);
+`endif
+
   always_comb begin
     if (checking) begin
       for (int c = 0; c < NUM_CH; c++) begin
-        if (pending[c] && window_seen[c]) begin
+        if (pending[c] && window_seen[c] && next_pix_r == CH_W'(c)) begin
+          assert (32'(turn_age_r[c]) + 2 < BOUND);
+        end
+        if (WINDOW_ALONE && pending[c] && window_seen[c]) begin
           assert (32'(age_r[c]) + 2 < BOUND);
         end
       end
