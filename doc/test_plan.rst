@@ -1060,7 +1060,7 @@ clm_fhist_incr                   4     line mode assumed, row of each event and 
 clm_fhist_flash, _handover       4     flash mode assumed, row of each event and zone load free
 clm_peak_bound_zones1 to 3       4     row of each pass free, passes at least 41 cycles apart
 clm_dma_proof, _reach, _end      1     one channel of one row, so every capture is a line-mode one
-clm_bloom_* (eight jobs)         2     rows as the lanes deliver them, parity and row of each row free
+clm_bloom_* (ten jobs)           2     rows as the lanes deliver them, parity and row of each row free
 ================================ ===== ===============================================================
 
 ========================== ================================================================== =================
@@ -1135,6 +1135,9 @@ clm_bloom_handover         Every pixel of a row is handed over once, in channel 
                            its row, parity and clear bit, no earlier than the cycle after     one job per
                            the last echo of its window arrives and at most 9 cycles after     BL_RADIUS
                            it, and nothing is handed over with BL_MODE 0, 4 channels, 2 zones
+clm_bloom_handover_z1      As clm_bloom_handover with 1 zone, but with the bound counted      unbounded (PDR),
+                           from the later of the last echo of the window and the hand-over    one job per
+                           of the pixel before, and 6 cycles                                  BL_RADIUS
 clm_bloom_marks            The mark of a tracked echo at its pixel's hand-over follows the    bounded, 13
                            rule of Blooming suppression over every echo of its window. The
                            compare stage holds the row's echoes, and its pair results
@@ -1314,8 +1317,9 @@ rather than proof:
   gate, but no proof covers the sequencer's shot timing.
 
 The blooming-suppression proofs drive ``clm_bloom`` alone, with free lane
-results and settings, in a build of 4 channels, 2 zones and 2 rows. The
-harness keeps to the contract that the ranging lanes give the unit. Each
+results and settings, in a build of 4 channels, 2 zones and 2 rows, and
+the two one-zone hand-over jobs in the same build with 1 zone. The harness
+keeps to the contract that the ranging lanes give the unit. Each
 item holds in the design for the reason in the table, and the concurrent
 assertions named there check it in every top-level simulation.
 
@@ -1353,11 +1357,40 @@ bypass the queue. The new row may come in the very cycle of the last hand-
 over (``hand_last``), which the harness reads from the unit, so the row
 change within one cycle is covered.
 
-The hand-over proofs, one per radius, count for every pixel the cycles since
-the last echo of its window arrived. A pixel is handed over at most 9 cycles
-after that echo, which covers a wait in the input queue, the three compare
-steps and pixels that the pointer hands over one per cycle. Whether 8 also
-holds was not decided, so 9 is not shown to be the least bound.
+The hand-over proofs count for every pixel the cycles since the last echo of
+its window arrived, and also the cycles since then in which its turn has
+come, that is, in which the pixel before it has been handed over. With two
+zones a pixel is handed over at most 9 cycles after the last echo of its
+window, which covers a wait in the input queue, the three compare steps and
+pixels that the pointer hands over one per cycle. Whether 8 also holds was
+not decided, so 9 is not shown to be the least bound. The bound from the turn
+follows from this one, and these jobs assert it as well.
+
+With one zone the lanes can deliver two invalid echoes a cycle, so pixels
+become final faster than the pointer hands them over, and a pixel can wait
+behind the pixels before it for longer than 9 cycles. With ``WINDOW_BOUND``
+defined, the harness asserts the bound from the window with one zone too,
+and a bounded check (ABC's bmc3) of ``clm_bloom_handover_z1_r1`` so changed
+fails at step 13 with 8 channels. There channels 0 and 1 come with valid
+echoes in the first cycle after reset, so the echo of channel 1 waits in the
+input queue. Channels 2 to 7 follow two a cycle, all but channel 4 with an
+invalid echo.
+Pixel 0 leaves 6 cycles after the echo of channel 1 and the others follow
+one a cycle, so pixel 7, whose window was in 3 cycles later, is still
+waiting 9 cycles after its last echo. The same check passed to depth
+25 with 4 channels and to depth 18 with 6 channels. With 4 channels and
+``BL_RADIUS`` 1 the harness so changed even proves the bound from the window
+by PDR (824 s, 94 CPU-s), since at most 3 pixels can wait behind a late
+one there. A proof at that size therefore cannot show the overshoot, and 6
+channels were only checked to depth 18.
+
+The one-zone jobs (``clm_bloom_handover_z1_r1`` and ``_r2``) therefore check
+only the bound from the turn, and they prove it with 6 cycles, the least
+that holds. With 5 the check fails, at step 6 with ``BL_RADIUS`` 1 and step 7
+with ``BL_RADIUS`` 2, on pixel 0. Its last echo waited in the input queue,
+and the pixel leaves 6 cycles after that echo arrived. The simulation
+assertion ``a_final_turn`` uses 9 cycles in every build, which the 6 of the
+proof implies.
 
 The marks proofs follow one tracked echo, free but constant, so they cover
 every echo. A direct comparison of the unit's marks with the rule over the
@@ -1420,9 +1453,17 @@ two cover jobs 9 s and 5 s. With the probe's lemma outputs added, on two
 cores shared with about five times as many jobs,
 ``make formal-clm_bloom/clm_bloom_marks_induct`` took 294 s (76 CPU-s),
 ``make formal-clm_bloom/clm_bloom_marks_induct_ch2`` 48 s (14 CPU-s) and
-``make formal-clm_bloom/clm_bloom_marks_ch2`` 236 s (71 CPU-s). The two
-hand-over proofs take more than the 5 minutes of one core that a proof is
-meant to stay well under (known issues).
+``make formal-clm_bloom/clm_bloom_marks_ch2`` 236 s (71 CPU-s). With the
+bound from the turn added, on three cores shared with about ten times as
+many jobs, ``make formal-clm_bloom/clm_bloom_handover_r1`` took 1,386 s
+(250 CPU-s), ``make formal-clm_bloom/clm_bloom_handover_z1_r1`` 640 s
+(50 CPU-s) and ``make formal-clm_bloom/clm_bloom_handover_z1_r2`` 447 s
+(45 CPU-s). ``make formal-clm_bloom/clm_bloom_handover_r2`` did not finish
+there: the target's limit of 3,600 s stopped it after 608 CPU-s, with 18 of
+its 19 properties proved, so this job is undecided with the bound from the
+turn added (known issue). The two-zone hand-over proofs take close to or
+more than the 5 minutes of one core that a proof is meant to stay well under
+(known issues).
 
 Faults planted in the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1722,6 +1763,52 @@ faults failed from reset, in 432 s and 182 CPU-s for the whole run. f62's
 trace now ends at step 12. Against the harness that held BL_MODE, f70
 passed the full proof (63 s) and f71 the bounded check to depth 12 (135 s)
 and to depth 14 (268 s).
+
+Faults f72 to f76 sit on the hand-over of ``clm_bloom`` and are checked
+with the one-zone hand-over proofs. Each holds a hand-over back by a cycle,
+and only in one situation. f72 and f74 hold it while another valid echo is
+in the C2 step, and f73 and f75 in each cycle in which a lane delivers an
+invalid echo. Both situations can meet a pixel whose last echo waited in the
+input queue, which is the case that sets the bound of 6, so each of these
+faults is found. In every trace two channels of the window of pixel 0 send
+valid echoes in one cycle, and one of them waits in the queue. As pixel 0
+becomes final, a further echo is in the C2 step (f72, f74) or a lane
+delivers an invalid one (f73, f75), and pixel 0 leaves a cycle late. In the
+trace of f73 both lanes deliver an invalid echo in turn, so pixel 0 is held
+for two cycles.
+
+f76 holds the pointer for the cycle after every hand-over, so of two pixels
+that become final together the second leaves a cycle late, and the pixels
+of a row leave every other cycle. It escapes the one-zone proofs, because
+their bound counts from the turn, which comes only when the pixel before has
+left. From there each pixel is late by one cycle at most, and the bound
+allows up to 4 cycles from the turn, which a pixel whose last echo waited in
+the queue needs. These proofs therefore do not show that pixels leave one a
+cycle. The bound from the window alone does
+see this fault: a bounded check (bmc3, depth 16) of the two-zone job
+``clm_bloom_handover_r1`` on a copy with f76 failed at step 13. That check
+is not in the table.
+
+The five faults were run with the runner (``run.py --jobs 1 --ids
+f72,f73,f74,f75,f76``) on three cores shared with about ten times as many
+jobs, in 1,185 s and 204 CPU-s for the whole run. Both baselines passed
+(``clm_bloom_handover_z1_r1`` in 153 s, ``clm_bloom_handover_z1_r2`` in
+202 s), f72 to f75 failed from reset and f76 passed the full proof in 344 s,
+as listed.
+
+===== ======================== ============================================== ========= ===================================
+Fault Proof                    Planted fault                                  Run       Outcome
+===== ======================== ============================================== ========= ===================================
+f72   clm_bloom_handover_z1_r1 Hand-over held a cycle while another valid     prove     FAIL at step 7, bound from the turn
+                               echo is in the C2 step
+f73   clm_bloom_handover_z1_r1 Hand-over held a cycle while a lane delivers   prove     FAIL at step 7, bound from the turn
+                               an invalid echo
+f74   clm_bloom_handover_z1_r2 As f72, radius 2                               prove     FAIL at step 8, bound from the turn
+f75   clm_bloom_handover_z1_r2 As f73, radius 2                               prove     FAIL at step 8, bound from the turn
+f76   clm_bloom_handover_z1_r1 No hand-over in the cycle after a hand-over,   prove     escapes, PASS
+                               so pixels final together leave every other
+                               cycle
+===== ======================== ============================================== ========= ===================================
 
 
 Cover points
