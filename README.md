@@ -30,9 +30,14 @@ proved equivalent, and the four-channel synthesis meets setup with an ideal
 clock now that the ambient and threshold steps of the zone finder take two
 registered steps each. Blooming suppression is in the RTL, with its unit
 and top-level tests, proofs, planted faults, cover points, synthesis and a
-layout at four channels proved equal to its RTL. Release 1.3 is not
-declared, because the full regression, run in part, found the blooming
-unit's hand-over bound broken in the one-zone build (Known issues). Each figure
+layout at four channels proved equal to its RTL. Release 1.3 is declared
+on the RTL of commit f369d3c, with blooming suppression: its proofs,
+planted faults, cover points, synthesis, layout, equivalence, netlist tests
+and the full regression, run build by build on that RTL (Measured results),
+are in. The hand-over bound that the regression found broken in the
+one-zone build was the assertion's, stated too strongly for one zone, and
+is now stated from each pixel's turn. Two-core CI remains a miss (Known
+issues). Each figure
 under Measured results names the make target that measured it and says
 which RTL it was taken on.
 
@@ -232,8 +237,7 @@ A test passes only if the simulator exits with 0 and its log holds
 per test, build and simulator, and closes with the line `N passed, N failed`.
 Known failures are listed in `dv/known_failures.txt`. They still run and are
 reported as XFAIL, and a listed test that passes fails the run, so the list
-stays current. It holds one run, `top_flash_random` in zones1 in the
-simulator (Known issues).
+stays current. It is empty now.
 
 ## Layout
 
@@ -307,7 +311,7 @@ tests that measure them, at one seed per test.
 | Blooming suppression on (BL_MODE 1, BL_RADIUS 2) with spatial coincidence on: last record after the last fine gate's end, sink ready | 640 cycles | default 310, ch32 567, ch21z3 583, ch1 82 (simulator), against 300, 557, 570 and 76 with BL_MODE 0 on the same hits | `make test` (`top_record_latency_bl`) |
 | BL_MODE 0: the block as it was before blooming suppression | every port bit for bit and cycle for cycle | the logs of `top_zone_latency`, `top_record_latency`, `top_flash_latency` and `top_dma_err_overrun` equal line for line to those of the RTL before blooming suppression, figures and cycle counts included (default and ch1, both simulators), `o_tuser` 0 on every beat of every line ranged with BL_MODE 0, and every earlier test passes | `make test` |
 | Blooming suppression: `o_tuser` and VALID of every beat against the model, with retroreflectors mid-row and at the edges, BL_RADIUS 1 and 2, flash rows, neighbours, the tolerance and ratio boundaries, the chain of the specification and both lanes in one cycle | every beat | every beat of the `top_bloom_*` tests, default in both simulators, ch1, ch32 and ch21z3 in the simulator | `make test` |
-| Blooming suppression unit: cycles from the last echo a pixel needs to its hand-over | reported (the testbench's bound is 12) | at most 8 in default, ch1, ch4, ch32, zones1, zones3 and rows1, both simulators, seeds 0 to 2 | `make regress TESTS='bloom_directed bloom_random'` |
+| Blooming suppression unit: cycles from the later of the last echo a pixel needs and the hand-over of the pixel before, to its hand-over | reported (the testbench's bound is 12) | at most 6 in default, ch1, ch4, ch32, zones1, zones3 and rows1 (simulator, SEED 0 and 1, and Verilator at SEED 1 but ch1 and zones3), with a fifth of the rows driven as fast as the lane contract allows. From the window's last echo alone at most 8 with two zones or more and 13 in zones1, where pixels wait for their turn. Before those rows, the regression's runs gave at most 8 from the window alone | `make test TESTS='bloom_directed bloom_random'` |
 | Setup at the slow corner, 384 MHz, blooming suppression unit alone | no negative slack | met, default +595 ps ideal clock and +705 ps estimated (9.5k cells, 1,886 registers), ch32 +383 ps and +486 ps (16.6k cells) | `make synth-run-clm_bloom-default`, `make synth-run-clm_bloom-ch32` |
 | Spatial coincidence on: accepts of a single-channel target under ambient, same hits replayed | fewer than with SP_MODE 0 | 818 with SP_MODE 0, 79 with 1 and 18 with 2 at moderate ambient, 10,702 against 183 under strong ambient, with the multi-channel targets still ranged | `make test` (`top_spatial_line`) |
 | Spatial coincidence on: shift of the double-precision range against SP_MODE 0, synthetic scene | reported | up to -0.12 fine bin with SP_MODE 1 and -0.40 with 2, at ambient 1e-4 to 3e-3 per bin (design description, Spatial coincidence stage) | `make model-bias` |
@@ -328,7 +332,7 @@ tests that measure them, at one seed per test.
 | Flash mode: records bit-exact to the fixed-point model, one model call per row | every record | every record of the flash tests run | `make test` |
 | Coincidence detector against the one-position-per-step model, with a free confirmation of each position and the own-hit and confirmation terms when SP_MODE is above 0 and the plain N-of-M rule with SP_MODE 0, and no accept at a position without its confirmation or a hit of its own (four SPADs, window up to 8) | proof | proved by k-induction, depth 4 | `make formal` (`clm_coinc`) |
 | Stream held stable under backpressure, `o_tuser` with it, closed after a port reset (record packer, 2 channels, line mode with room for four rows, final pixels handed over as free inputs, BL_MODE changed between lines where the sequencer could apply settings) | proof | proved (property-directed reachability), 14 CPU-s on two loaded cores | `make formal` |
-| Beat order with row 0, TLAST, payload and `o_tuser` equal to the stored mark of the record packer, line mode, BL_MODE changed between lines | proof | bounded check to depth 14 only, about one line and the first beats of a second one after a BL_MODE change, 154 CPU-s on two loaded cores | `make formal` |
+| Beat order with row 0, TLAST, payload and `o_tuser` equal to the stored mark of the record packer, line mode, BL_MODE changed between lines | proof | proved by k-induction, depth 2, over lines of any number and buffer wraps, with lemmas on the packer's write, hand-over and read stages, slot flags, output queue and buffer words read through a probe, each asserted and proved, 19 CPU-s on three loaded cores | `make formal` (`clm_out_order`) |
 | Front-end gate beats in time, in order and with the aligned, masked and blanked hits, after any shot of any row, with T0 and the mask of that row's pixel, the gate closed after its 768th beat, and the idle flag | proof | proved by k-induction, depth 4, with lemmas that tie the gate counter and the gate end to the count from the shot. Its induction step, run alone as a bounded check (`step 4`), passes, and fails on a gate one beat short (f21) | `make formal`, `make formal-faults` |
 | Tap word w of the last coarse shot in cycle n0 + 16 + 8w with SP_MODE 0 and SP_DELAY (9) cycles later with SP_MODE 1 or 2, and no other tap (front end, spatial stage, detector and accumulator together), shots of any row, SP_MODE free between shots | proof | proved by k-induction, depth 4, with lemmas on each stage's control registers, the spatial delay line and the front end's gate end. Its induction step, run alone as a bounded check (`step 4`), passes, and fails on a gate one beat short (f25) | `make formal`, `make formal-faults` |
 | Spatial stage: raw flags of each beat from its own hits two cycles after the beat, beats passed through with every position confirmed with SP_MODE 0 and exactly SP_DELAY cycles later above 0 (four SPADs, window up to 8) | proof | proved by k-induction, depth 9 | `make formal` (`clm_spatial`) |
@@ -344,10 +348,10 @@ tests that measure them, at one seed per test.
 | Blooming suppression: the mark of every echo equals the rule over every echo of its window, settings free | proof | proved by k-induction (depth 3) at 4 channels (76 CPU-s) and at 2 channels (14 CPU-s), 2 zones, 2 rows, with lemmas on the unit's queue, table, compare steps and hand-over pointer, each one asserted and proved. The bounded checks of depth 13 at 4 channels and 15 at 2 channels also still run | `make formal` (`clm_bloom_marks_induct`, `clm_bloom_marks_induct_ch2`, `clm_bloom_marks`, `clm_bloom_marks_ch2`) |
 | Faults planted in copies of the RTL for the blooming and packer proofs (f52 to f81) | each proof fails with a trace | f52 to f62: all 4 baselines passed and all 11 faults failed with a trace from reset, between steps 3 and 13, in 499 s and 958 CPU-s. f52 to f56 and f63 to f69 against the assertions of the marks induction (run as a bounded check of depth 13): both baselines passed and all 12 faults failed from reset, f68 and f69 (row change) on a lemma. f62, f70 and f71 (the packer read the active BL_MODE) with the packer's proofs: both baselines passed and all 3 failed from reset, and f70 and f71 passed the earlier harness that held BL_MODE. Those runs were made under the numbers f63 and f64 for f70 and f71, before they were renumbered. f72 to f76 on the one-zone hand-over (`run.py --ids f72,...,f76`, 204 CPU-s): both baselines passed, f72 to f75 (a hand-over held a cycle while another valid echo is in the last compare step, or while a lane delivers an invalid echo) failed from reset at steps 7 and 8 on the bound from the turn, and f76 (no hand-over in the cycle after a hand-over, so pixels leave every other cycle) escaped the one-zone proof (known issues). The order proof's faults with its bounded check of depth 24 (`run.py --ids f71,f80,f81`): the baseline passed in 2,054 s, f71 failed at step 9, f80 (read parity stuck after the second line) at step 14 and f81 (a slot's final flag kept when read) at step 7 | `make formal-faults` (`run.py --ids ...`) |
 | Array reads that can pass the end, synthesis lint | none | none in any of the eleven builds | `make elab` |
-| Planted faults | 30, at most two waived | met: 100 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw, 5 by the draw over its word-wide lines, 20 by the blooming draw, 1 added by hand for a row whose line is gone), 92 killed, 6 proved equivalent, 2 waived (`m11` and `m25`, known issues), 0 open. `m85` (the hit word of an idle cycle set to ones) is proved equivalent in the default build by k-induction of the spatial stage beside its mutant, under the front end's assertion that every gate opens with a first beat (14 s). Of the blooming draw's 20 rows 19 were killed by their unit tests and `m108` (the line term of BUSY) was proved equivalent the same way, under the rule that a line's last credits come back only after it ends, which `a_credit_rule` (`dv/sva/clm_seq_sva.sv`) asserts in the top-level and sequencer tests. It fired on a copy of the packer that returns one credit too many | `make mutants` |
+| Planted faults | 30, at most two waived | met: 110 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw, 5 by the draw over its word-wide lines, 20 by the blooming draw, 1 added by hand for a row whose line is gone, 10 chosen on the blooming registers and the top's wiring of the blooming unit), 102 killed, 6 proved equivalent, 2 waived (`m11` and `m25`, known issues), 0 open. The first 100 are from the last whole-table run; `m109` to `m118` (5 control, 5 data, `m112` and `m118` in ch1) were run on their own (`run.py m109 ... m118`): 8 killed at once, and `m112` (the unit's idle tied high) and `m113` (the lanes' valid bits crossed) after `top_bloom_lanes`, `top_bloom_apply_idle` and `top_bloom_apply_disable` were made to drive a lone lane and a bright last channel; both are killed by assertions only, the records still equal to the model. `m85` (the hit word of an idle cycle set to ones) is proved equivalent in the default build by k-induction of the spatial stage beside its mutant, under the front end's assertion that every gate opens with a first beat (14 s). Of the blooming draw's 20 rows 19 were killed by their unit tests and `m108` (the line term of BUSY) was proved equivalent the same way, under the rule that a line's last credits come back only after it ends, which `a_credit_rule` (`dv/sva/clm_seq_sva.sv`) asserts in the top-level and sequencer tests. It fired on a copy of the packer that returns one credit too many | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.4 % of lines (2913 of 2931), 99.1 % of branches (1508 of 1522), no exclusion, at commit 7eef451, with blooming suppression | `make ci` (its Verilator runs of the default build) |
 | Cover points of the test plan, top-level tests, default build | every point listed | 143 of 143 bins hit, those of blooming suppression among them (each BL_MODE and BL_RADIUS, a marked edge channel, a pair at the tolerance and at the intensity ratio, a chain, both lanes in one cycle, a slot waiting on final with the sink ready), at commit 7eef451 | `make ci` (its Verilator runs of the default build) |
-| Full regression with blooming suppression, in parts on the RTL of commit f369d3c with the tests of commit a6c3618 | every run passes, known failures listed | not met, and not finished. On six cores (`taskset -c 2-7`) shared with other work: default 276 of 276 (18.9 minutes), zones3 274 of 274 (30.0 minutes), ch4 269 of 270 and its listed known failure (9.0 minutes), ch32 272 of 274 (46.6 minutes), rows1 271 of 272 (16.3 minutes), spads4 272 of 274 (43.7 minutes) and ch21z3 85 of 86 (57.6 minutes on two cores), whose failures were all the scene check of the retroreflector tests, which has since been mended (the failing runs of ch32 and rows1 passed with the new scene, those of spads4 and ch21z3 were not run again), and zones1 266 of 274 (20.6 minutes). In zones1 `a_final_bound` failed in eight runs of `top_random`, `top_flash_random`, `top_spatial_random` and `top_bloom_flash`, with every record equal to the model (known issues). spads12, win8 and ch1 were not run | `make regress BUILDS=default`, and the same for each build |
+| Full regression with blooming suppression (release 1.3), build by build on the RTL of commit f369d3c | every run passes, known failures listed | met, 2,806 runs, each build on the same RTL. With the tests of commit 812fb0b, on five cores (`taskset -c 3-7`) beside other work: zones1 274 of 274 (20.2 minutes), win8 274 of 274 (25.5), spads12 274 of 274 (27.9), default 276 of 276 (31.8), rows1 272 of 272 (18.9), ch4 270 of 270 (11.0) and ch1 257 of 258 (6.0), whose failure was the testbench's quiet time for CNT_CLR in `top_stat_random` (known issues), mended and then passed at that seed. With the tests of commit a6c3618 (earlier): zones3 274 of 274, ch32 272 of 274, spads4 272 of 274 and ch21z3 85 of 86, whose failures were the retroreflector scene check, since mended: the failing runs of ch32 passed with the mended scene before commit 812fb0b, and the retroreflector tests of spads4 and ch21z3 passed in both simulators with the tests of 812fb0b (8 of 8). The tests changed after 812fb0b (the random tests' halos, the CI forms, the statistics quiet time and three blooming scene tests) ran in CI and in the runs their rows give, not in the whole regression | `make regress BUILDS=zones1`, and the same for each build |
 | Full regression with spatial coincidence, commit a84075f, the RTL and test list of commit ae1fa0e | every run passes, known failures listed | met: 2,278 of 2,278 passed, run build by build. On cores shared with other work: default 226 of 226 (28.4 minutes), ch1 218 of 218 (6.1 minutes), ch4 220 of 220 (10.7 minutes), rows1 222 of 222 (17.0 minutes), zones1 224 of 224 (16.8 minutes). On six cores (`taskset -c 2-7`) while the two-core CI ran on the other two, at commit ae1fa0e: spads4 224 of 224 (8.5 minutes), zones3 224 of 224 (10.7 minutes), ch32 224 of 224 (15.8 minutes), spads12 224 of 224 (8.4 minutes), win8 224 of 224 (8.0 minutes), ch24z3 48 of 48 (4.6 minutes) | `make regress BUILDS=default`, and the same for each build |
 | Full regression of release 1.1: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | At commit 642fbe2, on a machine shared with the regression at a lower priority: 74.7 minutes and 15,951 CPU-s (tests 12,628, planted faults 749, proofs 2,308, lint 246), 458 of 459 test runs passed and `top_flash_random` in zones1 failed on `a_final_bound` (since listed as a known failure), 26 proofs, 92 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Earlier, 31.6 minutes (1,897 s) and 14,653 CPU-s at commit 0822f23, with blooming suppression, on a machine with no other work. Wall and CPU seconds by stage: tests 1,897 and 12,317, planted faults 565 and 704, proofs 392 and 1,400, lint 162 and 215, elab 7 and 10, model checks 5 and 7. 461 of 462 test runs passed and `top_bloom_retro_r1` in ch4 ended as its listed known failure, 24 proofs, 92 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Release 1.2 at commit ae1fa0e: 13.2 minutes and 5,971 CPU-s | `.ci/run` (`make -j8 ci`) |
@@ -362,19 +366,23 @@ tests that measure them, at one seed per test.
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
 | Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed, with blooming suppression, on the RTL of commit f369d3c: 398,915 nets routed, no router DRC violation, setup +360.7 ps (WC) and +944.3 ps (BC), hold +52.2 ps (WC) and +16.0 ps (BC) against zero, with the hold repair given a margin of 20 ps, each of the 881 ports (`o_tuser` among them) with a minimum and a maximum delay, 43 % utilization, 19.0 minutes for synthesis and flow on four cores of a machine loaded to about 15 jobs. Release 1.2: 389,025 nets, setup +325.1 ps (WC), hold +13.5 ps (BC) | `make pnr` |
 | Routed netlist against the RTL, ch4 | proof | proved equivalent in 694 s (9.8 GB), on the layout above, with the 34 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
-| Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2), `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2) and `top_bloom_retro_r1` (retroreflectors marked with BL_MODE 1 and 2), checked at the ports, `o_tuser` included, against the model from an unknown state, on the RTL of f369d3c (863 s with the synthesis). The scene of `top_bloom_retro_r1` has since been given fixed ghost hits, and the netlist was not run with it | `make netlist-test` |
+| Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2), `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2), `top_bloom_retro_r1` (retroreflectors with BL_MODE 2 and BL_RADIUS 1, with the fixed ghost hits: 16 beats, 4 marked, 4 with VALID cleared) and `top_bloom_flash` (four-row flash lines with BL_MODE 1 and 2, BL_RADIUS 2 with the source at the edge channel, marks kept to the source's row: 64 beats, 4 marked, 2 with VALID cleared), checked at the ports, `o_tuser` included, against the model from an unknown state, on the RTL of f369d3c (631 CPU-s with the synthesis, 51 minutes on two cores of a machine loaded to about 35 jobs) | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output, `o_tuser` included, known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3, on the RTL of f369d3c | `make netlist-reset` |
 
-`make ci` makes 459 test runs, every one of the 116 tests in both
-simulators in the default build (232 runs) and 227 runs of the other ten
-builds in the simulator. It also runs the reference models' own checks, 26
-proofs and 100 planted faults. Its coverage figures come from its Verilator
+`make ci` makes 431 test runs, every one of the 116 tests in both
+simulators in the default build (232 runs) and 199 runs of the other ten
+builds in the simulator, each in its CI form: the flash tests whose KC and
+KF are drawn run KC 1 and KF 1, and `top_flash_random`,
+`top_spatial_random` and `top_stat_random` run fewer runs, with the same
+checks (test plan, Run time). `make test CI_FORM=1` replays a CI run. It
+also runs the reference models' own checks, 28 proofs and 110 planted
+faults. Its coverage figures come from its Verilator
 runs of the top-level tests in the default build. `make test` makes 2,358
 test runs (116 tests, most of them in every build, in both simulators), and
 `make regress` makes 2,806, because the eleven random tests also run at
-seeds 1 and 2. The full regression of release 1.2 passed build by build
-(its row above). On the blooming RTL the regression has run in part and
-not passed (its row above).
+seeds 1 and 2. `make test` and `make regress` run the full forms. The
+full regressions of releases 1.2 and 1.3 passed build by build (their rows
+above).
 `top_stat_random` once failed in ch1 in the simulator, because no echo
 of its scenes was valid and unsaturated. Its scenes now place such an echo
 on purpose (test plan, Statistics).
@@ -399,7 +407,7 @@ time).
 
 ## Known issues
 
-- The two-core CI figures were measured while the regression ran on the
+- The earlier two-core CI figures were measured while the regression ran on the
   machine's other six cores, which shares memory and cache with the run
   and makes its CPU times longer than on an idle machine. The speed-ups of
   the statistics testbench, the coverage build, the model's event reader
@@ -409,7 +417,37 @@ time).
 - CI runs outside the default build only the tests of the `ci-builds`
   column, so a fault that only the other top-level tests see in another
   build (readout, statistics, register collisions, resets and the corner
-  cases) is found by `make regress` and not by CI.
+  cases) is found by `make regress` and not by CI. To cut CI's CPU, 28
+  runs left the non-default CI builds (test plan, Run time). Among them
+  `top_random` left ch1, ch4, zones1, rows1, spads4, spads12 and win8,
+  `top_flash_random` ch1, ch4, zones3 and rows1, and `top_flash_dense` ch1,
+  ch4, zones1, rows1, spads4, spads12 and win8, although those builds change
+  what these tests drive; their random and dense runs there come from
+  `make regress` only. The CI forms were run in the default build in both
+  simulators and in the simulator in some builds; a whole coverage run of
+  the CI forms was made only by CI itself.
+- Two-core CI is a miss: by its CPU, CI takes about two hours on two cores,
+  against the aim of 100 minutes and the limit of 120. Two attempts were
+  made. The first found no growth per run against the commit before
+  blooming suppression on this machine (the release 1.2 record of 5,971
+  CPU-s was taken before this machine's tools were installed, and that
+  machine difference was not proved). The second cut the simulator's
+  start by about 0.2 CPU-s a run (the DPI library is now compiled once per
+  build), moved 28 runs out of CI and gave the longest tests a CI form,
+  about 1,600 CPU-s by estimate (Measured results give the CI run after
+  it). A Verilator option that unrolls fewer loops cut the unit testbenches'
+  builds from 413 to 289 CPU-s but changed results (`spatial_directed`
+  failed at every seed tried, `rng_lane_ranging` at seed 0), for a reason
+  not found; it was not kept, and whether the tool, the RTL or a testbench
+  is at fault is open.
+- In the regression `top_stat_random` failed once in ch1: its CNT_CLR
+  between two shots was written while a shot fired, because the
+  testbench's quiet-time test read only the laser monitor's next slot,
+  while a slot that has opened can still fire up to 31 cycles later
+  (Laser timing and the shot schedule). The test now waits for the
+  monitor's next fire, and passed at that seed and at SEED 0 to 4 in ch1,
+  default and ch4 in the simulator and 0 and 1 in Verilator in default
+  and ch1. The design was not at fault.
 - The Verilator build of the statistics unit testbench as it was before it
   was restructured needed about 6 GB for one compiler process in ch32. In
   the full regression, beside about twenty other jobs, the machine ran out
@@ -539,8 +577,9 @@ time).
 - The netlist test checks the ports alone (records, register reads and
   the laser), because the netlist keeps none of the internal access points
   of the verification access table, and the bound assertions and cover
-  points find no target there. Only `top_line` and `top_flash_line` run
-  on the netlist. The equivalence check treats an x of the RTL as a free value
+  points find no target there. Six tests run on the netlist (Measured
+  results), at one seed. `top_bloom_lanes` cannot run there, because its
+  count of lane pairs reads the lane results inside the block. The equivalence check treats an x of the RTL as a free value
   (`golden_x: dont_care`).
 - The cover points of requests that meet are hit by APB accesses aimed at
   one cycle. DONE, STAT and an apply at a line boundary show at no port in
@@ -563,10 +602,14 @@ time).
   test ever changes its inputs. Counts also start before the staged reset
   reaches the units, while every flop still holds its random start value.
   Both make the line and branch figures higher than what the tests drive.
-- The record packer's beat order is only checked to depth 12, which covers
-  about one line and no buffer wrap. The testbenches check the beat order
-  against the model. The packer's own concurrent assertions are not part of
-  its proof, because the proof tool reads it with assertions ignored.
+- The record packer's beat-order proof is a k-induction of two steps in
+  the two-channel, two-zone build in line mode with one tracked slot. Its
+  lemmas name about 30 registers of the packer and the path of its buffer
+  words through a probe, so they must follow any change of those names.
+  Its faults are shown by a bounded check of depth 24, whose baseline took
+  2,054 s on a loaded machine, close to the fault runner's time limit of
+  2,400 s. The packer's own concurrent assertions are not part of its
+  proof, because the proof tool reads it with assertions ignored.
 - The accumulator proof lets the words of a gate come in any order, because
   the gate length is fixed at 768 cycles in the package and a proof cannot
   shorten it. The zone-finder bound is proved with one lemma that names the
@@ -829,27 +872,21 @@ time).
   ch1 at seed 0, all in the simulator. Drawn
   stray light on ghosts is now left to the random tests and the halo scene
   of the flow tests.
-- In zones1 (one zone a channel) the blooming unit does not always hand a
-  pixel over within 9 cycles of the last echo of its window, the bound of
-  its assertion `a_final_bound` and of the hand-over proofs, which were run
-  with two zones only. The assertion failed in eight of 274 regression runs
-  in zones1 (`top_random` in Verilator at seed 0, `top_flash_random` in
-  the simulator at seed 1 and in Verilator at seeds 0 to 2,
-  `top_spatial_random` in the simulator at seed 1 and `top_bloom_flash` in
-  both simulators at seed 0), always for a pixel of channels 11 to 15. In
-  each run every record and mark still equalled the model, and
-  `top_bloom_flash` gave a last record 82 cycles after the last fine gate,
-  inside the bound of 640. Whether the unit or the assertion is wrong for
-  one zone was not found. Once the random tests placed halos, the
-  assertion also failed in CI's run of `top_flash_random` in zones1 in the
-  simulator (pixels 13 to 15), which is listed in `dv/known_failures.txt`.
-  The other failing runs are at seeds that CI does not run, and are not
-  listed, because a listed run that passes fails the run.
-- The full regression (`make regress`) has been run only in part on the
-  RTL with blooming suppression (Measured results), so release 1.3 is not
-  declared. Its remaining builds, and the runs of the tests whose scenes
-  changed after it started (the three retroreflector tests and the random
-  tests, which now place halos), must still run on the same RTL.
+- In zones1 (one zone a channel) the blooming unit's assertion of a
+  hand-over within 9 cycles of the last echo of the pixel's window failed
+  in eight of 274 regression runs and in one CI run, always for pixels of
+  channels 11 to 15, with every record equal to the model. The unit hands
+  over one pixel a cycle, and with one zone the lanes can deliver two
+  pixels a cycle when their echoes are invalid, so pixels whose windows are
+  in wait for their turn. The bound was the assertion's, proved with two
+  zones only. It is now stated from the later of the window's last echo and
+  the hand-over of the pixel before (`a_final_turn`), and from the window
+  alone only with two zones or more. The unit testbench had not found it,
+  because it drove every result 16 cycles apart; a fifth of its rows now
+  come as fast as the lane contract allows. With one zone the last pixel of
+  a row can therefore leave up to about `NUM_CH + 5` cycles after the row's
+  last echo (the unit's own assertion `a_row_handed`), and the record
+  packer, which sends one beat a pixel, would hold those beats as long.
 - The one-zone hand-over proofs do not show that pixels leave one a cycle:
   a copy that hands over only every other cycle (f76) passed them, and a
   bounded check of the two-zone harness on it failed at step 13. They use a
@@ -868,16 +905,14 @@ time).
   also bound in the top-level tests, but the unit's own testbench does not
   read that file. The hand-over proof of BL_RADIUS 1 took 706 CPU-s on two
   loaded cores, the longest proof of `make formal`.
-- The record packer's order check is bounded at depth 14, which reaches a
-  second line but no wrap of the buffer, so a slot reused after a BL_MODE
-  change is checked in simulation only (`out_final`,
-  `top_bloom_stall_apply`). The packer's harness lets BL_MODE change up to
+- The packer's harness lets BL_MODE change up to
   two cycles before the sequencer could apply settings, allows BL_MODE 3,
   and leaves the clear bit free of the mode, which keeps the proof sound but
   wider than the block. The mark and clear bits of the packer's slots are
   not reset, because they are read only from final slots.
-- The blooming unit hands over one pixel a cycle, so the row's last pixel
-  leaves up to 7 + BL_RADIUS cycles after the row's last echo. Its idle
+- The blooming unit hands over one pixel a cycle, so with two zones or more
+  the row's last pixel leaves up to 7 + BL_RADIUS cycles after the row's
+  last echo. Its idle
   output has a combinational term from the lane results, and the apply and
   BUSY of the sequencer read it in the same cycle.
 - An invalid echo reports intensity 0, so a source test that ignored VALID
@@ -885,15 +920,21 @@ time).
   zone slots in one cycle, faster than the 16 cycles of a valid echo, and
   the unit lets them skip its queue and compare.
 - The random top-level tests draw the blooming settings and compare every
-  beat with the model. With BL_MODE above 0, three rows in four now get a
-  halo: a source of 200 to 400 photons a shot and a ghost on every channel
-  within the radius at the source's range. Drawn settings that cannot mark
-  (KF 1, a large BL_SHIFT, a BL_TOL of 0 or 1) and BL_MODE 0 in a quarter
-  of the draws still leave most runs without a mark: `top_random` marked in
-  3 of 10 runs in ch4 (none of 10 before) and in none of 3 in default, and
-  one run in ch4 drew a halo that marked nothing, for a reason not found.
-  The end line of each test gives its marked beats and those with VALID
-  cleared. Marking is covered by the directed tests. `top_bloom_lanes` tries
+  beat with the model. With BL_MODE above 0 in seven draws of eight, seven
+  rows in eight get a halo whose source and adjacent ghosts are clean and
+  whose ghosts get fixed hits at the source's range after calibration and
+  walk correction, and BL_SHIFT is drawn in seven of eight draws up to the
+  largest shift that can mark at the drawn KF. Runs with marked beats, of
+  10 at SEED 0 to 9 in the simulator: `top_random` 6 in ch4 and 6 in
+  default (3 and 0 before), `top_flash_random` 10 and 9, and
+  `top_spatial_random` 10 and 4, short of the aim of 8. With KF 1 no echo
+  can be marked, because the ghost's single accept saturates like the
+  source, and with spatial coincidence on the source is confirmed only in
+  the shots where a ghost fires. The halo pixels are clean in seven halos
+  of eight, which narrows their randomness, and a run without a mark does
+  not fail. The new draw was not run in Verilator outside the default
+  build, nor in the simulator in spads4, spads12 and win8. The end line of
+  each test gives its marked beats and those with VALID cleared. Marking is covered by the directed tests. `top_bloom_lanes` tries
   T0 patterns until both lanes deliver neighbouring pixels in one cycle, so
   a change of the lanes' schedule could make it fail. The flow tests check
   the apply's wait only at the ports, because no port shows when a pixel
