@@ -355,7 +355,7 @@ tests that measure them, at one seed per test.
 | Full regression with spatial coincidence, commit a84075f, the RTL and test list of commit ae1fa0e | every run passes, known failures listed | met: 2,278 of 2,278 passed, run build by build. On cores shared with other work: default 226 of 226 (28.4 minutes), ch1 218 of 218 (6.1 minutes), ch4 220 of 220 (10.7 minutes), rows1 222 of 222 (17.0 minutes), zones1 224 of 224 (16.8 minutes). On six cores (`taskset -c 2-7`) while the two-core CI ran on the other two, at commit ae1fa0e: spads4 224 of 224 (8.5 minutes), zones3 224 of 224 (10.7 minutes), ch32 224 of 224 (15.8 minutes), spads12 224 of 224 (8.4 minutes), win8 224 of 224 (8.0 minutes), ch24z3 48 of 48 (4.6 minutes) | `make regress BUILDS=default`, and the same for each build |
 | Full regression of release 1.1: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | At commit dff6223, on a machine with no other work: 31.3 minutes (1,877 s) and 14,585 CPU-s (tests 11,685, planted faults 900, proofs 1,753, lint 228, elab 11, model checks 8), 431 of 431 test runs passed, 28 proofs, 102 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Earlier, at commit 642fbe2, on a machine shared with the regression at a lower priority: 74.7 minutes and 15,951 CPU-s (tests 12,628, planted faults 749, proofs 2,308, lint 246), 458 of 459 test runs passed and `top_flash_random` in zones1 failed on `a_final_bound` (since listed as a known failure), 26 proofs, 92 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Earlier, 31.6 minutes (1,897 s) and 14,653 CPU-s at commit 0822f23, with blooming suppression, on a machine with no other work. Wall and CPU seconds by stage: tests 1,897 and 12,317, planted faults 565 and 704, proofs 392 and 1,400, lint 162 and 215, elab 7 and 10, model checks 5 and 7. 461 of 462 test runs passed and `top_bloom_retro_r1` in ch4 ended as its listed known failure, 24 proofs, 92 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Release 1.2 at commit ae1fa0e: 13.2 minutes and 5,971 CPU-s | `.ci/run` (`make -j8 ci`) |
-| CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | missed by estimate, not measured with blooming suppression: the 14,653 CPU-s of the eight-core run above would take about two hours on two cores, at the limit of CI's time (known issues). Release 1.2: 44.2 minutes (2,651 s) and 5,132 CPU-s at commit ae1fa0e on cores 0 and 1 (`taskset -c 0,1`) while the regression ran on the other six | `.ci/run` (`make -j2 ci`) |
+| CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | missed by estimate, not measured with blooming suppression: the 14,585 CPU-s of the eight-core run above at commit dff6223 would take about 122 minutes on two cores, past the limit of CI's time (known issues). Release 1.2: 44.2 minutes (2,651 s) and 5,132 CPU-s at commit ae1fa0e on cores 0 and 1 (`taskset -c 0,1`) while the regression ran on the other six | `.ci/run` (`make -j2 ci`) |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +39 ps estimated with wires, +276.3 ps ideal clock (TNS 0) on the APB read (19 cells), 1,140k cells, 232.8k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros, 4.5 minutes and 3.1 GB, with blooming suppression, on the RTL of commit f369d3c. Without blooming suppression, after the ambient steps were split and the statistics clear decoded early (commit de16c65): +2 ps estimated, +213.8 ps ideal clock, 1,122k cells, 230.0k registers. Release 1.2: +42 ps estimated, +4.3 ps ideal clock in the statistics unit (50 cells), 1,124k cells, 229.6k registers | `make synth-full` |
 | Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,761 ps (ideal clock, no wires, before the layout's hold repair), every endpoint short of hold a data or enable pin of the register files of the output FIFO and the readout buffer. Before blooming suppression -15.7 ps, TNS -2,707 ps, and in release 1.2 -15.7 ps, TNS -2,354 ps | `make synth-full` |
 | Setup at the slow corner, 384 MHz, rows1, RTL of commit 389a34e | no negative slack | met, +55 ps estimated, +38.7 ps ideal clock, 897k cells, 174k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +17 ps, 752k cells, 138k registers) | `make synth-full SYNTH_FULL_BUILD=rows1` |
