@@ -20,6 +20,10 @@ because the model took over 300 s of wall time on the dense line of a loaded
 machine. The event files are written by
 a C function of the testbench, which also fails the test when a file could
 not be written whole.
+The serial number and the size check were added after the served model
+once read an event file that was not complete, in two of 37 Verilator runs.
+The cause was not found: 150 requests that rewrote the same event file under
+load gave no wrong result.
 The hardest units (coincidence, zone finder, ranging lane) have testbenches of
 their own against the same model. The coincidence detector is also proved
 against a one-position-per-step model by k-induction.
@@ -314,6 +318,49 @@ would need a testbench that resets fully between tests, and each test would
 lose the seed of its own start, so every test still runs in a start of its
 own.
 
+Two-core CI has been a miss by estimate since blooming suppression was
+added, and two attempts were made to bring it within the aim of 100
+minutes. The first found no growth per run against the commit before
+blooming suppression on the present machine. Old and new runs of the same
+tests at the same seed and load cost the same within the load's noise, and
+a profile of a Verilator coverage run put the blooming assertions and cover
+points at under 2 % of it. Run on the present machine, the tests of release
+1.2 alone would cost about 10,000 CPU-s of CI, against the 5,107 of its
+record. That record, like the release 1.2 figure of 5,971 CPU-s for the
+whole eight-core run, was taken before the present machine's tools were
+installed, so most of the growth is probably the machine's speed and not
+the tests. The machine difference was not proved, and the old commit's
+whole CI was not run on the present machine to settle it.
+
+The second attempt cut the simulator's start by about 0.2 CPU-s a run (the
+DPI library is now compiled once per build), moved 28 runs out of CI and
+gave the longest tests a CI form, about 1,600 CPU-s by estimate. The CI run
+after it, at commit dff6223, took 14,585 CPU-s on eight idle cores (tests
+11,685, against 12,628 in the run before on a loaded machine). By its CPU
+that is about 122 minutes on two cores, the best figure so far, and
+two-core CI itself was not run. Each simulator run still spends about
+2.5 CPU-s starting, about 900 CPU-s of CI. Profiles of single Verilator
+runs of the coverage build put about a quarter of each run in the spatial
+stage, whose flag path works out a window OR of every SPAD at every
+position in every cycle with ``SP_MODE`` 0 as well, and another quarter in
+the coincidence units' per-bit window loops. Both are costs of the
+simulators more than of the hardware.
+
+The earlier two-core figures were measured while the regression ran on the
+machine's other six cores, which shares memory and cache with the run and
+makes its CPU times longer than on an idle machine. The speed-ups of the
+statistics testbench, the coverage build, the model's event reader and two
+proofs saved about 600 CPU seconds where each was measured alone, but the
+two-core run after them took as much CPU as the run before, so their effect
+on CI is within the load's noise.
+
+In the full regression of release 1.1, the Verilator build of the
+statistics unit testbench, as it was before it was restructured, needed
+about 6 GB for one compiler process in ch32. Beside about twenty other jobs
+the machine ran out of memory and that process was killed, so ``stat_unit``
+and ``stat_limits`` in ch32 in Verilator failed to build. The restructured
+testbench gives a quarter of the code, and both runs then passed.
+
 Unit tests
 ----------
 
@@ -447,6 +494,15 @@ not hold with one zone, was not found here but by the top-level random tests
 in zones1 (13 cycles after the window's last echo in ``bloom_random`` at
 SEED 0 in zones1, 6 after the pixel's turn).
 
+The per-pixel bound from the window alone was first stated in the unit's
+assertion of a hand-over within 9 cycles of the last echo of the pixel's
+window. In zones1 it failed in eight of 274 regression runs and in one CI
+run, always for pixels of channels 11 to 15, with every record equal to the
+model. The bound was the assertion's, proved with two zones only. It is now
+stated from the later of the window's last echo and the hand-over of the
+pixel before (``a_final_turn``), and from the window alone only with two
+zones or more.
+
 ``regs_apb`` compares the usable-neighbour bits in every cycle from the
 first clock edge that samples reset low. They must show the reset values
 while reset is sampled and in the first cycle after it, and from then on
@@ -459,6 +515,12 @@ the line's legal beats with about 531,000 beats of full singles and no
 accept, so that the line passes 2^26 while its accepts stay those of a legal
 line. The unit has no bound on a line's beats, and its line counts are
 ``26 + ROW_BITS`` bits wide in every build.
+
+The flash pixels of ``rng_lane_ranging`` each have a histogram of their
+own. A first version of the flash count copied the last line's histograms
+into every row and gave 496 of 512 in the default build, all 16 misses one
+pixel repeated in four lines and four rows, which misses in line mode as
+well.
 
 Top-level tests
 ---------------
@@ -669,6 +731,8 @@ its lines at ``SP_MODE`` 0, of which it has two to four a run. Most runs of
 ``top_random`` have one setting and one row, and a draw of ``KF`` 1,
 ``BL_MODE`` 0, a wide ``BL_SHIFT``, a row without a halo or a halo of drawn
 pixels, each about one draw in eight, leaves such a run unmarked.
+Before the present halo draw, ``top_random`` marked in 3 runs of 10 in
+``ch4`` and in none in the default build.
 
 Histogram readout
 -----------------
@@ -778,6 +842,19 @@ completely read. In builds with one or two channels
 the stalled pass of ``top_dma_overrun`` also accepts a capture without
 overrun, because the block may hold a whole channel.
 
+The specification first ordered an error response against an overrun by
+the cycle in which the reclaiming gate opens, while the readout sees the
+reclaim 8 cycles later, when the accumulator takes the gate's first beat.
+``top_dma_err_overrun`` found the difference (an error response 1 to 8
+cycles after the gate opened still decided ``ERR``). The specification now
+orders the two faults by the cycle in which the readout sees them, which is
+also when the bank's words start to be overwritten, and the test aims its
+error response at that cycle and one cycle either side.
+
+A channel pointer of ``clm_dma`` past the last channel, a value it never
+holds, reads the last channel, so the synthesis lint finds no read past the
+end of an array in ``ch21z3`` either.
+
 Statistics
 ----------
 
@@ -823,6 +900,15 @@ so the write also waits while a slot is held. ``SINGLES`` and ``ACCEPTS``
 then hold the shots still to come, whose passed hits and accepts the
 statistics model gives per shot from the line's events. The statistics
 themselves must not change.
+
+The wait for the next fire came from the full regression of release 1.3,
+in which ``top_stat_random`` failed once in ch1. Its ``CNT_CLR`` between
+two shots was written while a shot fired, because the quiet-time test then
+read only the laser monitor's next slot, while a slot that has opened can
+still fire up to 31 cycles later (interface specification, Laser timing and
+the shot schedule). With the wait the test passed at that seed and at SEED
+0 to 4 in ch1, default and ch4 in the simulator and 0 and 1 in Verilator in
+default and ch1. The design was not at fault.
 
 The scenes mix three kinds of channel. A return channel has a fixed coarse
 peak and a weak return that only some fine shots detect, so its echo is valid
@@ -992,6 +1078,21 @@ counts (NORET past 16 bits needs 16,384 flash lines with every pixel dark)
 are left to the statistics unit test. In the ``rows1`` build every flash test runs its lines
 in line mode, since ``MODE`` reads 0 there.
 
+The long form of ``top_flash_stat``, at ``KC = KF = 255`` with every SPAD
+firing, is listed in ``dv/tests_long.txt`` and runs outside CI with ``make
+test TEST_LIST=dv/tests_long.txt``. It passed once in Verilator in the
+default build (channel 0: 137,871,360 singles and 1,566,720 accepts in one
+line, past 2^26 and 2^19, counts equal to the model, 1,550 s of CPU).
+
+In 15 runs of ``top_flash_random`` (default at SEED 0 to 5 in Verilator and
+0 to 2 in the simulator, ch1, ch32 and rows1 at SEED 0 in both), 23 of 48
+flash lines had KC and KF above 1, 14 of them in the last run, which keeps
+them above 1 if no earlier flash line had both, against none of 20 before.
+
+When flash mode was added, line mode was checked to be unchanged by a
+side-by-side run of the old and new channel slice (every output, every
+cycle, random stimulus, three builds) and by the line-mode tests.
+
 The dither pattern of the review's FM-3 case, 255 on one row and 0 on the
 next, cannot be drawn: after a dither of 255 the LFSR's next low byte is 127
 or 255. ``top_flash_latency`` takes 127, the nearest one can get, and its
@@ -1035,7 +1136,8 @@ dark scene of ``top_spatial_line``, 8e-9 or less in ``top_spatial_edge`` and
 of ``top_spatial_line``, whose dead time of four bins leaves short spans,
 so there the check is printed and not made. The valid echoes of these
 pixels are printed and not checked, because the records are compared bit
-for bit with the model. ACCEPTS counts are read
+for bit with the model. Earlier versions of these tests checked the lit
+pixels for a valid echo. ACCEPTS counts are read
 from the block. To run the same hits with spatial coincidence off and then
 on, the SPAD model can record every hit of a line and replay it for the
 next line.
@@ -1094,6 +1196,11 @@ a neighbour, so neither is listed for ``ch1``, and the first not for ``ch4``.
 undefined bit set, then every bit set, then SP_MODE 3, SP_N ``SPADS + 1``
 and SP_WIN 9. The undefined bits read zero before the apply and the fields
 read clamped after it.
+
+``SP_DELAY`` (9) is exactly enough for a usable neighbour whose gate runs
+four cycles after ours. An assertion in ``clm_spatial`` fails when a usable
+neighbour's flags miss the lookup, and it fired in a copy whose skew was
+made five cycles.
 
 Blooming suppression
 --------------------
@@ -1165,6 +1272,21 @@ undefined bit set with BL_RADIUS and BL_SHIFT 0, then every bit set
 read zero before the apply, the fields read clamped after it, and the line
 that follows is ranged and marked with the clamped values.
 
+The scenes of ``top_bloom_retro_r1``, ``top_bloom_retro_r2`` and
+``top_bloom_neighbours`` first drew the ghosts' stray photons at random,
+and at some seeds a ghost got no echo in the source's zone. The model then
+marked nothing there, and the test's own check that every ghost is marked
+failed (``top_bloom_retro_r1`` in ch4, and in the regression
+``top_bloom_retro_r2`` in ch32 in both simulators and in rows1 in
+Verilator). No beat of the design differed from the model in those runs.
+The ghosts now get fixed hits, one in every coarse shot and one in 8 or 6
+of the 16 fine shots at the source's range, so every ghost gets a zone
+there. ``top_bloom_retro_r1`` passed in ch4 at seeds 0 to 19,
+``top_bloom_retro_r2`` and ``top_bloom_neighbours`` in ch4 at seeds 0 to 4,
+the three tests in ch32 and ch21z3 and the two retroreflector tests in ch1
+at seed 0, all in the simulator. Drawn stray light on ghosts is now left to
+the random tests and the halo scene of the flow tests.
+
 Targets
 -------
 
@@ -1214,11 +1336,17 @@ before blooming suppression was added, every figure and cycle count
 included. Only the testbench line that Verilator names at ``$finish``
 moved.
 
+The build of the largest ``NUM_CH * ZONES`` with three zones was first
+ch24z3, 24 channels and three zones. It gave 620 cycles with spatial
+coincidence alone, and blooming suppression would have taken it to about
+633, so the specification's limit is now 64 channel zones and the build is
+ch21z3.
+
 Proofs
 ------
 
 Each proof is a SymbiYosys job in ``dv/formal``, and ``make formal`` fails
-any job that does not end in PASS within 600 s. The proof tool takes only
+any job that does not end in PASS within 3,600 s. The proof tool takes only
 immediate assertions and clocked assertions of one expression, so the units
 are read with their own assertions ignored and the harness holds the
 properties. The detector, packer, accumulator, fine-histogram and zone-finder
@@ -1238,6 +1366,17 @@ bind and proof take their model from ``dv/sva/clm_coinc_model.sv``, and the
 packer's bind and proofs take the slot of the next beat from
 ``dv/sva/clm_out_order_model.sv``, so each model is written once.
 
+The limit was 600 s at first. On a machine loaded to about 35 jobs on
+eight cores the zone-bound proofs of ZONES 1 and 3 each ran past 600 s once
+and passed when run again, in 89 s and 379 s, and ZONES 2 took 575 s, the
+fine-histogram proof 491 s and the readout proof 554 s. ``make formal``
+therefore stops a proof only after 3,600 s now, because in CI the proofs
+share the cores with the tests. A proof that runs past that limit still
+fails. On a machine loaded to about 40 jobs on eight cores the zone-bound
+proof of ZONES 3, with passes 41 cycles apart, took 1,846 s (224 s of CPU)
+and the flash-mode fine-histogram proof 1,656 s (289 s of CPU), so both
+would have failed the earlier limit of 1,800 s there.
+
 The detector, spatial-stage and confirmation proofs take their settings and
 the shape of the gate stream from one module, ``dv/formal/common/clm_gate_env.sv``.
 It holds reset in the first step, keeps every setting constant after it and
@@ -1254,6 +1393,17 @@ flag was sent with. Our beat 0 leaves in step 15, so the bounded check to depth
 usable pattern. Beat 767 and the gate end are not reached, nor is a second
 shot whose history slots still hold flags of the first (known issues in the
 README).
+
+Step 15 checks the first beat, and each later step took several times as
+long as the one before (step 16 took 66 s with the SMT solver, and ABC's
+bounded check needed 88 s for it). A k-induction of the same harness to
+depth 14 passed its base case in 5 s, and its step was still undecided
+after 10 minutes. With lemmas on the stage's delay line and neighbour
+histories, at depth 4, the delay-line and stream lemmas proved alone in 1 s
+and 45 s, but the history lemma alone was still undecided after 75 s, and
+the three together after 150 s with yices and 100 s with bitwuzla. With the
+lemmas a bounded check from reset took over 2 minutes for step 6, so they
+were dropped.
 
 The accumulator, fine-histogram and zone-finder proofs also cover flash mode:
 the row regions of a bank, the fine buffer of each row and its hand-over, and
@@ -1405,6 +1555,10 @@ bank's next line. In that cycle the bank still reads as readable and
 returns the last line's count, while the shadow count has already started
 the new line.
 
+The accumulator's line-mode and flash-mode harnesses stay separate, because
+the line-mode proof checks the line-end total and readouts without the
+flash proof's exception, which a shared harness with flash off would drop.
+
 The readout proof tracks one word of one channel, free but constant, so it
 covers every word. Its beat buffer is a model that keeps only the slot of the
 tracked beat and returns a free value for any other read. Only W data depends
@@ -1433,7 +1587,8 @@ end are not vacuous, ``clm_dma_end`` drives one capture at fixed cycles, with
 a base that puts a 4 KB boundary 8 beats into the region and with grants,
 readies and responses that never wait or fail. The capture ends OK at step
 121 with the tracked word written. This search leaves the invariants out and
-starts one step before the end, because each step costs about a minute.
+starts one step before the end, because each step costs about a minute. The
+cover now runs with the yices solver.
 
 The fine-histogram proof abstracts nothing. It tracks one parity, zone and
 bin, and also asserts that the unit's zone register of row 0 and tracked bin
@@ -2071,7 +2226,7 @@ against ``clm_out_order`` to depth 24 with the runner's own functions, under
 the ids x62 and x70, which are not rows of the table. Both failed from
 reset at step 9 on TUSER of the tracked beat, in 69 s and 56 s.
 
-===== ============= ============================================ ======== =================================
+===== ============= ============================================ ======== ========================================
 Fault Proof         Planted fault                                Run      Outcome
 ===== ============= ============================================ ======== ========================================
 f71   clm_out_order VALID of a marked beat cleared only while    bmc3, 24 FAIL at step 9, tracked payload
@@ -2081,7 +2236,7 @@ f80   clm_out_order Read parity kept at 1 after the second line  bmc3, 24 FAIL a
 f81   clm_out_order Final flag kept at the read                  bmc3, 24 FAIL at step 7, final flag of a slot not
                                                                           written (lemma)
 ===== ============= ============================================ ======== ========================================
-=======
+
 Faults f72 to f76 sit on the hand-over of ``clm_bloom`` and are checked
 with the one-zone hand-over proofs. Each holds a hand-over back by a cycle,
 and only in one situation. f72 and f74 hold it while another valid echo is
@@ -2164,7 +2319,10 @@ clear at the same delay in a second one that takes the same cycles. For the
 apply, STATUS polled every third cycle places it to within three cycles, and
 the staged write then moves one cycle later in each following line until its
 read-back shows that it came in or after the apply. The line before read back
-as before the apply, so that write met the apply cycle.
+as before the apply, so that write met the apply cycle. In one run the
+apply's delay after the last gate differed by at least a cycle between two
+lines whose last shots had different dither sub-phases, so
+``top_write_in_apply`` gives the last shot of every line sub-phase 0.
 
 A misplaced access fails the outcome checks. Each IRQ_STATUS bit is set
 before its clear, so ``o_irq`` dips for a cycle if the clear comes a cycle
@@ -2346,3 +2504,74 @@ killed, 6 proved equivalent and 2 waived, counting the last whole-table run
 for the first 100 and the runs of the ten on their own. The table and the
 fate of every survivor are kept with the mutation scripts.
 
+
+Rows m14 and m30 of ``clm_regs`` left the table because the register block
+was extended and their lines are gone, and m13 of ``clm_seq`` left it
+because flash mode moved the timer's zero test to another line. Row m43 was
+added by hand in its place, on that line, and was not drawn. Of the spatial
+draw, ``m74`` and ``m75`` fail testbench checks in the first cycles of their
+runs. None of the 20 rows of the blooming draw lay on the wiring of the new
+blooming settings in the register block or in ``clm_top``, which is where
+the ten rows ``m109`` to ``m118`` were placed by hand.
+
+Known issues: history
+---------------------
+
+The README lists what is still open. This section keeps the history of
+those items that has no other place in this plan, and of some that are
+closed, so that a new colleague can see how we got here.
+
+Synthesis and timing
+~~~~~~~~~~~~~~~~~~~~
+
+The fine histogram decodes its bin and buffer selects in stage 1 and has
+one adder per buffer and zone, because its single adder behind a select
+over all four buffers missed the clock by 99.1 ps in the default build.
+
+The estimated setup margins move between runs of nearly the same RTL.
+Removing two unused ports moved the ch4 estimate from +25 ps to +16 ps, and
+its worst path from the APB read to a dead-time sum of a ranging lane,
+which synthesis had built as a slow ripple adder.
+
+The register block passed 600 lines of logic with the SPATIAL register and
+the usable-neighbour bits, so its staged settings moved to
+``clm_regs_settings`` and its usable-neighbour bits to ``clm_regs_usable``.
+The split block was proved equivalent to the single module, both flattened,
+with Yosys's equivalence passes in the default, ch1, ch32, rows1 and ch24z3
+builds. The synthesis and layout figures of the README were taken on the
+split block.
+
+Layout
+~~~~~~
+
+The covered abstract of the register file is our own repair of the
+platform's. With the platform's abstract an earlier netlist of the block
+ended with 68 router DRC violations on M4, V4 and M5 (spacing, end-of-line
+and shorts), all at the pin edges of the two register files, and the shorts
+stopped the final report in extraction. Neither a macro halo of 4 um with a
+placement density of 0.55 (378 violations) nor ports kept six tracks apart
+on the die's edge (68 violations) cleared them, each counted by the router
+in the flow of ``make pnr`` with only those settings changed. The current
+netlist has its register files placed elsewhere and routes with no
+violation with either abstract.
+
+The layout of the spatial RTL before its word-wide form had 189 endpoints
+between its hold slack of 14.8 ps and the repair margin of 20 ps, 53 of
+them in the spatial stage's delay line. The endpoints of the present layout
+were not counted. A margin of about 25 ps would probably leave 20 ps after
+routing, but it was not run.
+
+``make netlist-test`` and ``make netlist-reset`` synthesize the netlist
+again before they run, into the folder whose synthesis stages ``make
+equiv`` reads as hints. A first ``make equiv`` of the current layout ran
+beside them, read stages that were being rewritten, and ended with no
+answer after 2,140 s (3,895 registers without a partner). Run alone
+afterwards it proved the netlist equivalent in 361 s.
+
+Regressions
+~~~~~~~~~~~
+
+The full regression of release 1.2 was run build by build, five builds at
+commit a84075f and six at commit ae1fa0e, with the same RTL and test list,
+not in one run. The release RTL of 1.2 is that of commit ae1fa0e, and that
+of 1.1 is commit 2fb8b73.
