@@ -407,565 +407,320 @@ time).
 
 ## Known issues
 
-- The earlier two-core CI figures were measured while the regression ran on the
-  machine's other six cores, which shares memory and cache with the run
-  and makes its CPU times longer than on an idle machine. The speed-ups of
-  the statistics testbench, the coverage build, the model's event reader
-  and two proofs saved about 600 CPU seconds where each was measured alone,
-  but the two-core run after them took as much CPU as the run before, so
-  their effect on CI is within the load's noise.
-- CI runs outside the default build only the tests of the `ci-builds`
-  column, so a fault that only the other top-level tests see in another
-  build (readout, statistics, register collisions, resets and the corner
-  cases) is found by `make regress` and not by CI. To cut CI's CPU, 28
-  runs left the non-default CI builds (test plan, Run time). Among them
-  `top_random` left ch1, ch4, zones1, rows1, spads4, spads12 and win8,
-  `top_flash_random` ch1, ch4, zones3 and rows1, and `top_flash_dense` ch1,
-  ch4, zones1, rows1, spads4, spads12 and win8, although those builds change
-  what these tests drive; their random and dense runs there come from
-  `make regress` only. The CI forms were run in the default build in both
-  simulators and in the simulator in some builds; a whole coverage run of
-  the CI forms was made only by CI itself.
-- Two-core CI is a miss: by its CPU, CI takes about two hours on two cores,
-  against the aim of 100 minutes and the limit of 120. Two attempts were
-  made. The first found no growth per run against the commit before
-  blooming suppression on this machine (the release 1.2 record of 5,971
-  CPU-s was taken before this machine's tools were installed, and that
-  machine difference was not proved). The second cut the simulator's
-  start by about 0.2 CPU-s a run (the DPI library is now compiled once per
-  build), moved 28 runs out of CI and gave the longest tests a CI form,
-  about 1,600 CPU-s by estimate. The CI run after it took 14,585 CPU-s on
-  eight idle cores (tests 11,685, against 12,628 in the run before on a
-  loaded machine), about 122 minutes on two cores by its CPU, which is the
-  best figure; two-core CI itself was not run. A Verilator option that unrolls fewer loops cut the unit testbenches'
-  builds from 413 to 289 CPU-s but changed results (`spatial_directed`
-  failed at every seed tried, `rng_lane_ranging` at seed 0), for a reason
-  not found; it was not kept, and whether the tool, the RTL or a testbench
-  is at fault is open.
-- In the regression `top_stat_random` failed once in ch1: its CNT_CLR
-  between two shots was written while a shot fired, because the
-  testbench's quiet-time test read only the laser monitor's next slot,
-  while a slot that has opened can still fire up to 31 cycles later
-  (Laser timing and the shot schedule). The test now waits for the
-  monitor's next fire, and passed at that seed and at SEED 0 to 4 in ch1,
-  default and ch4 in the simulator and 0 and 1 in Verilator in default
-  and ch1. The design was not at fault.
-- The Verilator build of the statistics unit testbench as it was before it
-  was restructured needed about 6 GB for one compiler process in ch32. In
-  the full regression, beside about twenty other jobs, the machine ran out
-  of memory and that process was killed, so `stat_unit` and `stat_limits`
-  in ch32 in Verilator failed to build. The restructured testbench gives a
-  quarter of the code, and both runs then passed (Measured results).
+Every item below is open. How each one was found, what was tried, and the
+issues since mended are described in the test plan, in the section each
+belongs to or under Known issues: history.
+
+### CI and regressions
+
+- Two-core CI is a miss: by the CPU of the eight-core run at commit dff6223
+  (14,585 CPU-s, `.ci/run`, `make -j8 ci`), CI would take about 122 minutes
+  on two cores, against the aim of 100 and the limit of 120, so about 40 %
+  of its CPU must be cut. It was not measured with blooming suppression.
+- A Verilator option that unrolls fewer loops cut the unit testbenches'
+  builds from 413 to 289 CPU-s but made `spatial_directed` fail at every
+  seed tried and `rng_lane_ranging` at seed 0. It was not kept, and whether
+  the tool, the RTL or a testbench is at fault is open.
+- Outside the default build CI runs only the `ci-builds` tests, in the
+  simulator alone, so the other top-level tests there, and the runs of
+  `top_random`, `top_flash_random` and `top_flash_dense` that left builds
+  which change what they drive, come from `make regress` only (test plan,
+  Run time).
+- A whole coverage run of the CI forms was made only by CI itself. By hand
+  they were run in the default build in both simulators and in the simulator
+  in some builds.
+- Every test runs at one seed per build and simulator in `make test`. The
+  list of known failures names runs at seed 0, so a listed random test that
+  passes at another seed is reported as XPASS and fails `make regress`.
+- In ch21z3 the readout tests run only in `make test` and `make regress`.
+  The 14 `top_dma_*` tests, `top_flash_dma` and `dma_unit` passed there in
+  the simulator at seeds 0 and 1 and were not run there in Verilator.
+- Three of the blooming flow tests take more than a minute of CPU in the
+  simulator (`top_bloom_mid_line` 52 s, `top_bloom_stall_apply` 65 s,
+  `top_bloom_flash_backpressure` 91 s).
+
+### Proofs
+
+- The confirmation of each position from the neighbours' flags is proved
+  only to depth 17 (`make formal`, `clm_spatial_confirm`), the first two
+  beats of a gate. Later beats and the gate end are checked in simulation
+  only, by `dv/sva/clm_spatial_sva.sv` while `SP_MODE` is above 0.
+- The coincidence and spatial-stage proofs run at four SPADs and a window of
+  at most 8, and the tap-timing proof ties the neighbour inputs to 0.
+- Flash mode is proved only in the accumulator, the fine histogram and the
+  zone finder (test plan, Proofs). The row select and its settle hold, the
+  pixel order of the records and the flash readout are checked in simulation
+  only, and the packer and readout proofs cover line mode only.
+- No fine-histogram proof covers a change of mode with buffers held, and
+  they assume that no fine beat of a row comes while its buffer is held,
+  which the unit asserts in simulation only in the weaker form that a held
+  buffer is neither completed nor cleared.
+- The flash accumulator proof does not check a readout in the one cycle
+  after row 0's first coarse beat of the bank's next line.
+- The accumulator proof lets the words of a gate come in any order, because
+  the gate length is fixed at 768 cycles in the package and a proof cannot
+  shorten it.
+- The tap-timing proof is joined to the zone-finder proof by hand, and both
+  take the sequencer's spacing (929 cycles between shots, passes at least 41
+  cycles apart) as given, which is argued and not proved.
+- The readout proof covers the one-channel build of one row only, with a
+  one-slot model of the beat buffer. The interleaving of two streams and the
+  order of several channels are checked only by the assertions of the
+  readout's unit testbench, in simulation and not in the top-level tests.
+- The readout's capture-end cover (`clm_dma_end`) fixes every grant, ready
+  and response, so it shows one reachable end and not every kind, and no
+  planted fault checks that it fails when the end cannot be reached.
+- The packer's beat-order proof is a k-induction of two steps in the
+  two-channel, two-zone build in line mode with one tracked slot, and the
+  packer's own concurrent assertions are not part of its proofs, because the
+  proof tool reads the packer with assertions ignored.
+- The packer's harness is wider than the block (BL_MODE may change up to two
+  cycles before the sequencer could apply settings, BL_MODE 3, a clear bit
+  free of the mode). The slots' mark and clear bits are not reset, because
+  they are read only from final slots.
+- The marks proof is unbounded only at four and two channels, with two
+  zones, two rows and lane results at least two cycles apart. Its base case
+  is three steps, so its faults are shown by a bounded check of depth 13.
+- The unit testbench of the blooming unit does not bind the four lemmas of
+  the marks proof on the unit alone, which the top-level tests check.
+- The lemmas of several proofs name internal registers and must follow any
+  change of them: about 30 of the packer and 88 signals of the readout
+  through probes, the blooming unit's queue, table, compare steps and
+  pointer, the zone finder's `step_r`, and the control registers of the
+  front end, detector and accumulator.
+- Some proofs run long on a loaded machine. The zone-bound proof of ZONES 3
+  took 1,846 s at about 40 jobs on eight cores (`make formal`, whose limit
+  is 3,600 s), and the hand-over proof of BL_RADIUS 1 took 706 CPU-s on two
+  loaded cores, the longest proof of `make formal`.
+
+### Planted faults
+
+- Of the 27 fault runs of the proofs, 23 end in FAIL with a trace from
+  reset, 3 escape and 1 was not decided, so the last whole run of
+  `make formal-faults` failed. On the design with flash mode the faults
+  were run in parts, and never whole with the limit of 2,400 s.
+- Fault f06 (a readout grant on a busy accumulator bank) escapes, because
+  the accumulator proof checks readouts of readable banks only. The unit's
+  assertion `a_dma_free` checks the grant in simulation instead.
+- Fault f16 (a zone decision taken when either of its two paths is ready)
+  escapes, because the zone-bound proof does not check the data that the
+  decision uses.
+- A gate one beat short shows in no trace from reset shorter than 769 steps,
+  so it ends UNKNOWN through the proofs themselves (f26, f27) and is found
+  only by their induction steps run alone (f21, f25) and by the one-shot
+  checks (f34, f35).
+- The order proof's fault baseline, a bounded check of depth 24, took
+  2,054 s on a loaded machine, close to the fault runner's time limit of
+  2,400 s (`make formal-faults`).
+- The one-zone hand-over proofs do not show that pixels leave one a cycle
+  (f76 escapes them), and `a_final_turn` allows 9 cycles from the turn
+  against their 6. The two-zone jobs do not assert the bound from the turn,
+  with which the BL_RADIUS 2 job was still undecided after 3,600 s.
+- Mutant rows m11 and m25 are waived (`make mutants`). m11 rests on an
+  argument about the tap protocol that the equivalence checker could not
+  prove, and m25 loads the zone set two cycles later, inside the bound.
+- No line of `clm_rng` was drawn, and `clm_coinc` and `clm_out` have two
+  rows each. The mutants run in the simulator only, each in its own build,
+  and the readout and statistics rows against their unit tests only.
+- A mutant run whose log passes 16 MB is stopped, and counts as killed only
+  if a check failed before the stop.
+- Row m31 was proved equivalent in the default build only, and the padded
+  entries of m61 are only argued to be unread in ch1 and rows1. Row m48 is
+  killed in ch4 only, and m53 by a test written for it.
+- The spatial and blooming draws ran in the default build only (`m80` in
+  ch1). `m68` is seen by a testbench check only in the first epochs of
+  `spatial_directed`, before the spatial stage's lookup assertion fires.
+- `make mutants` takes `m83` from its list of proved rows instead of proving
+  it again, because its proof takes about 25 minutes of one core.
+- The proof of `m108` rests on the rule that a line's last credits come back
+  only after the line has ended. `a_credit_rule` checks it in simulation,
+  and no proof shows that the packer keeps it.
+
+### Synthesis and layout
+
 - Setup after synthesis is met in every build synthesized on the current
   RTL, but the estimates with wires leave small margins (+39 ps in the
-  default build and +53 ps in ch4, against +276.3 ps and +206.0 ps with an
-  ideal clock). The worst path of both, with an ideal clock, is the APB read
-  from `i_paddr` to `o_prdata`, which has no register. The fine histogram
-  decodes its bin and buffer selects in stage 1 and has one adder per buffer
-  and zone, because its single adder behind a select over all four buffers
-  missed the clock by 99.1 ps in the default build. rows1 was not
-  synthesized again after the ambient steps were split and blooming
-  suppression was added.
-- The proofs cover flash mode only in the accumulator, the fine histogram
-  and the zone finder (see the proof items below). The proofs' faults f28 to
-  f33 lie on the row logic of flash mode, and the flash-mode draw of the
-  mutation table put 20 rows on the lines that flash mode added or rewrote.
-- The flash statistics test runs KC 1 and KF 3 in CI. Its long form at
-  KC = KF = 255 with every SPAD firing is listed in `dv/tests_long.txt`
-  and runs outside CI with `make test TEST_LIST=dv/tests_long.txt`. It
-  passed once in Verilator in the default build (channel 0: 137,871,360
-  singles and 1,566,720 accepts in one line, past 2^26 and 2^19, counts
-  equal to the model; 1,550 s of CPU). It was not run in the simulator.
-- FM-3's extreme case (dither 255 on one row, then dither 0 on the next)
-  cannot be drawn, because after a dither of 255 the generator always gives
-  127 or 255. `top_flash_latency` runs 255 then 127, with T0 1023 then 0,
-  and a second pass with no dither.
-- Line mode was checked to be unchanged by a side-by-side run of the old
-  and new channel slice (every output, every cycle, random stimulus, three
-  builds) and by the line-mode tests. No such run was made of the whole
-  block, and the top-level line-mode tests draw different stimulus now,
-  because the SPAD model keeps a scene per pixel.
-- The `o_row` monitor of the testbench expects `o_row` to reach its target
-  within 16 cycles of the last gate's end. That bound is the testbench's,
-  not the specification's.
+  default build, `make synth-full`, +53 ps in ch4, `make pnr`), which move
+  between runs of nearly the same RTL because synthesis spends spare time
+  on area.
+- The worst path of both builds with an ideal clock is the APB read from
+  `i_paddr` to `o_prdata`, which has no register, so its margin rests on the
+  port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
+  50 ps minimum at the inputs, -20 ps at the outputs), our own assumption
+  of the integration.
+- rows1 was not synthesized again after the ambient steps were split and
+  blooming suppression was added.
+- Hold at the fast corner after the ch4 layout is met by 16.0 ps
+  (`make pnr`), below the 20 ps margin of the hold repair, because the
+  repair works on estimated wires and the flow repairs no hold after
+  detailed routing.
+- The fast-corner library has no A to Y timing of the XOR2 and XNOR2 cells
+  of size 1 and 2, so the timer skips that arc of their instances there.
+- The layout is made at four channels only. The default build's hold after
+  synthesis is short by 15.7 ps (TNS -2,761 ps, ideal clocks,
+  `make synth-full`) at the register files of the output FIFO and the
+  readout buffer, which the layout's hold repair would have to pad.
+- The covered abstract of the register file is our own repair of the
+  platform's, so a real register file that replaces the fake one must be
+  checked for the same pin access.
+- `make equiv` must not run beside `make netlist-test` or
+  `make netlist-reset`, which synthesize again into the folder whose stages
+  it reads as hints, and the targets do not guard against this.
+- The netlist tests check the ports alone (records, register reads and the
+  laser), because the netlist keeps none of the verification access points,
+  so no bound assertion or cover point runs there. Six tests run there, at
+  one seed, and `top_bloom_lanes` cannot, because it reads the lane results.
+- The equivalence check treats an x of the RTL as a free value
+  (`tools/README.rst` gives the setting).
+
+### Design
+
+- `SP_DELAY` (9) is exactly enough for a usable neighbour whose gate runs
+  four cycles after ours, with no spare cycle, and the lookup assertion in
+  `clm_spatial` only watches a side that has sent a flag in the last 16
+  cycles.
+- With spatial coincidence and blooming suppression on (BL_RADIUS 2), the
+  last record at 21 channels and three zones leaves 583 cycles after the
+  last fine gate, 57 cycles inside its bound (`make test`,
+  `top_record_latency_bl`).
+- The usable-neighbour bits follow an apply in its second cycle, so the
+  first cycle after an apply still shows the old ones. No gate can open that
+  early, and `regs_apb` holds the bits to this timing in every cycle.
+- The delay line of the spatial stage carries whole gate beats with their
+  128 hit bits, more than half of the stage's 2,500 flops a slice. A line
+  that delayed only what the detector reads after its first stage could be
+  smaller, but it would change the detector.
+- While a channel waits for its lane, its fine-histogram read port shows the
+  reads of the channel being ranged, which lets a read-coverage check pass
+  on reads meant for another channel.
+- The blooming unit hands over one pixel a cycle, so with two zones or more
+  the row's last pixel leaves up to 7 + BL_RADIUS cycles after the row's
+  last echo. Its idle output has a combinational term from the lane results,
+  which the sequencer's apply and BUSY read in the same cycle.
+- With one zone the last pixel of a row can leave up to about `NUM_CH + 5`
+  cycles after the row's last echo (`a_row_handed`), because pixels wait for
+  their turn, and the record packer holds those beats as long.
+- An invalid echo reports intensity 0, so a source test that ignored VALID
+  would change no mark, and no test can tell.
+
+### Tests and testbench
+
+- The long form of `top_flash_stat` (KC = KF = 255, every SPAD firing) runs
+  outside CI (`make test TEST_LIST=dv/tests_long.txt`). It passed once in
+  Verilator in the default build and was not run in the simulator.
+- FM-3's extreme case (dither 255 on one row, then 0 on the next) cannot be
+  drawn, because after a dither of 255 the generator always gives 127 or
+  255, so `top_flash_latency` runs 255 then 127, and a pass with no dither.
+- That flash mode left line mode unchanged was checked on the channel slice
+  and by the line-mode tests, with no side-by-side run of the whole block,
+  and the top-level line-mode tests now draw different stimulus.
+- The `o_row` monitor expects `o_row` at its target within 16 cycles of the
+  last gate's end, a bound of the testbench, not of the specification.
 - The laser monitor cannot tell at a line start whether a slot held for the
   row select will fire. If no shot comes, it counts the slot as passed with
   the timer running on from its original cycle.
 - The testbench reads the new registers through the package's offsets, so
   the C header's new offsets are not checked by a test.
 - The served reference model once read an event file that was not complete,
-  in two of 37 Verilator runs. The cause was not found: 150 requests that
-  rewrote the same event file under load gave no wrong result. Each request
-  now carries a serial number, which the answer must repeat, and the size of
-  the event file, which the model checks before it reads the file, and an
-  event file that could not be written whole fails the test.
+  for a cause not found. Each request now carries a serial number and the
+  event file's size, which the model checks (test plan).
 - The testbench tasks that run in one process each (`configure`, `stage`,
-  `run_lines`, the statistics and readout checks) are not re-entrant. No
-  test calls one of them from two processes at once, and nothing guards
-  against it.
-- `top_flash_random` keeps its drawn KC and KF in two flash settings of
-  three and dims their scenes to the hit budget instead. Its last run keeps
-  KC and KF above 1 if no earlier flash line had both. In 15 runs (default
-  at SEED 0 to 5 in Verilator and 0 to 2 in the simulator, ch1, ch32 and
-  rows1 at SEED 0 in both) 23 of 48 flash lines had KC and KF above 1, 14
-  of them in that last run, against none of 20 before. A flash line with
-  large KC and KF never has a bright scene, because the budget dims it.
-  `top_flash_line` and `top_flash_latency` draw KC 1 to 2 and KF 1 to 3.
+  `run_lines`, the statistics and readout checks) are not re-entrant, and
+  nothing guards against a call from two processes at once.
+- A flash line of `top_flash_random` with large KC and KF never has a bright
+  scene, because the hit budget dims it. `top_flash_line` and
+  `top_flash_latency` draw KC 1 to 2 and KF 1 to 3.
 - With four SPADs no legal flash line passes 2^26 singles, so `stat_unit`
   drives a line longer than any legal one in spads4 to show that the line
   count holds bit 26.
 - The specification gives no latency from a record's last beat to the start
-  of a held line. `top_flash_credit_hold` allows any slot more than two
-  cycles after the beat, as measured. `top_flash_settle_line` reaches the
-  line-mode settle hold only after a switch from flash mode, with a large
-  ROW_SETTLE and a last row that ranges fast, and in ch32 only its dark pass
-  holds a slot.
-- `stat_limits` runs a statistics period of 65535 lines, so NORET, SAT, the
-  line counts and PERIODS reach their limits, but SINGLES and ACCEPTS do not
-  reach their widths, which would take about 10^11 gate cycles. Only one
-  channel of each lane is driven to the limits, and NORET and SAT cannot
-  reach all ones with legal input except NORET in rows1.
-- Unit testbenches stop after ten errors of their own, and the simulator
-  stops a run at its tenth error. Verilator stops at the first failed
-  assertion. A testbench whose error count is watched by a separate process
-  can print more than ten errors in a loop that takes no time.
-- The order of a channel's row regions in a flash capture is not
-  specified, so the memory model checks only that each region's bursts come
-  in address order and that at most two regions are in progress at once.
-- The covered abstract of the register file is our own repair of the
-  platform's. With the platform's abstract an earlier netlist of the block
-  ended with 68 router DRC violations on M4, V4 and M5 (spacing,
-  end-of-line and shorts), all at the pin edges of the two register files,
-  and the shorts stopped the final report in extraction. Neither a macro
-  halo of 4 um with a placement density of 0.55 (378 violations) nor ports
-  kept six tracks apart on the die's edge (68 violations) cleared them,
-  each counted by the router in the flow of `make pnr` with only those
-  settings changed. The current netlist has its register files placed
-  elsewhere and routes with no violation with either abstract. A real
-  register file that replaces the fake one must be checked for the same pin
-  access.
-- Hold at the fast corner after the ch4 layout is met by 16.0 ps, below
-  the 20 ps margin that the hold repair was given, because the repair works
-  on estimated wires and the flow repairs no hold after detailed routing.
-  The layout of the spatial RTL before its word-wide form had 189 endpoints
-  between its 14.8 ps and 20 ps, 53 of them in the spatial stage's delay
-  line. The endpoints of this layout were not counted. A margin of about
-  25 ps would probably leave 20 ps after routing, but it was not run. The
-  fast-corner library has no A to Y timing of the XOR2 and XNOR2 cells of
-  size 1 and 2, so the timer skips that arc of their instances at the fast
-  corner.
-- `make netlist-test` and `make netlist-reset` synthesize the netlist
-  again before they run, into the folder whose synthesis stages `make equiv`
-  reads as hints. A first `make equiv` of the current layout ran beside them,
-  read stages that were being rewritten, and ended with no answer after
-  2,140 s (3,895 registers without a partner). Run alone afterwards it proved
-  the netlist equivalent in 361 s. The targets do not guard against this, so
-  `make equiv` must not run beside the other two.
-- The layout is made at four channels only. The 16-channel default build
-  is synthesized and timed but not laid out, and its hold after synthesis
-  is short by 15.7 ps (TNS -2,761 ps) with ideal clocks, which the
-  layout's hold repair would have to pad. Every endpoint short of hold is a
-  data or enable pin of the register files of the output FIFO and the
-  readout buffer.
-- The estimated setup margins after synthesis are small in part because
-  synthesis spends spare time on area, and they move between runs of nearly
-  the same RTL. Removing two unused ports moved the ch4 estimate from +25 ps
-  to +16 ps, and its worst path from the APB read to a dead-time sum of a
-  ranging lane, which synthesis had built as a slow ripple adder.
-- The port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
-  50 ps minimum at the inputs, -20 ps at the outputs) are our own
-  assumption of the integration. The APB read from `i_paddr` to
-  `o_prdata` has no register, so its margin rests on that assumption.
-- The netlist test checks the ports alone (records, register reads and
-  the laser), because the netlist keeps none of the internal access points
-  of the verification access table, and the bound assertions and cover
-  points find no target there. Six tests run on the netlist (Measured
-  results), at one seed. `top_bloom_lanes` cannot run there, because its
-  count of lane pairs reads the lane results inside the block. The equivalence check treats an x of the RTL as a free value
-  (`golden_x: dont_care`).
-- The cover points of requests that meet are hit by APB accesses aimed at
-  one cycle. DONE, STAT and an apply at a line boundary show at no port in
-  advance, so `top_w1c_collide` measures the delay of DONE and STAT in an
-  earlier run or line, and `top_write_in_apply` finds the apply cycle by
-  moving its write one cycle later in each line. Both rely on lines with the
-  same settings and hits being ranged in the same cycles. In one run the
-  apply's delay after the last gate differed by at least a cycle between two
-  lines whose last shots had different dither sub-phases, so that test gives
-  the last shot of every line sub-phase 0. The STAT clear is checked by `o_irq` and IRQ_STATUS
-  reads in the test, with the testbench's interrupt model off.
-- `top_cnt_clr_accept` cannot tell a count lost in the cycle of CNT_CLR
-  from one counted a cycle later, because no port shows when a hit is
-  counted, so the rule that the clear wins is not checked at the top level.
-  In `ch1` a capture has only three or four bursts, so `top_dma_outstanding`
-  checks that all of them are outstanding together and cannot reach the
-  limit of 8 there.
-- Verilator's line coverage counts many combinational blocks only once, when
-  they settle at time zero, so such a line counts as run whether or not a
-  test ever changes its inputs. Counts also start before the staged reset
-  reaches the units, while every flop still holds its random start value.
-  Both make the line and branch figures higher than what the tests drive.
-- The record packer's beat-order proof is a k-induction of two steps in
-  the two-channel, two-zone build in line mode with one tracked slot. Its
-  lemmas name about 30 registers of the packer and the path of its buffer
-  words through a probe, so they must follow any change of those names.
-  Its faults are shown by a bounded check of depth 24, whose baseline took
-  2,054 s on a loaded machine, close to the fault runner's time limit of
-  2,400 s. The packer's own concurrent assertions are not part of its
-  proof, because the proof tool reads it with assertions ignored.
-- The accumulator proof lets the words of a gate come in any order, because
-  the gate length is fixed at 768 cycles in the package and a proof cannot
-  shorten it. The zone-finder bound is proved with one lemma that names the
-  bin serialiser's step count (`step_r`), so the lemma must follow any
-  change of that register, and the front-end and tap-timing proofs name the
-  control registers of the front end, detector and accumulator in the same
-  way. The 9 cycles from the gate end to the last tap word are proved by the
-  tap-timing proof, but it is joined to the zone-finder proof by hand, and
-  both take the sequencer's spacing of shots and of passes as given (929
-  cycles between shots, passes at least 41 cycles apart, the least of a
-  flash line), which is argued and not proved. The Proofs section of the test plan gives what each proof
-  abstracts and assumes.
-- The readout proof covers the one-channel build of one row only, in which
-  one of the two read streams works and flash mode does not exist. The interleaving of two streams and the order of
-  several channels are checked by the concurrent assertions of the
-  readout's unit testbench, in simulation only and not in the top-level
-  tests. The proof compares the data of one tracked beat through a model of
-  the beat buffer that keeps one slot, and its invariants name 88 signals
-  of the readout through a probe module, so they must follow any change of
-  those signals. The cover of a capture's end fixes every grant,
-  ready and response, so it shows one reachable end and not every kind.
-- The row regions of the coarse banks, the fine buffer of each row and its
-  hand-over, and the zone bound of each row are proved in flash mode
-  (`clm_chist_flash`, `clm_fhist_flash`, `clm_fhist_handover`,
-  `clm_peak_bound`). The fine-histogram proofs take one mode each, so no
-  proof covers a change of mode with buffers held, and they assume that no
-  fine beat of a row comes while its buffer is held, where the unit asserts
-  in simulation only that a held buffer is neither completed nor cleared. The flash accumulator proof does not check a readout in
-  the one cycle after row 0's first coarse beat of the bank's next line.
-  The packer proofs assume line mode, the front-end and tap-timing proofs
-  leave the row of each shot free, and the readout proof runs in a build of
-  one row. The row select and its settle hold, the pixel order of the
-  records and the flash readout are checked in simulation only.
-- On a machine loaded to about 35 jobs on eight cores the zone-bound
-  proofs of ZONES 1 and 3 each ran past 600 s once and passed when run
-  again, in 89 s and 379 s. ZONES 2 took 575 s, the fine-histogram proof
-  491 s and the readout proof 554 s. `make formal` therefore stops a proof
-  only after 3,600 s now, because in CI the proofs share the cores with the
-  tests. A proof that runs past that limit still fails. On a machine loaded
-  to about 40 jobs on eight cores the zone-bound proof of ZONES 3, with
-  passes 41 cycles apart, took 1,846 s (224 s of CPU) and the flash-mode
-  fine-histogram proof 1,656 s (289 s of CPU), so both would have failed
-  the earlier limit of 1,800 s there.
-- Of the 27 fault runs of the proofs (test plan, Proofs), 23 end in FAIL
-  with a trace from reset, 3 escape as listed and 1 was not decided, so the
-  last run of `make formal-faults` failed. The accumulator proof cannot find
-  f06, a readout grant on a busy accumulator bank, because the accumulator
-  proof checks readouts of readable banks only, which the accumulator never
-  uses. The unit's assertion `a_dma_free` checks the grant in simulation
-  instead. Fault f16 (a zone decision taken when either of its two paths is
-  ready) had passed the bounded check of the zone-bound proof to step 956 of
-  960 when the run's limit of 1,200 s stopped it. It is listed as an escape,
-  because the set still loads once and in time, and the proof does not
-  check the data that the decision uses. With the limit of 2,400 s, f16
-  passed the bounded check to step 960 in 1,078 s on the flash-mode design.
-  A gate one beat short behaves like the correct one for 767 beats, so no
-  trace from reset shorter than 769 steps shows it. The induction step of
-  the front-end and tap-timing proofs, run as a bounded check that assumes
-  every check for four steps and asserts them in the fifth, fails on it at
-  the fifth step on the gate-end lemma (f21, f25). That is a counterexample
-  to the step, whose first state need not be reachable, and the runner
-  counts it apart from a trace from reset. The one-shot checks (f34, f35)
-  show the fault from reset at step 769. Run through the proofs themselves
-  (f26, f27) the fault still ends UNKNOWN.
-- On the design with flash mode the proofs' faults were run in parts, not
-  by one run of `make formal-faults`. The accumulator's line-mode and
-  flash-mode proof harnesses stay separate, because the line-mode proof
-  checks the line-end total and readouts without the flash proof's
-  exception, which a shared harness with flash off would drop. Faults f07, f08,
-  f10, f11 and f13 are planted on the
-  flash-mode lines that took over the logic of their old lines, and f08 and
-  f10 were moved again when the fine histogram's selects were registered,
-  f08 onto the per-buffer adders and f10 onto the one-hot buffer select of
-  stage 1.
-- Mutants: no line of `clm_rng` was drawn, and `clm_coinc` and `clm_out`
-  have two rows each from a later draw. Row m11 is waived on an argument
-  about the tap protocol that the equivalence checker could not prove, and
-  m25 (the zone set loads two cycles later, inside the bound) is waived as
-  well. Row m31 was proved equivalent in the default build only. Rows m14
-  and m30 of `clm_regs` left the table because the register block was
-  extended and their lines are gone, and m13 of `clm_seq` left it because
-  flash mode moved the timer's zero test to another line. Row m43 was added
-  by hand in its place, on that line, and was not drawn. Row m61 (the
-  padding of the calibration table) is proved equivalent because the
-  ranging block elaborates to the same netlist with and without it in every
-  build whose lanes have no padding. In ch1 and rows1 the padded entries are
-  only argued to be unread. Row m48 is killed in ch4 only, and m53 by a test
-  written for it. A mutant run whose log passes 16 MB is stopped, and counts
-  as killed only if a check failed before the stop. The mutants run with the
-  simulator only, each in its own build, and the readout and statistics rows
-  against their unit tests only.
-- The specification first ordered an error response against an overrun by
-  the cycle in which the reclaiming gate opens, while the readout sees the
-  reclaim 8 cycles later, when the accumulator takes the gate's first beat.
-  `top_dma_err_overrun` found the difference (an error response 1 to 8
-  cycles after the gate opened still decided `ERR`). The specification now
-  orders the two faults by the cycle in which the readout sees them, which
-  is also when the bank's words start to be overwritten, and the test aims
-  its error response at that cycle and one cycle either side.
+  of a held line, so `top_flash_credit_hold` allows any slot more than two
+  cycles after the beat, as measured.
+- `top_flash_settle_line` reaches the line-mode settle hold only after a
+  switch from flash mode, with a large ROW_SETTLE and a last row that ranges
+  fast, and in ch32 only its dark pass holds a slot.
+- `stat_limits` does not bring SINGLES and ACCEPTS to their widths, which
+  would take about 10^11 gate cycles, and drives only one channel of each
+  lane to the limits. NORET and SAT cannot reach all ones with legal input,
+  except NORET in rows1.
+- With four rows no period of `stat_unit` passes the low parts (28 and 21
+  bits) of the singles and accepts counts, so their carry is exercised in
+  rows1 only.
+- Unit testbenches stop after ten errors of their own, the simulator at its
+  tenth error and Verilator at the first failed assertion. A testbench whose
+  error count is watched by a separate process can print more than ten
+  errors in a loop that takes no time.
+- The order of a channel's row regions in a flash capture is not specified,
+  so the memory model checks only that each region's bursts come in address
+  order and that at most two regions are in progress at once.
+- The cover points of requests that meet rely on lines with the same
+  settings and hits being ranged in the same cycles, because DONE, STAT and
+  an apply show at no port in advance. The STAT clear is checked by `o_irq`
+  and IRQ_STATUS reads, with the testbench's interrupt model off.
+- `top_cnt_clr_accept` cannot tell a count lost in the cycle of CNT_CLR from
+  one counted a cycle later, so the rule that the clear wins is not checked
+  at the top level.
+- In ch1 a capture has only three or four bursts, so `top_dma_outstanding`
+  cannot reach the limit of 8 there.
+- Verilator's line coverage counts many combinational blocks once, when they
+  settle at time zero, and counts from before the staged reset, so the line
+  and branch figures are higher than what the tests drive.
+- Verilator counts a covergroup of a module bound into several instances
+  from its first instance only, so `cg_coinc`, `cg_fe`, `cg_peak` and
+  `cg_lane` may count only channel 0 there, and the test plan's note that
+  every instance adds to the same points holds only for cover properties.
 - The rule that the lowest of several channels lost in one cycle gives
   `DMA_ADDR` is checked only as "a masked channel lost in that cycle"
   (`top_dma_lost_many`), because the ports do not show which channels the
-  block had read in full. For the same reason the random readout test
-  (`top_dma_random`) accepts either outcome once a bank is reclaimed before
-  the memory has taken all of its channel. That a burst is issued only once
-  its data is held inside the block is asserted in the design but cannot be
-  seen at the ports. In builds of one or two channels the stalled pass of
-  `top_dma_overrun` also accepts a capture that ends without an overrun,
-  because the block may hold a whole channel.
-- `top_dma_reset_burst` holds reset for at least four cycles. With a
+  block had read in full. For the same reason `top_dma_random` accepts
+  either outcome once a bank is reclaimed before the memory has taken all
+  of its channel.
+- That a burst is issued only once its data is held inside the block is
+  asserted in the design but cannot be seen at the ports.
+- In builds of one or two channels the stalled pass of `top_dma_overrun`
+  also accepts a capture that ends without an overrun, because the block
+  may hold a whole channel.
+- `top_dma_reset_burst` holds reset for at least four cycles, because with a
   shorter reset the testbench reads a channel's access points before the
-  staged reset has reached them, and the scoreboard fails on a fine
-  histogram that belongs to no line.
+  staged reset has reached them.
 - The statistics interrupt bit is compared at the top level only at settled
-  times, because the cycle in which a line is written into the output FIFO
-  is not seen at the ports. The collisions of a period end with a read, a
-  restart or an alarm clear are driven at their exact cycle in the unit
-  testbench only.
-- The top-level testbench compares counters only when the block is idle.
-  Outside `top_write_in_apply` it knows the moment of an apply to within a
-  few cycles, and no top-level test writes UPDATE in the apply cycle, which
-  the register testbench drives at unit level.
+  times, and the collisions of a period end with a read, a restart or an
+  alarm clear are driven at their exact cycle in the unit testbench only.
+- The top-level testbench compares counters only when the block is idle, and
+  no top-level test but `top_write_in_apply` writes UPDATE in the apply
+  cycle, which the register testbench drives at unit level.
 - The flash pixels of `rng_lane_ranging` take the settings of the last
   line-mode line (KF, holdoff, walk table, no blanking), and its saturation,
-  clipped-zone and review cases run in line mode only. A first version of
-  the flash count copied the last line's histograms into every row and
-  gave 496 of 512 in the default build, all 16 misses one pixel repeated in
-  four lines and four rows, which misses in line mode as well. Each flash
-  pixel now has a histogram of its own. The default build passes with 486
-  of 489, one miss inside the limit, at one seed.
-- The flash pass of `top_dma_bandwidth` runs with `ROW_SETTLE` 0, so that
-  no shot is held and the reclaim comes as early as the period allows. Its
-  figure counts from the last coarse shot and so includes the last row's
-  gate and the zone decision, which is why it reads about 7,000 cycles
-  against the specification's 6,200 for the copy alone. It runs at one
-  seed.
-- With four rows the per-period singles and accepts counts of the
-  statistics unit have low parts of 28 and 21 bits, and no period of
-  `stat_unit` passes them, so the carry into the high part is exercised in
-  rows1 only.
-- The readout's capture-end cover (`clm_dma_end`) now runs with the yices
-  solver. No planted fault checks that this cover fails when the end cannot
-  be reached.
+  clipped-zone and review cases run in line mode only.
+- The flash figure of `rng_lane_ranging` in the default build is 486 of
+  489, one miss inside the limit, at one seed (`make test`).
+- The flash pass of `top_dma_bandwidth` runs at one seed with `ROW_SETTLE`
+  0, and its figure includes the last row's gate and the zone decision,
+  about 7,000 cycles against the specification's 6,200 for the copy alone.
+- The exact 9-cycle move of the zone loads, fine buffers and last record was
+  measured in one case (one T0, no dither, the same hits).
+  `top_spatial_count_delay` checks the move of the counts, also without
+  dither, and runs in CI in the default build only.
+- Where a spatial scene's bound on missing a witness is above 1e-6 (3e-6 to
+  0.09 in the faint and moderate scenes of `top_spatial_line` and at SP_N 3
+  in `top_spatial_mask` and `top_spatial_edge`), it is printed and not
+  required.
+- Three statistical checks without a derived bound remain: single-channel
+  targets must lose accepts in `top_spatial_line`, at least three quarters
+  of the echoes must be valid in `top_record_latency_sp1` and `_sp2`, and
+  90 % of the probes of `top_spatial_skew` must come out as built.
+- Of 10 runs at SEED 0 to 9 in the simulator, `top_random` marks beats in 6
+  in ch4 and 6 in default and `top_spatial_random` in 4 in default, against
+  the aim of 8, and a run without a mark does not fail (test plan, Blooming
+  suppression through the block).
+- The halo pixels of the random tests are clean in seven halos of eight,
+  which narrows their randomness.
+- The blooming draw of the random tests was not run in Verilator outside the
+  default build, nor in the simulator in spads4, spads12 and win8.
+- `top_bloom_lanes` tries T0 patterns until both lanes deliver neighbouring
+  pixels in one cycle, so a change of the lanes' schedule could make it
+  fail. The flow tests check the apply's wait only at the ports, because no
+  port shows when a pixel becomes final.
 - The formatter cannot parse `dv/top/tb_top_dma.svh` as a file of its own,
   and its check still exits 0 there, so `make lint-format` does not check
   that file's formatting.
-- While a channel waits for its lane, its fine-histogram read port shows the
-  reads of the channel being ranged. The reads are harmless, but they let a
-  read-coverage check pass on reads meant for another channel.
-- Every test runs at one seed per build and simulator in `make test`.
-  Outside the default build `make ci` runs only the tests whose `ci-builds`
-  column names the build, in the simulator alone, so Verilator runs no test
-  of those builds in CI, and the other top-level tests (readout, statistics,
-  register collisions, resets and the other directed cases) run there only
-  in `make test` and `make regress`. `make regress` runs every test in every
-  build and both simulators at seed 0, and the random tests also at seeds 1
-  and 2, outside CI, with the same list of known failures. That list names
-  runs at seed 0, so a listed random test that passes at another seed is
-  reported as XPASS and fails `make regress`.
-- The full regression of release 1.2 was run build by build, five builds
-  at commit a84075f and six at commit ae1fa0e, with the same RTL and test
-  list, not in one run. The release RTL of 1.2 is that of commit ae1fa0e,
-  and that of 1.1 is commit 2fb8b73.
-- The confirmation of each position from the neighbours' flags is not
-  proved beyond the first two beats of a gate. Its proof
-  (`clm_spatial_confirm`) is a bounded check from reset to depth 17, which
-  took 86 CPU-s. Step 15 checks the first beat, and each later step took
-  several times as long as the one before (step 16 took 66 s with the SMT
-  solver, and ABC's bounded check needed 88 s for it). A k-induction of
-  the same harness to depth 14 passed its base case in 5 s, and its step
-  was still undecided after 10 minutes. With lemmas on the stage's delay
-  line and neighbour histories, at depth 4, the delay-line and stream
-  lemmas proved alone in 1 s and 45 s, but the history lemma alone was
-  still undecided after 75 s, and the three together after 150 s with
-  yices and 100 s with bitwuzla. With the lemmas a bounded check from reset
-  took over 2 minutes for step 6, so they were dropped. The rule is
-  checked in every simulation by the assertions of
-  `dv/sva/clm_spatial_sva.sv`, and those raw-flag and confirmation checks
-  run only while `SP_MODE` is above 0, because no slice reads the flags
-  otherwise.
-  The coincidence and spatial-stage proofs run at four SPADs and a window
-  of at most 8. The tap-timing proof ties the neighbour inputs to 0.
-- `SP_DELAY` (9) is exactly enough for a usable neighbour whose gate runs
-  four cycles after ours, with no spare cycle. An assertion in
-  `clm_spatial` fails when a usable neighbour's flags miss the lookup, and
-  it fired in a copy whose skew was made five cycles. It only watches a
-  side that has sent a flag in the last 16 cycles.
-- With spatial coincidence and blooming suppression on (BL_RADIUS 2), the
-  last record at 21 channels and three zones leaves 583 cycles after the
-  last fine gate, 57 cycles inside its bound (570 with BL_MODE 0). The
-  earlier build of 24 channels and three zones gave 620 with spatial
-  coincidence alone, and blooming suppression would have taken it to about
-  633, so the specification's limit is now 64 channel zones.
-- The exact 9-cycle move of the zone loads, fine buffers and last record
-  was measured in one case (one T0, no dither, the same hits). The move of
-  the `SINGLES` and `ACCEPTS` counts is checked by `top_spatial_count_delay`,
-  also without dither, with the time zeros within 32 fine bins except on one
-  channel. CI runs it in the default build only.
-- The lit pixels of the spatial top-level tests are no longer checked for a
-  valid echo. They are checked exactly for an accept near every witness
-  that their drawn hits give (test plan, Spatial coincidence), which no seed
-  can fail on a block that follows the rule. That a scene draws a witness
-  at all is chance, and it is required only where the test's own bound on
-  missing it is below 1e-6. In the faint and moderate scenes of
-  `top_spatial_line` (dead time of four bins) and in the lines of
-  `top_spatial_mask` and `top_spatial_edge` at `SP_N` 3 the bound is
-  higher (3e-6 to 0.09), so there it is printed and not required.
-  Three statistical checks without a derived bound remain in these tests:
-  single-channel targets must lose accepts in `top_spatial_line`, at least
-  three quarters of the echoes must be valid in `top_record_latency_sp1`
-  and `_sp2`, and 90 % of the probes of `top_spatial_skew` must come out
-  as built.
-- The usable-neighbour bits follow an apply in its second cycle, so the
-  first cycle after an apply still shows the old ones. No gate can open
-  that early. `regs_apb` holds the bits to this timing in every cycle.
-- `clm_regs` passed 600 lines of logic with the SPATIAL register and the
-  usable-neighbour bits, so its staged settings moved to `clm_regs_settings`
-  and its usable-neighbour bits to `clm_regs_usable`. The split block was
-  proved equivalent to the single module, both flattened, with Yosys's
-  equivalence passes in the default, ch1, ch32, rows1 and ch24z3 builds. The
-  synthesis and layout figures above were taken on the split block.
-- The delay line of the spatial stage carries whole gate beats with their
-  128 hit bits, more than half of the stage's 2,500 flops a slice. A line
-  that delayed only what the detector reads after its first stage could be
-  smaller, but it would change the detector.
-- Verilator counts a covergroup of a module bound into several instances
-  from its first instance only, so the spatial stage's usable-pair points
-  are cover properties, which add up over the instances. The covergroups of
-  the other units (`cg_coinc`, `cg_fe`, `cg_peak`, `cg_lane`) may count only
-  channel 0 in Verilator, and the test plan's note that every instance adds
-  to the same points holds only for the cover properties.
-- Of the spatial draw of planted faults, `m68` needs the first epochs of
-  `spatial_directed` for a testbench check to see it before the spatial
-  stage's lookup assertion, which fires in the idle cycles after a gate.
-  `m74` and `m75` fail testbench checks in the first cycles of their runs.
-  The spatial rows run in the default build only (`m80` in ch1), and the
-  proof that settles `m83` takes about 25 minutes of one core, so `make
-  mutants` takes that row from its list of proved rows instead of proving
-  it again.
-- In ch21z3 the readout tests (`dma_unit`, the `top_dma_*` tests and the
-  others that read histograms through the readout) run only in `make test`
-  and `make regress`, not in CI. The 14 `top_dma_*` tests, `top_flash_dma`
-  and `dma_unit` passed there in the simulator at seeds 0 and 1, and were
-  not run there in Verilator. A
-  channel pointer of `clm_dma` past the last channel, a value it never
-  holds, reads the last channel, so the synthesis lint finds no read past
-  the end of an array in ch21z3 either.
-- The retroreflector scenes of `top_bloom_retro_r1`, `top_bloom_retro_r2`
-  and `top_bloom_neighbours` drew the ghosts' stray photons at random, and
-  at some seeds a ghost got no echo in the source's zone, so the model
-  marked nothing there and the test's own check that every ghost is marked
-  failed (`top_bloom_retro_r1` in ch4, and in the regression
-  `top_bloom_retro_r2` in ch32 in both simulators and in rows1 in
-  Verilator). No beat of the design differed from the model in those runs.
-  The ghosts now get fixed hits, one in every coarse shot and one in 8 or 6
-  of the 16 fine shots at the source's range, so every ghost gets a zone
-  there. `top_bloom_retro_r1` passed in ch4 at seeds 0 to 19,
-  `top_bloom_retro_r2` and `top_bloom_neighbours` in ch4 at seeds 0 to 4,
-  the three tests in ch32 and ch21z3 and the two retroreflector tests in
-  ch1 at seed 0, all in the simulator. Drawn
-  stray light on ghosts is now left to the random tests and the halo scene
-  of the flow tests.
-- In zones1 (one zone a channel) the blooming unit's assertion of a
-  hand-over within 9 cycles of the last echo of the pixel's window failed
-  in eight of 274 regression runs and in one CI run, always for pixels of
-  channels 11 to 15, with every record equal to the model. The unit hands
-  over one pixel a cycle, and with one zone the lanes can deliver two
-  pixels a cycle when their echoes are invalid, so pixels whose windows are
-  in wait for their turn. The bound was the assertion's, proved with two
-  zones only. It is now stated from the later of the window's last echo and
-  the hand-over of the pixel before (`a_final_turn`), and from the window
-  alone only with two zones or more. The unit testbench had not found it,
-  because it drove every result 16 cycles apart; a fifth of its rows now
-  come as fast as the lane contract allows. With one zone the last pixel of
-  a row can therefore leave up to about `NUM_CH + 5` cycles after the row's
-  last echo (the unit's own assertion `a_row_handed`), and the record
-  packer, which sends one beat a pixel, would hold those beats as long.
-- The one-zone hand-over proofs do not show that pixels leave one a cycle:
-  a copy that hands over only every other cycle (f76) passed them, and a
-  bounded check of the two-zone harness on it failed at step 13. They use a
-  bound of 6 cycles from the turn, while the assertion `a_final_turn` of
-  the tests allows 9, so a hand-over one cycle late is found by the proof
-  only. In the two-zone jobs the bound from the turn follows from the bound
-  from the window and is not asserted; with both asserted, the two-zone job
-  of BL_RADIUS 2 was still undecided after 3,600 s on a loaded machine.
-- The marks proof is unbounded at four and two channels only, with two
-  zones, two rows and lane results at least two cycles apart. Its lemmas
-  name the unit's queue, table, compare steps and pointer through a probe,
-  so they must follow any change of those registers. Its base case is three
-  steps, so a fault makes the induction end undecided rather than fail, and
-  the faults are shown by a bounded check of depth 13 over the same
-  assertions. The four lemmas that are properties of the design alone are
-  also bound in the top-level tests, but the unit's own testbench does not
-  read that file. The hand-over proof of BL_RADIUS 1 took 706 CPU-s on two
-  loaded cores, the longest proof of `make formal`.
-- The packer's harness lets BL_MODE change up to
-  two cycles before the sequencer could apply settings, allows BL_MODE 3,
-  and leaves the clear bit free of the mode, which keeps the proof sound but
-  wider than the block. The mark and clear bits of the packer's slots are
-  not reset, because they are read only from final slots.
-- The blooming unit hands over one pixel a cycle, so with two zones or more
-  the row's last pixel leaves up to 7 + BL_RADIUS cycles after the row's
-  last echo. Its idle
-  output has a combinational term from the lane results, and the apply and
-  BUSY of the sequencer read it in the same cycle.
-- An invalid echo reports intensity 0, so a source test that ignored VALID
-  would change no mark, and no test can tell. The lanes deliver invalid
-  zone slots in one cycle, faster than the 16 cycles of a valid echo, and
-  the unit lets them skip its queue and compare.
-- The random top-level tests draw the blooming settings and compare every
-  beat with the model. With BL_MODE above 0 in seven draws of eight, seven
-  rows in eight get a halo whose source and adjacent ghosts are clean and
-  whose ghosts get fixed hits at the source's range after calibration and
-  walk correction, and BL_SHIFT is drawn in seven of eight draws up to the
-  largest shift that can mark at the drawn KF. Runs with marked beats, of
-  10 at SEED 0 to 9 in the simulator: `top_random` 6 in ch4 and 6 in
-  default (3 and 0 before), `top_flash_random` 10 and 9, and
-  `top_spatial_random` 10 and 4, short of the aim of 8. With KF 1 no echo
-  can be marked, because the ghost's single accept saturates like the
-  source, and with spatial coincidence on the source is confirmed only in
-  the shots where a ghost fires. The halo pixels are clean in seven halos
-  of eight, which narrows their randomness, and a run without a mark does
-  not fail. The new draw was not run in Verilator outside the default
-  build, nor in the simulator in spads4, spads12 and win8. The end line of
-  each test gives its marked beats and those with VALID cleared. Marking is covered by the directed tests. `top_bloom_lanes` tries
-  T0 patterns until both lanes deliver neighbouring pixels in one cycle, so
-  a change of the lanes' schedule could make it fail. The flow tests check
-  the apply's wait only at the ports, because no port shows when a pixel
-  becomes final.
-- The blooming draw of planted faults ran in the default build only. No row
-  lies on the wiring of the new settings in the register block or in
-  `clm_top`. The proof of `m108` rests on the rule that a line's last
-  credits come back only after the line has ended. `a_credit_rule` checks
-  that rule in simulation, over the credit patterns the tests make, and no
-  proof shows that the packer keeps it.
-- Three of the blooming flow tests take more than a minute of CPU in the
-  simulator (`top_bloom_mid_line` 52 s, `top_bloom_stall_apply` 65 s,
-  `top_bloom_flash_backpressure` 91 s).
-- CI on two cores was not measured with blooming suppression, and by the
-  CPU of the eight-core runs (about 14,600 CPU-s) it would take about two
-  hours on a machine of two cores, past the aim of 100 minutes and at CI's
-  limit of 120. Old and new runs of the same tests at the same seed and
-  load, the commit before blooming suppression against the current one,
-  cost the same within the load's noise, and a profile of a Verilator
-  coverage run put the blooming assertions and cover points at under 2 %
-  of it. Run on this machine, the tests of release 1.2 alone would cost
-  about 10,000 CPU-s of CI, against the 5,107 of its record, which was
-  taken before this machine's tools were installed, so most of the growth
-  is probably the machine's speed and not the tests. The old commit's whole
-  CI was not run here to settle it. About 40 % of CI's CPU must be cut
-  before CI fits a two-core machine. Each simulator run also spends about
-  2.5 CPU-s starting, about 900 CPU-s of CI. Profiles of
-  single Verilator runs of the coverage build put about a quarter of each
-  run in the spatial stage, whose flag path works out a window OR of every
-  SPAD at every position in every cycle with `SP_MODE` 0 as well, and
-  another quarter in the coincidence units' per-bit window loops. Both are
-  costs of the simulators more than of the hardware and remain.
