@@ -6,6 +6,7 @@
 // read straight from those units.
 module clm_regs
   import clm_pkg::*;
+  import clm_regs_pkg::*;
 (
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
@@ -49,8 +50,6 @@ module clm_regs
     input  logic        [ STAT_COUNT_W-1:0]                  i_stat_periods
 );
 
-  typedef logic [APB_DATA_W-1:0] word_t;
-
   localparam word_t IRQ_BITS = word_t'((1 << IRQ_W) - 1);
 
   localparam logic [4:0] WALK_PAGE = 5'b00001;
@@ -62,13 +61,6 @@ module clm_regs
 
   localparam word_t BUILD_VALUE = {1'b0, 3'(ROWS), 4'(ZONES), 8'(WIN_MAX), 8'(SPADS), 8'(NUM_CH)};
 
-  function automatic word_t merge(word_t old, word_t data, logic [APB_DATA_W/8-1:0] strb);
-    word_t result;
-    for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
-      result[8*lane+:8] = strb[lane] ? data[8*lane+:8] : old[8*lane+:8];
-    end
-    return result;
-  endfunction
   // Access decode
   logic pready_r;
   logic access;
@@ -114,10 +106,6 @@ module clm_regs
       default: mapped = walk_sel || ch_mapped || st_mapped;
     endcase
   end
-
-  function automatic logic hit(logic [APB_ADDR_W-1:0] paddr, logic [APB_ADDR_W-1:0] offset);
-    return paddr == offset;
-  endfunction
 
   // Port ready, closed through reset
   always_ff @(posedge i_clk) begin

@@ -4,6 +4,7 @@
 // in the same cycle.
 module clm_regs_bloom
   import clm_pkg::*;
+  import clm_regs_pkg::*;
 (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
@@ -22,8 +23,6 @@ module clm_regs_bloom
     output logic [ INTENSITY_W-1:0] o_src_min
 );
 
-  typedef logic [APB_DATA_W-1:0] word_t;
-
   // Defined bits
   localparam word_t BLOOM_BITS = 32'h00FF_0F33;
   localparam word_t BLOOM_SRC_BITS = 32'h0001_FFFF;
@@ -33,42 +32,14 @@ module clm_regs_bloom
   };
   localparam word_t RST_BLOOM_SRC = word_t'(RST_BL_SRC_MIN);
 
-  function automatic logic [7:0] limit(logic [7:0] value, logic [7:0] low, logic [7:0] high);
-    if (value < low) begin
-      return low;
-    end else if (value > high) begin
-      return high;
-    end
-    return value;
-  endfunction
-
-  function automatic word_t merge(word_t old, word_t data, logic [APB_DATA_W/8-1:0] strb);
-    word_t result;
-    for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
-      result[8*lane+:8] = strb[lane] ? data[8*lane+:8] : old[8*lane+:8];
-    end
-    return result;
-  endfunction
-
   // Clamping at the apply, BL_TOL takes any value
   function automatic word_t clamp_bloom(word_t value);
     word_t result;
     result        = '0;
-    result[1:0]   = BL_MODE_W'(limit(8'(value[1:0]), 8'd0, 8'd2));
-    result[5:4]   = BL_RADIUS_W'(limit(8'(value[5:4]), 8'd1, 8'(BL_RADIUS_MAX)));
-    result[11:8]  = BL_SHIFT_W'(limit(8'(value[11:8]), 8'd1, 8'(BL_SHIFT_MAX)));
+    result[1:0]   = BL_MODE_W'(limit(16'(value[1:0]), 16'd0, 16'd2));
+    result[5:4]   = BL_RADIUS_W'(limit(16'(value[5:4]), 16'd1, 16'(BL_RADIUS_MAX)));
+    result[11:8]  = BL_SHIFT_W'(limit(16'(value[11:8]), 16'd1, 16'(BL_SHIFT_MAX)));
     result[23:16] = value[23:16];
-    return result;
-  endfunction
-
-  // An apply and a write in the same cycle: the written lanes win
-  function automatic word_t staged(word_t current, word_t clamped, logic apply, logic wr,
-                                   word_t data, logic [APB_DATA_W/8-1:0] strb, word_t bits);
-    word_t result;
-    result = apply ? clamped : current;
-    if (wr) begin
-      result = merge(result, data, strb) & bits;
-    end
     return result;
   endfunction
 

@@ -5,6 +5,7 @@
 // PIX_ROW.
 module clm_regs_settings
   import clm_pkg::*;
+  import clm_regs_pkg::*;
 (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
@@ -36,8 +37,6 @@ module clm_regs_settings
     output logic    [  APB_DATA_W-1:0]             o_stg_bloom_src
 );
 
-  typedef logic [APB_DATA_W-1:0] word_t;
-
   // Defined bits of the staged registers
   localparam word_t SPATIAL_BITS = 32'h000F_1F03;
   localparam word_t LINE_BITS = 32'h0000_FFFF;
@@ -58,23 +57,6 @@ module clm_regs_settings
   localparam word_t RST_COINC = {10'd0, RST_HOLDOFF, 2'd0, RST_WINDOW, 3'd0, RST_COINC_N};
   localparam word_t RST_PEAK = {10'd0, RST_MIN_SEP, RST_CFAR_K, 5'd0, RST_BOXCAR};
   localparam word_t RST_FLASH = {16'd0, RST_ROW_SETTLE, 8'd0};
-
-  function automatic logic [15:0] limit(logic [15:0] value, logic [15:0] low, logic [15:0] high);
-    if (value < low) begin
-      return low;
-    end else if (value > high) begin
-      return high;
-    end
-    return value;
-  endfunction
-
-  function automatic word_t merge(word_t old, word_t data, logic [APB_DATA_W/8-1:0] strb);
-    word_t result;
-    for (int lane = 0; lane < APB_DATA_W / 8; lane++) begin
-      result[8*lane+:8] = strb[lane] ? data[8*lane+:8] : old[8*lane+:8];
-    end
-    return result;
-  endfunction
 
   // Clamping at the apply
   function automatic word_t clamp_spatial(word_t value);
@@ -132,10 +114,6 @@ module clm_regs_settings
     return value & FLASH_BITS;
   endfunction
 
-  function automatic logic hit(logic [APB_ADDR_W-1:0] paddr, logic [APB_ADDR_W-1:0] offset);
-    return paddr == offset;
-  endfunction
-
   // Address fields, as decoded in clm_regs
   logic [4:0] walk_idx;
   logic [4:0] ch_idx;
@@ -172,16 +150,6 @@ module clm_regs_settings
   assign act_blank   = clamp_blank(stg_blank_r);
   assign act_peak    = clamp_peak(stg_peak_r);
   assign act_flash   = clamp_flash(stg_flash_r);
-
-  function automatic word_t staged(word_t current, word_t clamped, logic apply, logic wr,
-                                   word_t data, logic [APB_DATA_W/8-1:0] strb, word_t bits);
-    word_t result;
-    result = apply ? clamped : current;
-    if (wr) begin
-      result = merge(result, data, strb) & bits;
-    end
-    return result;
-  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -19,6 +19,7 @@ rtl/clm_rng_stage_b.sv
 rtl/clm_rng_lane.sv
 rtl/clm_rng.sv
 rtl/clm_seq.sv
+rtl/clm_regs_pkg.sv
 rtl/clm_regs_bloom.sv
 rtl/clm_regs_settings.sv
 rtl/clm_regs_usable.sv
