@@ -158,6 +158,32 @@ LATER_DRAWS = {
             "rtl/clm_out.sv": "out_final,out_stream",
         },
     },
+    # Only lines that moving the write merge, the range limit and the
+    # staging of the register files into clm_regs_pkg added or rewrote. The
+    # package is new, so all its lines count, and this draw also reads the
+    # functions of a package. The lines that carried m101, m110 and m115
+    # along are left out, because those rows already hold their faults. The
+    # three control lines left are all there are, so the draw takes every
+    # eligible line.
+    "shared": {
+        "seed": "shared",
+        "first": 119,
+        "since": "e087fc9",
+        "revised": True,
+        "packages": True,
+        "moved": ("m101", "m110", "m115"),
+        "check_labels": ("// Checks", "// Assertions"),
+        "counts": {
+            "rtl/clm_regs_pkg.sv": (3, 1),
+            "rtl/clm_regs_bloom.sv": (0, 3),
+            "rtl/clm_regs_settings.sv": (0, 0),
+            "rtl/clm_regs.sv": (0, 0),
+        },
+        "tests": {
+            "rtl/clm_regs_pkg.sv": "regs_apb",
+            "rtl/clm_regs_bloom.sv": "regs_apb",
+        },
+    },
 }
 
 HEADER = """\
@@ -474,13 +500,14 @@ def changed_lines(unit, since):
 
 
 def candidates(unit, block_build=None, revised=False,
-               check_labels=("// Checks",)):
+               check_labels=("// Checks",), packages=False):
     """Eligible lines of a unit. The revised rules, which later draws may
     choose, also leave out the port reset's assignments and the logic under
     a "Checks" label (or the other labels given), which only feeds
     assertions, and keep the condition of an "end else if" that closes a
-    reset branch. The first rules stay as they were, so that the earlier
-    draws can be repeated."""
+    reset branch. With packages, the functions of a package are read like
+    those of a module body. The first rules stay as they were, so that the
+    earlier draws can be repeated."""
     block_build = BLOCK_BUILD if block_build is None else block_build
     reset = "i_rst_n|i_port_rst_n" if revised else "i_rst_n"
     path = ROOT / unit
@@ -520,6 +547,11 @@ def candidates(unit, block_build=None, revised=False,
         if words[0] == "module":
             in_header = True
             continue
+        if packages and words[0] == "package":
+            in_body = True
+            continue
+        if words[0] == "endpackage":
+            in_body = False
         if in_header:
             if text.strip() == ");":
                 in_header = False
@@ -595,7 +627,8 @@ def draw_pool(draw, unit):
     pool = candidates(unit,
                       dict(BLOCK_BUILD, **draw.get("blocks", {}).get(unit, {})),
                       draw.get("revised", False),
-                      draw.get("check_labels", ("// Checks",)))
+                      draw.get("check_labels", ("// Checks",)),
+                      draw.get("packages", False))
     if "since" in draw:
         # An elaboration check is not logic, and with the assertion labels
         # neither is the text of its message on a line of its own
@@ -603,6 +636,15 @@ def draw_pool(draw, unit):
         changed = changed_lines(unit, draw["since"])
         pool = [r for r in pool
                 if r["line"] in changed and not r["old"].startswith(texts)]
+    if "moved" in draw:
+        held = set()
+        for line in TABLE.read_text().splitlines():
+            fields = line.split("\t")
+            if fields[0] in draw["moved"]:
+                held.add((fields[1], fields[5]))
+        if len(held) != len(draw["moved"]):
+            sys.exit(f"rows {', '.join(draw['moved'])} are not all in the table")
+        pool = [r for r in pool if (r["unit"], r["old"]) not in held]
     return pool
 
 
