@@ -2340,9 +2340,17 @@ unit, two of them in ``ch1``. Eight were killed by their tests at once.
 ``m112`` (the sequencer's blooming idle input tied to 1) and ``m113`` (the
 unit's lane valid flags crossed) survived, and are now killed after
 ``top_bloom_apply_idle`` gave its last line a pixel whose last echo is valid
-and ``top_bloom_lanes`` was made to see a lane deliver alone. The table now
-holds 110 rows, 56 in control and 54 in data logic, of which 102 are
-killed, 6 proved equivalent and 2 waived, counting the last whole-table run
-for the first 100 and the runs of the ten on their own. The table and the
-fate of every survivor are kept with the mutation scripts.
+and ``top_bloom_lanes`` was made to see a lane deliver alone.
+
+When the merge, limit and staging functions of the register files moved into
+one package, three rows moved there with their text and were killed again,
+and two rows left the table because the blooming clamps were rewritten to
+call the shared limit. A draw over the package and the rewritten lines added
+seven rows (``m119`` to ``m125``). Five were killed by ``regs_apb``, and
+the two that make a bound test of ``limit`` inclusive were proved
+equivalent. The table now holds 115 rows, 59 in control and 56 in data
+logic, of which 105 are killed, 8 proved equivalent and 2 waived, counting
+the last whole-table run for the first 100 rows and the runs of the later
+rows on their own. The table and the fate of every survivor are kept with
+the mutation scripts.
 

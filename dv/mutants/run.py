@@ -40,6 +40,8 @@ EQUIVALENT = {
            "a first beat that masks the history",
     "m108": "in a line the last row's credits are still out, so busy never "
             "rests on the line term alone",
+    "m119": "at the upper bound both arms of the limit return the bound",
+    "m121": "at the lower bound both arms of the limit return the bound",
 }
 
 # Equivalent rows whose proof is quick enough to repeat on every run: the
