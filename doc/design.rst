@@ -88,7 +88,9 @@ u_stat                          clm_stat          1           Line and period co
 
 The peak candidate type and the lane's zone summary are defined in the
 packages clm_peak_pkg and clm_rng_pkg, next to clm_pkg. The sizes and pixel
-helpers that the readout's stages share are in clm_dma_pkg.
+helpers that the readout's stages share are in clm_dma_pkg, and the write
+merge, range limit and staging functions of the register files are in
+clm_regs_pkg.
 
 The one-channel build has a single lane and a single record bank, because
 lane 1 has no channel to serve. The one-row build (``ROWS = 1``) has no
@@ -1159,6 +1161,25 @@ field is combinational on the staging word. At an apply, the clamped value
 loads the active copy and is written back to staging, merged with any write
 in the same cycle. ``LINE_COUNT``, ``FLASH``, the walk table and the pixel
 settings have no illegal values and are copied unclamped.
+
+The three register files share their write merge, range limit and staging
+step through the package clm_regs_pkg. ``merge`` takes each byte lane
+from the bus where ``PSTRB`` is set and from the old word elsewhere,
+``limit`` clamps a field of up to 16 bits between two bounds, and
+``staged`` gives the next staging word from the clamped and current words,
+the apply and the write. The address compare ``hit`` sits there too.
+Every clamp, the blooming ones included, calls the same 16-bit ``limit``. When the package replaced the three copies, the
+register block was proved equivalent to its version of commit e087fc9,
+both flattened, with Yosys's equivalence passes in all eleven builds. For
+the default build:
+
+::
+
+   (git show e087fc9:rtl/clm_regs_bloom.sv; git show e087fc9:rtl/clm_regs_settings.sv;
+    git show e087fc9:rtl/clm_regs.sv) > build/clm_regs_single.sv
+   python3 dv/formal/equiv_split.py --top clm_regs --single build/clm_regs_single.sv \
+       --split rtl/clm_regs_pkg.sv,rtl/clm_regs_bloom.sv,rtl/clm_regs_settings.sv,rtl/clm_regs.sv \
+       --build default --work build/equiv_split/regs_default
 
 ``CH_MASK``, ``CH_T0`` and ``CH_CAL`` have a staging and an active copy for
 every pixel. The channel block at ``0x400 + 32c`` is a window onto row
