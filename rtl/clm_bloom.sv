@@ -47,19 +47,12 @@ module clm_bloom
     return (w < BL_RADIUS_MAX) ? BL_RADIUS_MAX - w : w - BL_RADIUS_MAX;
   endfunction
 
-  // An echo on its way to the table
-  typedef struct packed {
-    logic [CH_W-1:0]   chan;
-    logic [ZONE_W-1:0] zone;
-    bl_echo_t          echo;
-  } slot_echo_t;
-
   // Lane results
-  logic       [LANES-1:0] take;
-  logic       [LANES-1:0] push;
-  logic       [LANES-1:0] skip;
-  logic       [LANES-1:0] lane_source;
-  slot_echo_t [LANES-1:0] lane_echo;
+  logic     [LANES-1:0] take;
+  logic     [LANES-1:0] push;
+  logic     [LANES-1:0] skip;
+  logic     [LANES-1:0] lane_source;
+  bl_slot_t [LANES-1:0] lane_echo;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -108,13 +101,13 @@ module clm_bloom
   // Input queue
   // A lane delivers a valid echo at most every 16 cycles, so two entries
   // hold the echoes of both lanes from one cycle.
-  slot_echo_t [QUEUE_DEPTH-1:0] queue_r;
-  slot_echo_t [QUEUE_DEPTH-1:0] queue_nxt;
-  logic       [QUEUE_CNT_W-1:0] queue_cnt_r;
-  logic       [QUEUE_CNT_W-1:0] queue_cnt_nxt;
-  logic       [QUEUE_CNT_W-1:0] queue_kept;
-  logic                         enter;
-  slot_echo_t                   head;
+  bl_slot_t [QUEUE_DEPTH-1:0] queue_r;
+  bl_slot_t [QUEUE_DEPTH-1:0] queue_nxt;
+  logic     [QUEUE_CNT_W-1:0] queue_cnt_r;
+  logic     [QUEUE_CNT_W-1:0] queue_cnt_nxt;
+  logic     [QUEUE_CNT_W-1:0] queue_kept;
+  logic                       enter;
+  bl_slot_t                   head;
 
   assign enter      = (queue_cnt_r != '0);
   assign head       = queue_r[0];
@@ -197,11 +190,11 @@ module clm_bloom
   // The table already holds every echo that entered before this one, and
   // this one is written at the end of the cycle, so each pair is compared
   // once, by the later echo.
-  logic       [NBRS-1:0]            nbr_in_reach;
-  bl_echo_t   [NBRS-1:0][ZONES-1:0] nbr_nxt;
-  bl_echo_t   [NBRS-1:0][ZONES-1:0] nbr_r;
-  slot_echo_t                       cmp_r;
-  logic                             cmp_valid_r;
+  logic     [NBRS-1:0]            nbr_in_reach;
+  bl_echo_t [NBRS-1:0][ZONES-1:0] nbr_nxt;
+  bl_echo_t [NBRS-1:0][ZONES-1:0] nbr_r;
+  bl_slot_t                       cmp_r;
+  logic                           cmp_valid_r;
 
   always_comb begin
     for (int k = 0; k < NBRS; k++) begin

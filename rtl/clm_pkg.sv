@@ -273,6 +273,13 @@ package clm_pkg;
     logic [INTENSITY_W-1:0] intensity;
   } bl_echo_t;
 
+  // Echo with its channel and zone slot, in the unit's queue and compare
+  typedef struct packed {
+    logic [CH_W-1:0] chan;
+    logic [ZONE_W-1:0] zone;
+    bl_echo_t echo;
+  } bl_slot_t;
+
   // Final pixel, handed to the record packer in pixel order
   typedef struct packed {
     logic parity;

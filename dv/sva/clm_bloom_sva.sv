@@ -6,31 +6,30 @@ module clm_bloom_sva
     // Cycles from the last echo of a pixel's window, or from the hand-over
     // of the pixel before it if that is later, to its hand-over
     parameter int unsigned BOUND = 9,
-    localparam int unsigned QUEUE_DEPTH = 2,
-    localparam int unsigned SLOT_W = CH_W + ZONE_W + $bits(bl_echo_t)
+    localparam int unsigned QUEUE_DEPTH = 2
 ) (
-    input logic                                    i_clk,
-    input logic                                    i_port_rst_n,
-    input cfg_t                                    i_cfg,
-    input logic      [      LANES-1:0]             i_res_valid,
-    input lane_res_t [      LANES-1:0]             i_res,
-    input logic                                    i_final_valid,
-    input bl_final_t                               i_final,
-    input logic                                    i_idle,
-    input logic                                    i_hand_last,
-    input logic                                    i_row_active,
-    input logic      [            1:0]             i_queue_cnt,
-    input logic      [QUEUE_DEPTH-1:0][SLOT_W-1:0] i_queue,
-    input logic      [     NUM_CH-1:0][ ZONES-1:0] i_tab_valid,
-    input logic      [     NUM_CH-1:0][ ZONES-1:0] i_tab_source,
-    input logic                                    i_cmp_valid,
-    input logic      [     SLOT_W-1:0]             i_cmp,
-    input logic                                    i_mark_valid,
-    input logic      [       CH_W-1:0]             i_mark_chan,
-    input logic      [     ZONE_W-1:0]             i_mark_zone,
-    input logic      [     NUM_CH-1:0][ ZONES-1:0] i_mark,
-    input logic      [     NUM_CH-1:0][ ZONES-1:0] i_done,
-    input logic      [       CH_W-1:0]             i_next
+    input logic                                   i_clk,
+    input logic                                   i_port_rst_n,
+    input cfg_t                                   i_cfg,
+    input logic      [      LANES-1:0]            i_res_valid,
+    input lane_res_t [      LANES-1:0]            i_res,
+    input logic                                   i_final_valid,
+    input bl_final_t                              i_final,
+    input logic                                   i_idle,
+    input logic                                   i_hand_last,
+    input logic                                   i_row_active,
+    input logic      [            1:0]            i_queue_cnt,
+    input bl_slot_t  [QUEUE_DEPTH-1:0]            i_queue,
+    input logic      [     NUM_CH-1:0][ZONES-1:0] i_tab_valid,
+    input logic      [     NUM_CH-1:0][ZONES-1:0] i_tab_source,
+    input logic                                   i_cmp_valid,
+    input bl_slot_t                               i_cmp,
+    input logic                                   i_mark_valid,
+    input logic      [       CH_W-1:0]            i_mark_chan,
+    input logic      [     ZONE_W-1:0]            i_mark_zone,
+    input logic      [     NUM_CH-1:0][ZONES-1:0] i_mark,
+    input logic      [     NUM_CH-1:0][ZONES-1:0] i_done,
+    input logic      [       CH_W-1:0]            i_next
 );
 
   localparam int unsigned LANE_GAP = 16;
@@ -43,12 +42,6 @@ module clm_bloom_sva
     logic [RANGE_W-1:0]     range;
     logic [INTENSITY_W-1:0] intensity;
   } echo_t;
-
-  typedef struct packed {
-    logic [CH_W-1:0]   chan;
-    logic [ZONE_W-1:0] zone;
-    bl_echo_t          echo;
-  } slot_echo_t;
 
   function automatic int unsigned lane_slots(int unsigned lane);
     return ((NUM_CH + 1 - lane) / 2) * ZONES;
@@ -313,16 +306,11 @@ module clm_bloom_sva
   // A slot is in at most one place: the queue, the compare, or done. The
   // marks proof proves these with the harness's lemmas, which read the same
   // state.
-  slot_echo_t [QUEUE_DEPTH-1:0]            queue;
-  slot_echo_t                              cmp;
-  logic       [     NUM_CH-1:0][ZONES-1:0] in_queue;
-  logic       [     NUM_CH-1:0][ZONES-1:0] in_compare;
-  logic                                    queue_ok;
-  logic                                    compare_ok;
-  logic                                    handed_ok;
-
-  assign queue = i_queue;
-  assign cmp   = i_cmp;
+  logic [NUM_CH-1:0][ZONES-1:0] in_queue;
+  logic [NUM_CH-1:0][ZONES-1:0] in_compare;
+  logic                         queue_ok;
+  logic                         compare_ok;
+  logic                         handed_ok;
 
   always_comb begin
     queue_ok   = 1'b1;
@@ -330,25 +318,25 @@ module clm_bloom_sva
     handed_ok  = 1'b1;
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
       if (32'(i_queue_cnt) > entry &&
-          (!queue[entry].echo.valid || 32'(queue[entry].chan) >= NUM_CH ||
-           32'(queue[entry].zone) >= ZONES)) begin
+          (!i_queue[entry].echo.valid || 32'(i_queue[entry].chan) >= NUM_CH ||
+           32'(i_queue[entry].zone) >= ZONES)) begin
         queue_ok = 1'b0;
       end
     end
-    if (32'(i_queue_cnt) == QUEUE_DEPTH && queue[0].chan == queue[1].chan &&
-        queue[0].zone == queue[1].zone) begin
+    if (32'(i_queue_cnt) == QUEUE_DEPTH && i_queue[0].chan == i_queue[1].chan &&
+        i_queue[0].zone == i_queue[1].zone) begin
       queue_ok = 1'b0;
     end
     for (int c = 0; c < NUM_CH; c++) begin
       for (int z = 0; z < ZONES; z++) begin
         in_queue[c][z] = 1'b0;
         for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-          if (32'(i_queue_cnt) > entry && queue[entry].chan == CH_W'(c) &&
-              queue[entry].zone == ZONE_W'(z)) begin
+          if (32'(i_queue_cnt) > entry && i_queue[entry].chan == CH_W'(c) &&
+              i_queue[entry].zone == ZONE_W'(z)) begin
             in_queue[c][z] = 1'b1;
           end
         end
-        in_compare[c][z] = (i_cmp_valid && cmp.chan == CH_W'(c) && cmp.zone == ZONE_W'(z)) ||
+        in_compare[c][z] = (i_cmp_valid && i_cmp.chan == CH_W'(c) && i_cmp.zone == ZONE_W'(z)) ||
             (i_mark_valid && i_mark_chan == CH_W'(c) && i_mark_zone == ZONE_W'(z));
         if (in_queue[c][z] && (i_tab_valid[c][z] || i_done[c][z])) begin
           queue_ok = 1'b0;
@@ -364,7 +352,7 @@ module clm_bloom_sva
         end
       end
     end
-    if (i_cmp_valid && i_mark_valid && cmp.chan == i_mark_chan && cmp.zone == i_mark_zone) begin
+    if (i_cmp_valid && i_mark_valid && i_cmp.chan == i_mark_chan && i_cmp.zone == i_mark_zone) begin
       compare_ok = 1'b0;
     end
   end

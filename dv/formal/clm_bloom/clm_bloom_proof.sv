@@ -40,12 +40,6 @@ module clm_bloom_proof
   localparam int unsigned QUEUE_DEPTH = 2;
 
   typedef struct packed {
-    logic [CH_W-1:0]   chan;
-    logic [ZONE_W-1:0] zone;
-    bl_echo_t          echo;
-  } slot_echo_t;
-
-  typedef struct packed {
     logic                   valid;
     logic                   saturated;
     logic [RANGE_W-1:0]     range;
@@ -71,30 +65,30 @@ module clm_bloom_proof
   endfunction
 
   // Unit
-  logic                                                     final_valid;
-  bl_final_t                                                final_pix;
-  logic                                                     idle;
-  logic                                                     hand_last;
-  logic                                                     cmp_valid;
-  slot_echo_t                                               cmp;
-  bl_echo_t   [       NBRS-1:0][ZONES-1:0]                  nbr;
-  logic                                                     mark_valid;
-  logic       [       NBRS-1:0][ZONES-1:0]                  mark_echo;
-  logic       [       NBRS-1:0][ZONES-1:0]                  mark_nbr;
-  logic                                                     row_active;
-  logic                                                     row_parity;
-  logic       [      ROW_W-1:0]                             row;
-  logic       [            1:0]                             queue_cnt;
-  slot_echo_t [QUEUE_DEPTH-1:0]                             queue;
-  logic       [     NUM_CH-1:0][ZONES-1:0]                  tab_valid;
-  logic       [     NUM_CH-1:0][ZONES-1:0]                  tab_source;
-  logic       [     NUM_CH-1:0][ZONES-1:0][    RANGE_W-1:0] tab_range;
-  logic       [     NUM_CH-1:0][ZONES-1:0][INTENSITY_W-1:0] tab_intensity;
-  logic       [       CH_W-1:0]                             mark_chan;
-  logic       [     ZONE_W-1:0]                             mark_zone;
-  logic       [     NUM_CH-1:0][ZONES-1:0]                  mark;
-  logic       [     NUM_CH-1:0][ZONES-1:0]                  done;
-  logic       [       CH_W-1:0]                             unit_next;
+  logic                                                    final_valid;
+  bl_final_t                                               final_pix;
+  logic                                                    idle;
+  logic                                                    hand_last;
+  logic                                                    cmp_valid;
+  bl_slot_t                                                cmp;
+  bl_echo_t  [       NBRS-1:0][ZONES-1:0]                  nbr;
+  logic                                                    mark_valid;
+  logic      [       NBRS-1:0][ZONES-1:0]                  mark_echo;
+  logic      [       NBRS-1:0][ZONES-1:0]                  mark_nbr;
+  logic                                                    row_active;
+  logic                                                    row_parity;
+  logic      [      ROW_W-1:0]                             row;
+  logic      [            1:0]                             queue_cnt;
+  bl_slot_t  [QUEUE_DEPTH-1:0]                             queue;
+  logic      [     NUM_CH-1:0][ZONES-1:0]                  tab_valid;
+  logic      [     NUM_CH-1:0][ZONES-1:0]                  tab_source;
+  logic      [     NUM_CH-1:0][ZONES-1:0][    RANGE_W-1:0] tab_range;
+  logic      [     NUM_CH-1:0][ZONES-1:0][INTENSITY_W-1:0] tab_intensity;
+  logic      [       CH_W-1:0]                             mark_chan;
+  logic      [     ZONE_W-1:0]                             mark_zone;
+  logic      [     NUM_CH-1:0][ZONES-1:0]                  mark;
+  logic      [     NUM_CH-1:0][ZONES-1:0]                  done;
+  logic      [       CH_W-1:0]                             unit_next;
 
   clm_bloom_probe u_probe (
       .i_clk          (i_clk),
