@@ -330,6 +330,7 @@ module clm_bloom
   logic                   final_valid_r;
   bl_final_t              final_r;
   logic      [ ZONES-1:0] next_mark;
+  logic                   idle_r;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
@@ -356,12 +357,19 @@ module clm_bloom
   assign hand_last = hand && (next_r == CH_W'(NUM_CH - 1));
   assign row_end   = hand_last;
 
+  // Idle flag from next-state values
+  // A lane result with no row in progress starts one, and a row in progress
+  // either keeps going or ends with a hand-over, so the flag is high exactly
+  // when no row is in progress and no pixel leaves. The sequencer's apply
+  // reads it, and this keeps the lane results off that path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       next_r        <= '0;
       final_valid_r <= 1'b0;
+      idle_r        <= 1'b1;
     end else begin
       final_valid_r <= hand;
+      idle_r        <= !row_active_r && (take == '0);
       if (hand_last) begin
         next_r <= '0;
       end else if (hand) begin
@@ -382,7 +390,7 @@ module clm_bloom
 
   assign o_final_valid = final_valid_r;
   assign o_final       = final_r;
-  assign o_idle        = !row_active_r && !final_valid_r && (take == '0);
+  assign o_idle        = idle_r;
 
   // Lane result fields that blooming suppression does not read
   logic unused_ok;
@@ -523,8 +531,13 @@ module clm_bloom
   ) |-> ##[0:HAND_BOUND] o_final_valid && o_final.chan == CH_W'(NUM_CH - 1))
   else $error("clm_bloom: row not handed over within %0d cycles of its last echo", HAND_BOUND);
 
+  a_idle :
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+      o_idle == (!row_active_r && !final_valid_r))
+  else $error("clm_bloom: idle flag apart from the row and the hand-over");
+
   a_cfg_stable :
-  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) !o_idle |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_port_rst_n) !o_idle || take != '0 |=> $stable(
       i_cfg.bl_mode
   ) && $stable(
       i_cfg.bl_radius

@@ -19,3 +19,4 @@ dv/sva/clm_out_order_model.sv
 dv/sva/clm_out_sva.sv
 dv/sva/clm_bloom_sva.sv
 dv/sva/clm_seq_sva.sv
+dv/sva/clm_top_sva.sv
