@@ -1357,7 +1357,8 @@ clm_dma_end                One capture with nothing stalled reaches its OK end w
 clm_bloom_handover         Every pixel of a row is handed over once, in channel order, with   unbounded (PDR),
                            its row, parity and clear bit, no earlier than the cycle after     one job per
                            the last echo of its window arrives and at most 9 cycles after     BL_RADIUS
-                           it, and nothing is handed over with BL_MODE 0, 4 channels, 2 zones
+                           it, in the cycle after its turn has come with its window final,
+                           and nothing is handed over with BL_MODE 0, 4 channels, 2 zones
 clm_bloom_handover_z1      As clm_bloom_handover with 1 zone, but with the bound counted      unbounded (PDR),
                            from the later of the last echo of the window and the hand-over    one job per
                            of the pixel before, and 6 cycles                                  BL_RADIUS
@@ -1673,6 +1674,22 @@ and the pixel leaves 6 cycles after that echo arrived. The simulation
 assertion ``a_final_turn`` uses 9 cycles in every build, which the 6 of the
 proof implies.
 
+Every hand-over job also checks the rate of the hand-over, which the bounds
+alone leave open. A pixel's window is final once every echo of it has
+arrived and none of them is still in the input queue, the C1 step or the C2
+step. The pixel's turn comes in the cycle in which the pixel before it is
+handed over, and for pixel 0 once the row before has gone. A pixel whose
+turn has come and whose window is final must be handed over in the next
+cycle. The harness judges the window from its own copy of the row and from
+the unit's queue and compare registers, read through the probe, and not
+from the unit's delivered bits, so the check does not restate the unit's
+own test. It registers the pixel in that cycle and checks the hand-over in
+the next with an immediate assertion, and ``clm_bloom_sva`` states the same
+rule for each pixel as the concurrent assertion ``a_final_rate``. Without
+this check, a pointer that rests for a cycle after each hand-over passed
+the one-zone proofs (f76 below), because each pixel is then late by one
+cycle at most.
+
 The marks proofs follow one tracked echo, free but constant, so they cover
 every echo. A direct comparison of the unit's marks with the rule over the
 harness's copy of the row took about a minute for each of steps 7 and 8 and
@@ -1744,7 +1761,14 @@ there: the target's limit of 3,600 s stopped it after 608 CPU-s, with 18 of
 its 19 properties proved, so this job is undecided with the bound from the
 turn added (known issue). The two-zone hand-over proofs take close to or
 more than the 5 minutes of one core that a proof is meant to stay well under
-(known issues).
+(known issues). With the rate check added, two proofs at a time on a machine
+whose load average was between 20 and 28 on eight cores, all four jobs
+passed by ABC's PDR (``abc pdr``):
+``make formal-clm_bloom/clm_bloom_handover_r1`` took 349 s (115 CPU-s),
+``make formal-clm_bloom/clm_bloom_handover_r2`` 349 s (111 CPU-s),
+``make formal-clm_bloom/clm_bloom_handover_z1_r1`` 83 s (30 CPU-s) and
+``make formal-clm_bloom/clm_bloom_handover_z1_r2`` 53 s (19 CPU-s). The
+two-zone jobs still do not assert the bound from the turn.
 
 Faults planted in the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2071,7 +2095,7 @@ against ``clm_out_order`` to depth 24 with the runner's own functions, under
 the ids x62 and x70, which are not rows of the table. Both failed from
 reset at step 9 on TUSER of the tracked beat, in 69 s and 56 s.
 
-===== ============= ============================================ ======== =================================
+===== ============= ============================================ ======== ========================================
 Fault Proof         Planted fault                                Run      Outcome
 ===== ============= ============================================ ======== ========================================
 f71   clm_out_order VALID of a marked beat cleared only while    bmc3, 24 FAIL at step 9, tracked payload
@@ -2081,9 +2105,10 @@ f80   clm_out_order Read parity kept at 1 after the second line  bmc3, 24 FAIL a
 f81   clm_out_order Final flag kept at the read                  bmc3, 24 FAIL at step 7, final flag of a slot not
                                                                           written (lemma)
 ===== ============= ============================================ ======== ========================================
-=======
-Faults f72 to f76 sit on the hand-over of ``clm_bloom`` and are checked
-with the one-zone hand-over proofs. Each holds a hand-over back by a cycle,
+
+Faults f72 to f76 and f82 to f84 sit on the hand-over of ``clm_bloom``.
+f72 to f76 and f83 are checked with the one-zone hand-over proofs, and f82
+and f84 with the two-zone ones. f72 to f75 hold a hand-over back by a cycle,
 and only in one situation. f72 and f74 hold it while another valid echo is
 in the C2 step, and f73 and f75 in each cycle in which a lane delivers an
 invalid echo. Both situations can meet a pixel whose last echo waited in the
@@ -2097,22 +2122,33 @@ for two cycles.
 
 f76 holds the pointer for the cycle after every hand-over, so of two pixels
 that become final together the second leaves a cycle late, and the pixels
-of a row leave every other cycle. It escapes the one-zone proofs, because
-their bound counts from the turn, which comes only when the pixel before has
-left. From there each pixel is late by one cycle at most, and the bound
-allows up to 4 cycles from the turn, which a pixel whose last echo waited in
-the queue needs. These proofs therefore do not show that pixels leave one a
-cycle. The bound from the window alone does
-see this fault: a bounded check (bmc3, depth 16) of the two-zone job
-``clm_bloom_handover_r1`` on a copy with f76 failed at step 13. That check
-is not in the table.
+of a row leave every other cycle. The bounds do not see it in the one-zone
+proofs, because there they count from the turn, which comes only when the
+pixel before has left. From there each pixel is late by one cycle at most,
+and the bound allows up to 4 cycles from the turn, which a pixel whose last
+echo waited in the queue needs. Before the rate check, f76 passed the full
+one-zone proof, and only a bounded check (bmc3, depth 16) of the two-zone
+job ``clm_bloom_handover_r1`` found it, at step 13 on the bound from the
+window. The rate check finds it in every hand-over job, and f82 to f84
+plant the same fault against the three jobs other than
+``clm_bloom_handover_z1_r1``. In the trace of f76 both lanes deliver the
+invalid echoes of channels 0 and 1 in the first cycle after reset and
+lane 0 that of channel 2 in the next. Pixel 0 leaves at step 3, the cycle in
+which the window of pixel 1 is final and its turn comes, and pixel 1 does
+not leave at step 4.
 
-The five faults were run with the runner (``run.py --jobs 1 --ids
+The five faults were first run with the runner (``run.py --jobs 1 --ids
 f72,f73,f74,f75,f76``) on three cores shared with about ten times as many
 jobs, in 1,185 s and 204 CPU-s for the whole run. Both baselines passed
 (``clm_bloom_handover_z1_r1`` in 153 s, ``clm_bloom_handover_z1_r2`` in
-202 s), f72 to f75 failed from reset and f76 passed the full proof in 344 s,
-as listed.
+202 s), f72 to f75 failed from reset and f76 passed the full proof in
+344 s. With the rate check, f76 was run again (``run.py --jobs 2 --ids
+f76``, 62 s of wall time and 27 CPU-s) and f82 to f84 after it
+(``run.py --jobs 2 --ids f82,f83,f84``, 331 s and 244 CPU-s), on a machine
+whose load average was about 27 on eight cores. All four baselines passed
+(``clm_bloom_handover_z1_r1`` in 62 s, ``_z1_r2`` in 55 s, ``_r1`` in
+178 s and ``_r2`` in 185 s) and all four faults failed from reset on the
+rate check, each with a trace.
 
 ===== ======================== ============================================== ========= ===================================
 Fault Proof                    Planted fault                                  Run       Outcome
@@ -2123,9 +2159,12 @@ f73   clm_bloom_handover_z1_r1 Hand-over held a cycle while a lane delivers   pr
                                an invalid echo
 f74   clm_bloom_handover_z1_r2 As f72, radius 2                               prove     FAIL at step 8, bound from the turn
 f75   clm_bloom_handover_z1_r2 As f73, radius 2                               prove     FAIL at step 8, bound from the turn
-f76   clm_bloom_handover_z1_r1 No hand-over in the cycle after a hand-over,   prove     escapes, PASS
+f76   clm_bloom_handover_z1_r1 No hand-over in the cycle after a hand-over,   prove     FAIL at step 4, hand-over rate
                                so pixels final together leave every other
                                cycle
+f82   clm_bloom_handover_r1    As f76, 2 zones                                prove     FAIL at step 7, hand-over rate
+f83   clm_bloom_handover_z1_r2 As f76, radius 2                               prove     FAIL at step 8, hand-over rate
+f84   clm_bloom_handover_r2    As f76, 2 zones and radius 2                   prove     FAIL at step 7, hand-over rate
 ===== ======================== ============================================== ========= ===================================
 
 

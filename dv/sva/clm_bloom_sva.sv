@@ -1,5 +1,5 @@
-// Lane contract, hand-over order and bound, the marks of blooming suppression
-// and the invariants of its queue, table and compare
+// Lane contract, hand-over order, bound and rate, the marks of blooming
+// suppression and the invariants of its queue, table and compare
 module clm_bloom_sva
   import clm_pkg::*;
 #(
@@ -380,6 +380,44 @@ module clm_bloom_sva
       i_cfg.bl_mode == '0 |-> !i_final_valid && i_idle)
   else $error("clm_bloom: hand-over with BL_MODE 0");
 
+  // Hand-over rate
+  // A pixel whose turn has come and whose window is final, every echo in and
+  // none left in the queue or the compare, is handed over in the next cycle.
+  // The turn comes with the hand-over of the pixel before, and for pixel 0
+  // once the row before is gone.
+  logic              rate_open;
+  logic              rate_bank;
+  logic [  CH_W-1:0] rate_pix;
+  logic [NUM_CH-1:0] window_final;
+
+  assign rate_open = hand_open_r && !hand_done;
+  assign rate_bank = rate_open ? hand_bank_r : queued_bank_r;
+  assign rate_pix  = !rate_open ? '0 : i_final_valid ? next_pix_r + 1'b1 : next_pix_r;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      window_final[c] = 1'b1;
+      for (int other = 0; other < NUM_CH; other++) begin
+        if (in_window(c, other, i_cfg.bl_radius) && seen_r[rate_bank][other] != '1) begin
+          window_final[c] = 1'b0;
+        end
+      end
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        if (32'(i_queue_cnt) > entry && in_window(
+                c, int'(i_queue[entry].chan), i_cfg.bl_radius
+            )) begin
+          window_final[c] = 1'b0;
+        end
+      end
+      if (i_cmp_valid && in_window(c, int'(i_cmp.chan), i_cfg.bl_radius)) begin
+        window_final[c] = 1'b0;
+      end
+      if (i_mark_valid && in_window(c, int'(i_mark_chan), i_cfg.bl_radius)) begin
+        window_final[c] = 1'b0;
+      end
+    end
+  end
+
   // Pixels leave one a cycle. With one zone the two lanes can deliver two
   // pixels a cycle, so pixels whose windows are in can wait behind the
   // pixels before them, and the bound counts from the later of the last
@@ -387,6 +425,12 @@ module clm_bloom_sva
   // zones or more the lanes deliver at most one pixel a cycle, and the
   // bound also holds from the window's last echo alone.
   for (genvar c = 0; c < NUM_CH; c++) begin : g_pixel
+    a_final_rate :
+    assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
+        (rate_open || queued_r) && rate_pix == CH_W'(c) && window_final[c] |=>
+        i_final_valid && i_final.chan == CH_W'(c))
+    else $error("clm_bloom: pixel %0d final with its turn come, but not handed over next", c);
+
     a_final_turn :
     assert property (@(posedge i_clk) disable iff (!i_port_rst_n)
         pending[c] && window_seen[c] && next_pix_r == CH_W'(c) |-> turn_age_r[c] + 2 < BOUND)

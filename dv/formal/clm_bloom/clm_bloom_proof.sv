@@ -4,7 +4,7 @@
 // its own copy of the echoes of each row, in two banks so that the last
 // pixel of a row can still be checked while the next row arrives.
 // HAND_CHECKS checks the order and row of the hand-over, BOUND_CHECKS its
-// bound, and MARK_CHECKS the mark of a tracked echo against the rule.
+// bound and rate, and MARK_CHECKS the mark of a tracked echo against the rule.
 // MARK_LEMMAS adds the lemmas that make the last two inductive, which tie the
 // harness's copy of the row to the unit's queue, table, pair results and
 // pointer.
@@ -496,6 +496,64 @@ module clm_bloom_proof
           assert (32'(age_r[c]) + 2 < BOUND);
         end
       end
+    end
+  end
+
+  // Hand-over rate
+  // A pixel is handed over in the cycle after the one in which its turn has
+  // come and its window is final, that is, every echo of the window is in
+  // and none is still in the queue or the compare. The turn of a pixel comes
+  // with the hand-over of the pixel before it, and that of pixel 0 once the
+  // last row is gone. The bound alone would let pixels final together leave
+  // every other cycle.
+  logic              rate_open;
+  logic              rate_bank;
+  logic [  CH_W-1:0] rate_pix;
+  logic [NUM_CH-1:0] window_final;
+  logic              rate_due;
+  logic              rate_due_r;
+  logic [  CH_W-1:0] rate_pix_r;
+
+  assign rate_open = hand_open_r && !hand_done;
+  assign rate_bank = rate_open ? hand_bank_r : queued_bank_r;
+  assign rate_pix  = !rate_open ? '0 : final_valid ? next_pix_r + 1'b1 : next_pix_r;
+
+  always_comb begin
+    rate_due = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      window_final[c] = 1'b1;
+      for (int other = 0; other < NUM_CH; other++) begin
+        if (in_window(
+                c, other, i_cfg.bl_radius
+            ) && (rate_bank ? seen_r[1][other] : seen_r[0][other]) != '1) begin
+          window_final[c] = 1'b0;
+        end
+      end
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        if (32'(queue_cnt) > entry && in_window(c, int'(queue[entry].chan), i_cfg.bl_radius)) begin
+          window_final[c] = 1'b0;
+        end
+      end
+      if (cmp_valid && in_window(c, int'(cmp.chan), i_cfg.bl_radius)) begin
+        window_final[c] = 1'b0;
+      end
+      if (mark_valid && in_window(c, int'(mark_chan), i_cfg.bl_radius)) begin
+        window_final[c] = 1'b0;
+      end
+      if ((rate_open || queued_r) && rate_pix == CH_W'(c) && window_final[c]) begin
+        rate_due = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rate_due_r <= checking && rate_due;
+    rate_pix_r <= rate_pix;
+  end
+
+  always_comb begin
+    if (checking && rate_due_r) begin
+      assert (final_valid && final_pix.chan == rate_pix_r);
     end
   end
 `endif
