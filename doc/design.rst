@@ -186,8 +186,9 @@ Lane result    lane_res_t       lane, clm_out and       One valid cycle per zone
 Final pixel    bl_final_t with  clm_bloom, clm_out      At most one pixel a cycle, in pixel order, with
                a valid                                  ``{parity, row, channel}``, a mark bit per echo and
                                                         the clear bit. Never with ``BL_MODE`` 0.
-Bloom idle     level            clm_bloom, clm_seq      High while clm_bloom holds no echo and no row is in
-                                                        progress. Always high with ``BL_MODE`` 0.
+Bloom idle     level            clm_bloom, clm_seq      Registered. High while no row is in progress and no
+                                                        pixel is handed over, so it falls in the cycle after
+                                                        a row's first result. Always high with ``BL_MODE`` 0.
 Credit         pulse            clm_out, clm_seq        The cycle after the last beat of a record is accepted.
 Line written   pulse            clm_out, clm_seq        The cycle after the last result of a line is written
                                                         to the record buffer.
@@ -310,7 +311,7 @@ out, and ``DONE`` marks its falling edge.
 
 Blooming suppression adds one more term to the drain. clm_bloom holds the
 echoes of a row until every pixel of it is final, and its ``o_idle`` is low
-while it holds an echo or a row is in progress. Every apply, including the
+while a row is in progress or a pixel is handed over. Every apply, including the
 immediate one of an idle block, waits for ``i_bloom_idle`` as well as for
 the open-line count, and ``BUSY`` is also high while ``i_bloom_idle`` is
 low. So the apply and ``BUSY`` agree, and a line is never marked with
@@ -909,6 +910,20 @@ packer, which then sends one beat a pixel. With
 the lanes' channel order the last echo of a row frees at most
 ``BL_RADIUS + 2`` pixels, and since the record packer sends ``ZONES`` beats
 per pixel, only the first of them adds to the stream's latency.
+
+``o_idle`` is a register, loaded from the next-state values of the row flag
+and the hand-over. It is high exactly while no row is in progress and no
+pixel is on ``o_final_valid``, and a row's first lane result lowers it one
+cycle later. We register it because it feeds the sequencer's apply, which
+loads the settings of every unit, and the lane results would otherwise reach
+that load through it in the same cycle. The cycle of a first result changes
+nothing for the sequencer. Every lane result belongs to a line that the
+sequencer still counts as open, because clm_out reports a line written only
+two cycles after its last result, and whose credits are still out. So in
+that cycle the apply waits for the open line and ``BUSY`` is high for the
+credits. ``a_res_line_open``, bound into clm_top, checks this in every
+top-level simulation, and ``a_idle`` in clm_bloom checks the flag against
+the row and the hand-over.
 
 Histogram readout
 -----------------
