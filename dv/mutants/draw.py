@@ -158,6 +158,21 @@ LATER_DRAWS = {
             "rtl/clm_out.sv": "out_final,out_stream",
         },
     },
+    # Only lines that the registered idle flag of blooming suppression added
+    # or rewrote since release 1.3. It has one eligible line.
+    "idle": {
+        "seed": "idle",
+        "first": 129,
+        "since": "e087fc9",
+        "revised": True,
+        "check_labels": ("// Checks", "// Assertions"),
+        "counts": {
+            "rtl/clm_bloom.sv": (1, 0),
+        },
+        "tests": {
+            "rtl/clm_bloom.sv": "bloom_directed,bloom_random",
+        },
+    },
 }
 
 HEADER = """\
