@@ -184,6 +184,21 @@ LATER_DRAWS = {
             "rtl/clm_regs_bloom.sv": "regs_apb",
         },
     },
+    # Only lines that the registered idle flag of blooming suppression added
+    # or rewrote since release 1.3. It has one eligible line.
+    "idle": {
+        "seed": "idle",
+        "first": 129,
+        "since": "e087fc9",
+        "revised": True,
+        "check_labels": ("// Checks", "// Assertions"),
+        "counts": {
+            "rtl/clm_bloom.sv": (1, 0),
+        },
+        "tests": {
+            "rtl/clm_bloom.sv": "bloom_directed,bloom_random",
+        },
+    },
 }
 
 HEADER = """\
