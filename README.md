@@ -344,11 +344,11 @@ tests that measure them, at one seed per test.
 | Zone set of each row loaded within 151 cycles of the row's last tap word (160 of the gate end) and before the next row's first tap word, with the row of its own pass, any tap data, passes at least 41 cycles apart | proof | proved (property-directed reachability) for ZONES 1, 2 and 3, with one lemma on the bin serialiser. On a machine loaded to about 40 jobs on eight cores ZONES 1 took 261 s, ZONES 2 267 s and ZONES 3 1,846 s (known issues) | `make formal` |
 | Readout writes of one channel: every beat inside a masked region, the tracked beat with its words, the tracked word at most once and, in a capture that ends OK, exactly once, WLAST at AWLEN, no beat before its AW, every burst complete and answered at the capture end (abstract banks and slave, one-slot beat buffer) | proof | proved by k-induction, depth 4, for captures of any length in the one-channel build of one row, with the OK end of a capture reached by a cover whose memory never stalls | `make formal` |
 | Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset. Spatial faults f36 to f45 on the coincidence, tap-timing and spatial-stage proofs: all 3 baselines passed and all 10 faults failed with a trace from reset, f45 only in the first cycle after reset. On the spatial RTL the tap-timing faults f22 to f25 and f35 and the front-end faults f18 to f21 and f34 were run again and ended as before, and f26 and f27 escaped as listed. With the detector and spatial-stage proofs on the shared gate environment, f36 to f45 were run again (`run.py --ids`): all 3 baselines passed and all 10 faults failed with a trace from reset, in 178 s and 328 CPU-s. Confirmation faults f46 to f51 on the confirmation proof (`clm_spatial_confirm`, bmc 17): the baseline passed in 90 s and all 6 faults failed with a trace from reset, five at step 15 (beat 0) and the beat j - 1 fault (f49) at step 16, in 91 s and 154 CPU-s | `make formal-faults` |
-| Blooming suppression: every pixel of a row handed to the record packer once, in pixel order, with its row, parity and clear bit, not before the last echo of its window, and nothing with BL_MODE 0 (4 channels, 2 rows, lane results free within the lanes' contract). With 2 zones within 9 cycles of the window's last echo; with 1 zone within 6 cycles of the later of the window's last echo and the hand-over of the pixel before | proof | proved (property-directed reachability): 2 zones with BL_RADIUS 1 in 387 s and 2 in 502 s on a machine loaded to about 12 jobs; 1 zone with BL_RADIUS 1 (50 CPU-s) and 2 (45 CPU-s) on three cores loaded to about 35 jobs. 6 is the least bound from the turn that holds (a bound of 5 fails at steps 6 and 7). The bound from the window alone holds at one zone with 4 channels (proved) and fails with 8 (bounded check, step 13: pixel 7 waits behind pixels 0 to 6, 9 cycles after its window's last echo) | `make formal` (`clm_bloom_handover_r1`, `_r2`, `_z1_r1`, `_z1_r2`) |
+| Blooming suppression: every pixel of a row handed to the record packer once, in pixel order, with its row, parity and clear bit, not before the last echo of its window, and nothing with BL_MODE 0 (4 channels, 2 rows, lane results free within the lanes' contract). With 2 zones within 9 cycles of the window's last echo; with 1 zone within 6 cycles of the later of the window's last echo and the hand-over of the pixel before. In every job, a pixel whose window is complete and whose predecessor has been handed over is handed over in the next cycle | proof | proved (property-directed reachability), with the hand-over rate: 2 zones with BL_RADIUS 1 in 349 s (115 CPU-s) and 2 in 349 s (111 CPU-s), 1 zone with BL_RADIUS 1 in 83 s (30 CPU-s) and 2 in 53 s (19 CPU-s), on a machine loaded to 20 to 28 jobs on eight cores. 6 is the least bound from the turn that holds (a bound of 5 fails at steps 6 and 7). The bound from the window alone holds at one zone with 4 channels (proved) and fails with 8 (bounded check, step 13: pixel 7 waits behind pixels 0 to 6, 9 cycles after its window's last echo) | `make formal` (`clm_bloom_handover_r1`, `_r2`, `_z1_r1`, `_z1_r2`) |
 | Blooming suppression: the mark of every echo equals the rule over every echo of its window, settings free | proof | proved by k-induction (depth 3) at 4 channels (76 CPU-s) and at 2 channels (14 CPU-s), 2 zones, 2 rows, with lemmas on the unit's queue, table, compare steps and hand-over pointer, each one asserted and proved. The bounded checks of depth 13 at 4 channels and 15 at 2 channels also still run | `make formal` (`clm_bloom_marks_induct`, `clm_bloom_marks_induct_ch2`, `clm_bloom_marks`, `clm_bloom_marks_ch2`) |
-| Faults planted in copies of the RTL for the blooming and packer proofs (f52 to f81) | each proof fails with a trace | f52 to f62: all 4 baselines passed and all 11 faults failed with a trace from reset, between steps 3 and 13, in 499 s and 958 CPU-s. f52 to f56 and f63 to f69 against the assertions of the marks induction (run as a bounded check of depth 13): both baselines passed and all 12 faults failed from reset, f68 and f69 (row change) on a lemma. f62, f70 and f71 (the packer read the active BL_MODE) with the packer's proofs: both baselines passed and all 3 failed from reset, and f70 and f71 passed the earlier harness that held BL_MODE. Those runs were made under the numbers f63 and f64 for f70 and f71, before they were renumbered. f72 to f76 on the one-zone hand-over (`run.py --ids f72,...,f76`, 204 CPU-s): both baselines passed, f72 to f75 (a hand-over held a cycle while another valid echo is in the last compare step, or while a lane delivers an invalid echo) failed from reset at steps 7 and 8 on the bound from the turn, and f76 (no hand-over in the cycle after a hand-over, so pixels leave every other cycle) escaped the one-zone proof (known issues). The order proof's faults with its bounded check of depth 24 (`run.py --ids f71,f80,f81`): the baseline passed in 2,054 s, f71 failed at step 9, f80 (read parity stuck after the second line) at step 14 and f81 (a slot's final flag kept when read) at step 7 | `make formal-faults` (`run.py --ids ...`) |
+| Faults planted in copies of the RTL for the blooming and packer proofs (f52 to f84) | each proof fails with a trace | f52 to f62: all 4 baselines passed and all 11 faults failed with a trace from reset, between steps 3 and 13, in 499 s and 958 CPU-s. f52 to f56 and f63 to f69 against the assertions of the marks induction (run as a bounded check of depth 13): both baselines passed and all 12 faults failed from reset, f68 and f69 (row change) on a lemma. f62, f70 and f71 (the packer read the active BL_MODE) with the packer's proofs: both baselines passed and all 3 failed from reset, and f70 and f71 passed the earlier harness that held BL_MODE. Those runs were made under the numbers f63 and f64 for f70 and f71, before they were renumbered. f72 to f76 on the one-zone hand-over (`run.py --ids f72,...,f76`, 204 CPU-s): both baselines passed, f72 to f75 (a hand-over held a cycle while another valid echo is in the last compare step, or while a lane delivers an invalid echo) failed from reset at steps 7 and 8 on the bound from the turn, and f76 (no hand-over in the cycle after a hand-over, so pixels leave every other cycle) escaped the one-zone proof before the hand-over rate was asserted. With the rate, f76 fails at step 4 (`run.py --ids f76`, 27 CPU-s), and f82 to f84, the same fault against the other three hand-over jobs, fail at steps 7, 8 and 7 (`run.py --ids f82,f83,f84`, 244 CPU-s), all on the rate check. The order proof's faults with its bounded check of depth 24 (`run.py --ids f71,f80,f81`): the baseline passed in 2,054 s, f71 failed at step 9, f80 (read parity stuck after the second line) at step 14 and f81 (a slot's final flag kept when read) at step 7 | `make formal-faults` (`run.py --ids ...`) |
 | Array reads that can pass the end, synthesis lint | none | none in any of the eleven builds | `make elab` |
-| Planted faults | 30, at most two waived | met: 110 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw, 5 by the draw over its word-wide lines, 20 by the blooming draw, 1 added by hand for a row whose line is gone, 10 chosen on the blooming registers and the top's wiring of the blooming unit), 102 killed, 6 proved equivalent, 2 waived (`m11` and `m25`, known issues), 0 open. The first 100 are from the last whole-table run; `m109` to `m118` (5 control, 5 data, `m112` and `m118` in ch1) were run on their own (`run.py m109 ... m118`): 8 killed at once, and `m112` (the unit's idle tied high) and `m113` (the lanes' valid bits crossed) after `top_bloom_lanes`, `top_bloom_apply_idle` and `top_bloom_apply_disable` were made to drive a lone lane and a bright last channel; both are killed by assertions only, the records still equal to the model. `m85` (the hit word of an idle cycle set to ones) is proved equivalent in the default build by k-induction of the spatial stage beside its mutant, under the front end's assertion that every gate opens with a first beat (14 s). Of the blooming draw's 20 rows 19 were killed by their unit tests and `m108` (the line term of BUSY) was proved equivalent the same way, under the rule that a line's last credits come back only after it ends, which `a_credit_rule` (`dv/sva/clm_seq_sva.sv`) asserts in the top-level and sequencer tests. It fired on a copy of the packer that returns one credit too many | `make mutants` |
+| Planted faults | 30, at most two waived | met: 116 rows (30 drawn, 3 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw, 5 by the draw over its word-wide lines, 19 by the blooming draw, 1 added by hand for a row whose line is gone, 9 chosen on the blooming registers and the top's wiring of the blooming unit, 7 by the draw over the shared register functions, 1 by the draw over the blooming unit's registered idle flag), 106 killed, 8 proved equivalent, 2 waived (`m11` and `m25`, known issues), 0 open. `m102` and `m114` left with their lines when the blooming clamps moved to the shared range limit. The rows that moved into the shared register package (`m101`, `m110`, `m115`), the rows whose lines moved in the register files and in the blooming unit, and the new rows `m119` to `m125` and `m129` were run on their own; `m119` and `m121` (a bound test of the shared limit made inclusive) are proved equivalent with Yosys's equivalence passes on the whole register block (`run.py --prove ... --strategy equiv --top clm_regs`). Of the rest, the first 100 are from the last whole-table run; `m109` to `m118` (5 control, 5 data, `m112` and `m118` in ch1) were run on their own (`run.py m109 ... m118`): 8 killed at once, and `m112` (the unit's idle tied high) and `m113` (the lanes' valid bits crossed) after `top_bloom_lanes`, `top_bloom_apply_idle` and `top_bloom_apply_disable` were made to drive a lone lane and a bright last channel; both are killed by assertions only, the records still equal to the model. `m85` (the hit word of an idle cycle set to ones) is proved equivalent in the default build by k-induction of the spatial stage beside its mutant, under the front end's assertion that every gate opens with a first beat (14 s). Of the blooming draw's 20 rows 19 were killed by their unit tests and `m108` (the line term of BUSY) was proved equivalent the same way, under the rule that a line's last credits come back only after it ends, which `a_credit_rule` (`dv/sva/clm_seq_sva.sv`) asserts in the top-level and sequencer tests. It fired on a copy of the packer that returns one credit too many | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.4 % of lines (2913 of 2931), 99.1 % of branches (1508 of 1522), no exclusion, at commit 7eef451, with blooming suppression | `make ci` (its Verilator runs of the default build) |
 | Cover points of the test plan, top-level tests, default build | every point listed | 143 of 143 bins hit, those of blooming suppression among them (each BL_MODE and BL_RADIUS, a marked edge channel, a pair at the tolerance and at the intensity ratio, a chain, both lanes in one cycle, a slot waiting on final with the sink ready), at commit 7eef451 | `make ci` (its Verilator runs of the default build) |
 | Full regression with blooming suppression (release 1.3), build by build on the RTL of commit f369d3c | every run passes, known failures listed | met, 2,806 runs, each build on the same RTL. With the tests of commit 812fb0b, on five cores (`taskset -c 3-7`) beside other work: zones1 274 of 274 (20.2 minutes), win8 274 of 274 (25.5), spads12 274 of 274 (27.9), default 276 of 276 (31.8), rows1 272 of 272 (18.9), ch4 270 of 270 (11.0) and ch1 257 of 258 (6.0), whose failure was the testbench's quiet time for CNT_CLR in `top_stat_random` (known issues), mended and then passed at that seed. With the tests of commit a6c3618 (earlier): zones3 274 of 274, ch32 272 of 274, spads4 272 of 274 and ch21z3 85 of 86, whose failures were the retroreflector scene check, since mended: the failing runs of ch32 passed with the mended scene before commit 812fb0b, and the retroreflector tests of spads4 and ch21z3 passed in both simulators with the tests of 812fb0b (8 of 8). The tests changed after 812fb0b (the random tests' halos, the CI forms, the statistics quiet time and three blooming scene tests) ran in CI and in the runs their rows give, not in the whole regression | `make regress BUILDS=zones1`, and the same for each build |
@@ -512,10 +512,19 @@ belongs to or under Known issues: history.
 - The order proof's fault baseline, a bounded check of depth 24, took
   2,054 s on a loaded machine, close to the fault runner's time limit of
   2,400 s (`make formal-faults`).
-- The one-zone hand-over proofs do not show that pixels leave one a cycle
-  (f76 escapes them), and `a_final_turn` allows 9 cycles from the turn
-  against their 6. The two-zone jobs do not assert the bound from the turn,
-  with which the BL_RADIUS 2 job was still undecided after 3,600 s.
+- `a_final_turn` allows 9 cycles from the turn against the one-zone
+  proofs' 6. The two-zone hand-over jobs do not assert the bound from the
+  turn, with which the BL_RADIUS 2 job was still undecided after 3,600 s.
+- The hand-over rate check judges a window complete through a probe of the
+  blooming unit's queue and compare registers, and its concurrent form
+  `a_final_rate` runs in the top-level tests only, because the unit
+  testbench does not bind `clm_bloom_sva`.
+- Faults f72 to f75 were not run again after the hand-over rate check was
+  added to their proofs.
+- The write merge, range limit and staging of the three register files are
+  one package, so a fault planted there (`m101`, `m110`, `m115`, `m119` to
+  `m122`) changes every staged register at once, and a kill there says less
+  about the tests of any one register.
 - Mutant rows m11 and m25 are waived (`make mutants`). m11 rests on an
   argument about the tap protocol that the equivalence checker could not
   prove, and m25 loads the zone set two cycles later, inside the bound.
@@ -595,8 +604,7 @@ belongs to or under Known issues: history.
   on reads meant for another channel.
 - The blooming unit hands over one pixel a cycle, so with two zones or more
   the row's last pixel leaves up to 7 + BL_RADIUS cycles after the row's
-  last echo. Its idle output has a combinational term from the lane results,
-  which the sequencer's apply and BUSY read in the same cycle.
+  last echo.
 - With one zone the last pixel of a row can leave up to about `NUM_CH + 5`
   cycles after the row's last echo (`a_row_handed`), because pixels wait for
   their turn, and the record packer holds those beats as long.
