@@ -294,6 +294,8 @@ module tb_clm_rng_lane;
   int file_zones;
   int lat_limit;
   int stagger_at[NUM_CH];
+  logic [NUM_CH-1:0] stagger_ready;
+  int unsigned cal_draw;
   string path;
   string dir;
 
@@ -387,7 +389,13 @@ module tb_clm_rng_lane;
       for (int i = 0; i < WALK_ENTRIES; i++) walk[i] = WALK_W'(read_int());
       for (int c = 0; c < NUM_CH; c++) begin
         read_channel(0, c);
-        for (int r = 1; r < ROWS; r++) pix_cfg[r][c].cal = CAL_W'($urandom());
+        // The draw goes through a variable, because Verilator 5.052 calls
+        // $urandom again for each 32-bit word of a packed field that straddles
+        // words, which it does once this loop over channels is unrolled
+        for (int r = 1; r < ROWS; r++) begin
+          cal_draw = $urandom();
+          pix_cfg[r][c].cal = CAL_W'(cal_draw);
+        end
         done_count[c] = 0;
       end
       for (int l = 0; l < LANES; l++) begin
@@ -407,8 +415,12 @@ module tb_clm_rng_lane;
         ready_set <= '0;
       end else begin
         for (int c = 0; c < NUM_CH; c++) stagger_at[c] = $urandom_range(STAGGER_MAX);
+        // The word is built first and written once, because Verilator 5.052
+        // keeps only the last of several nonblocking writes to bits of a
+        // packed vector made in a loop that it does not unroll
         for (int t = 0; t <= STAGGER_MAX; t++) begin
-          for (int c = 0; c < NUM_CH; c++) ready_set[c] <= (stagger_at[c] == t);
+          for (int c = 0; c < NUM_CH; c++) stagger_ready[c] = (stagger_at[c] == t);
+          ready_set <= stagger_ready;
           @(posedge clk);
         end
         ready_set <= '0;

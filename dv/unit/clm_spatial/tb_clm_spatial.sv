@@ -24,6 +24,11 @@ module tb_clm_spatial;
   logic     [CHANNELS-1:0][SUB-1:0] flag_exp;
   logic     [CHANNELS-1:0][SUB-1:0] confirm_exp;
 
+  // Beats of the next stim.txt line
+  gate_t    [CHANNELS-1:0]          beats;
+  logic     [CHANNELS-1:0][SUB-1:0] beat_flags;
+  logic     [CHANNELS-1:0][SUB-1:0] beat_confirm;
+
   always #1 clk = ~clk;
 
   // Chain
@@ -188,6 +193,9 @@ module tb_clm_spatial;
         end
         idle(value);
       end else if (tag == "beat") begin
+        // Each word is built first and written once, because Verilator
+        // 5.052 keeps only the last of several nonblocking writes to
+        // elements of a packed array made in a loop that it does not unroll
         for (int c = 0; c < CHANNELS; c++) begin
           if ($fscanf(stim_fd, "%d %h %h %h %h", coarse, hits, phase, flags, confirms) != 5) begin
             $fatal(1, "TEST FAILED: short beat line");
@@ -201,10 +209,13 @@ module tb_clm_spatial;
             beat.hits   = hits;
             beat.phase  = phase_t'(phase);
           end
-          gate_in[c]     <= beat;
-          flag_exp[c]    <= flags;
-          confirm_exp[c] <= confirms;
+          beats[c]        = beat;
+          beat_flags[c]   = flags;
+          beat_confirm[c] = confirms;
         end
+        gate_in     <= beats;
+        flag_exp    <= beat_flags;
+        confirm_exp <= beat_confirm;
         @(posedge clk);
       end else if (tag != "done") begin
         $fatal(1, "TEST FAILED: unknown line %s in stim.txt", tag);
