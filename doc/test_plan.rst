@@ -302,8 +302,37 @@ took 289 s instead of 413 s and ``clm_bloom`` gave 4.8 MB of C++ instead of
 seeds and ``rng_lane_ranging`` at seed 0, while with the loops unrolled
 ``spatial_directed`` passed at the same eight seeds and
 ``rng_lane_ranging`` at seed 0. The logs of ``regs_apb`` and ``stat_limits`` showed other random
-choices at the same seed. The cause of the failures was not found, and
-the unit testbenches still unroll loops of up to 32 passes.
+choices at the same seed.
+
+The failures were Verilator's own (tool notes in ``tools/``, Known faults).
+When Verilator keeps a loop as a loop, only the last of the nonblocking
+writes that a timed process makes there to parts of one packed variable
+takes effect. The spatial testbench's stimulus loop therefore gave its
+beat to the last of its five channels alone, and the staggered start of
+the lane testbench set the ready bit of the last channel alone, whose
+line then never finished. At the setting of 32 such a loop is unrolled,
+and it would be hit there too with 33 passes or more. Verilator also draws
+``$urandom`` once for each 32-bit word of a packed field that straddles
+words when the index is a constant, so the lane testbench took other
+calibration values once its loop over channels was unrolled. Both
+testbenches now build the word in a variable and write it once, and take
+the draw into a variable first. With that, ``spatial_directed`` and
+``rng_lane_ranging`` gave the same logs at both settings at SEED 0 to 3,
+apart from run times and memory. ``dv/vlt_loop_scan.py`` finds such
+loops in a testbench's generated C++ (``make test KEEP=1`` keeps it), and
+it flagged both testbenches as they were. Run on the C++ of every unit
+testbench in every build at 4, of the top-level testbench in the default
+build at 4 and of every testbench in every build at 32, it found no other
+loop. It does not look for the split draws.
+
+The unit testbenches could then be built at ``--unroll-count 4``. Their
+14 builds took 141 CPU-s there against 211 CPU-s at 32 on a loaded
+machine (``make test SIMS=verilator BUILDS=default`` with every unit test
+at SEED 0 and ``VLT_SIZE`` set to each). 25 of the 28 unit tests gave the
+same logs at both settings. ``regs_apb``, ``stat_unit`` and
+``stat_limits`` passed at both but still drew other random values, so a
+seed would not repeat its run across the two settings. Their cause was
+not traced.
 
 The simulator compiles the testbench again at the start of every run, and
 none of its ways to keep or share that compile works with the random start

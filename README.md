@@ -439,9 +439,21 @@ time).
   loaded machine), about 122 minutes on two cores by its CPU, which is the
   best figure; two-core CI itself was not run. A Verilator option that unrolls fewer loops cut the unit testbenches'
   builds from 413 to 289 CPU-s but changed results (`spatial_directed`
-  failed at every seed tried, `rng_lane_ranging` at seed 0), for a reason
-  not found; it was not kept, and whether the tool, the RTL or a testbench
-  is at fault is open.
+  failed at every seed tried, `rng_lane_ranging` at seed 0). It was not
+  kept. The cause was Verilator's, see the next item.
+- Verilator 5.052 has two faults that change results with
+  `--unroll-count` (the tool notes in `tools/`, Known faults, with a small
+  case of each in `dv/tests/cases/`). In a loop that it keeps, only the
+  last of a timed process's nonblocking writes to parts of one packed
+  variable takes effect, with no warning, and at the setting of 32 that
+  hits loops of 33 passes or more. A `$urandom` draw written to a packed
+  field across two 32-bit words is drawn once per word when the index is
+  constant. The spatial and lane testbenches were changed to avoid both,
+  and `dv/vlt_loop_scan.py` found no other loop of the first kind in the
+  generated code of any testbench. The second kind is not searched for. At
+  an unroll count of 4, `regs_apb`, `stat_unit` and `stat_limits` still
+  draw other random values than at 32 (they pass at both), for a cause not
+  traced.
 - In the regression `top_stat_random` failed once in ch1: its CNT_CLR
   between two shots was written while a shot fired, because the
   testbench's quiet-time test read only the laser monitor's next slot,
