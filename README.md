@@ -417,10 +417,13 @@ belongs to or under Known issues: history.
   (14,585 CPU-s, `.ci/run`, `make -j8 ci`), CI would take about 122 minutes
   on two cores, against the aim of 100 and the limit of 120, so about 40 %
   of its CPU must be cut. It was not measured with blooming suppression.
-- A Verilator option that unrolls fewer loops cut the unit testbenches'
-  builds from 413 to 289 CPU-s but made `spatial_directed` fail at every
-  seed tried and `rng_lane_ranging` at seed 0. It was not kept, and whether
-  the tool, the RTL or a testbench is at fault is open.
+- Verilator 5.052 keeps only the last nonblocking write to parts of one
+  packed variable that a timed process makes in a loop it does not unroll
+  (over 32 passes at the project's setting), and draws `$urandom` once per
+  32-bit word of a packed field that straddles words (tools notes, Known
+  faults). The testbenches avoid both, but nothing guards a new loop.
+- At an unroll count of 4, `regs_apb`, `stat_unit` and `stat_limits` pass
+  but draw other random values than at 32, for a cause not traced.
 - Outside the default build CI runs only the `ci-builds` tests, in the
   simulator alone, so the other top-level tests there, and the runs of
   `top_random`, `top_flash_random` and `top_flash_dense` that left builds
