@@ -7,7 +7,7 @@ include tools/tools.mk
 BUILDS_ALL := default ch1 ch4 ch32 spads4 spads12 win8 zones1 zones3 rows1 ch21z3
 BUILDS ?= $(BUILDS_ALL)
 SIMS ?= sim verilator
-CI_OTHER_SIMS ?= sim
+CI_SIMS ?= sim
 TESTS ?=
 TEST_LIST ?= dv/tests.txt
 KNOWN_LIST ?= dv/known_failures.txt
@@ -121,14 +121,14 @@ ci-stages: $(addprefix ci-timed-,$(CI_STAGES))
 ci-timed-%:
 	@$(TIME_CMD) -f '%e %U %S' -o $(OUT)/ci/$*.time $(MAKE) --no-print-directory $*
 
-# Every test of the default build runs in both simulators, and their
-# Verilator runs of the top-level tests are those of the coverage build, from
-# which the coverage figures are taken. Every other build runs the tests of
-# its CI column in the simulator alone.
+# Every test runs in the simulator in each build of its CI column, but for
+# the top-level tests whose column names default:verilator. Those run in the
+# default build in Verilator's coverage build instead, and the coverage
+# figures are taken from their runs.
 ci-test:
 	@mkdir -p $(OUT)/ci
 	@status=0; \
-	$(RUN_TESTS) --sims '$(SIMS)' --ci --ci-sims '$(CI_OTHER_SIMS)' \
+	$(RUN_TESTS) --sims '$(SIMS)' --ci --ci-sims '$(CI_SIMS)' \
 	  $(if $(filter verilator,$(SIMS)),--cover 'default:$(COVER_DIRS)') \
 	  --out $(OUT)/test > $(OUT)/ci/test.log 2>&1 \
 	  && echo "ci-test: $$(tail -1 $(OUT)/ci/test.log)" \

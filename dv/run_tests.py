@@ -44,12 +44,17 @@ def parse_list(path):
 
 
 def build_list(path, number, text):
+    """Builds of a column, each with the simulators that its entry names
+    after a colon (default:sim+verilator), or None where it names none."""
     if text == "-":
         return []
     chosen = []
     for word in text.split(","):
-        chosen += ALL_BUILDS if word == "all" else [word]
-    unknown = [b for b in chosen if b not in BUILDS]
+        word, _, sims = word.partition(":")
+        sims = tuple(sims.split("+")) if sims else None
+        builds = ALL_BUILDS if word == "all" else [word]
+        chosen += [(build, sims) for build in builds]
+    unknown = [b for b, _ in chosen if b not in BUILDS]
     if unknown:
         sys.exit(f"{path}:{number}: unknown build {','.join(unknown)}")
     return chosen
@@ -64,8 +69,12 @@ def read_tests(path):
                      "<ci-builds> <regress-seeds>")
         name, tb_dir, builds, ci_builds, seeds = words[:5]
         builds = build_list(path, number, builds)
+        if any(sims for _, sims in builds):
+            sys.exit(f"{path}:{number}: simulators are named in the "
+                     "ci-builds column only")
+        builds = [b for b, _ in builds]
         ci_builds = build_list(path, number, ci_builds)
-        if any(b not in builds for b in ci_builds):
+        if any(b not in builds for b, _ in ci_builds):
             sys.exit(f"{path}:{number}: a CI build outside the test's builds")
         try:
             seeds = [int(s) for s in seeds.split(",")]
@@ -532,8 +541,8 @@ def main():
                         "--ci implies")
     parser.add_argument("--ci-sims",
                         default="",
-                        help="with --ci, the simulators of every build but "
-                        "the default one")
+                        help="with --ci, the simulators of a CI build whose "
+                        "entry names none")
     parser.add_argument("--regress",
                         action="store_true",
                         help="each test at the seeds of its regression "
@@ -571,9 +580,9 @@ def main():
         if not compile_cmd or not run_cmd:
             sys.exit("no commands for the coverage build (run through make)")
         templates["coverage"] = (compile_cmd, run_cmd)
-    ci_sims = opts.ci_sims.split() or sims
-    if any(s not in sims for s in ci_sims):
-        sys.exit("--ci-sims names a simulator outside --sims")
+    # --sims can narrow a CI run to one simulator
+    ci_sims = [s for s in opts.ci_sims.split() if s in sims] \
+        if opts.ci_sims else sims
     given_seeds = [int(s) for s in opts.seeds.replace(",", " ").split()]
     given_seeds = given_seeds or [opts.seed]
 
@@ -591,19 +600,29 @@ def main():
     form = ("+ci",) if opts.ci or opts.ci_form else ()
     items = []
     for name, tb_dir, builds, ci_builds, test_seeds, plusargs in tests:
+        named = {s for _, more in ci_builds for s in more or ()}
+        unknown = sorted(s for s in named
+                         if f"CLM_SIM_{s.replace('-', '_')}_RUN" not in os.environ)
+        if opts.ci and unknown:
+            sys.exit(f"{name}: unknown simulator {' '.join(unknown)} in its "
+                     "ci-builds column")
         if want_tests and name not in want_tests:
             continue
         if want_dirs and tb_dir not in want_dirs:
             continue
-        if opts.ci and "default" in builds and "default" not in ci_builds:
+        if opts.ci and "default" in builds and \
+                "default" not in (b for b, _ in ci_builds):
             sys.exit(f"{name}: every test of the default build runs in CI")
         # The regression's seeds count from --seed, which is 0 unless given
         seeds = ([s + opts.seed for s in test_seeds]
                  if opts.regress else given_seeds)
-        for build in ci_builds if opts.ci else builds:
+        chosen = ci_builds if opts.ci else [(b, None) for b in builds]
+        for build, named_sims in chosen:
             if want_builds and build not in want_builds:
                 continue
-            run_sims = ci_sims if opts.ci and build != "default" else sims
+            run_sims = sims
+            if opts.ci:
+                run_sims = [s for s in sims if s in (named_sims or ci_sims)]
             for sim in run_sims:
                 for seed in seeds:
                     items.append((name, tb_dir, build, sim,
