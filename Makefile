@@ -259,8 +259,8 @@ mutants:
 	  $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)')
 
 # Line and branch coverage of the top-level tests, default build, and the
-# cover points of dv/cover. Only the line and branch floor fails the target,
-# and a missed cover point is listed.
+# cover points of dv/cover. A figure under the floor or a missed cover point
+# fails the target.
 coverage:
 	@rm -rf $(OUT)/coverage
 	@status=0; \
@@ -274,8 +274,8 @@ coverage:
 	exit $$status
 
 # cover_report: coverage.dat files found under $(1), report written to $(2).
-# A figure below the floor fails, and the missed lines and cover points are
-# still listed.
+# A figure below the floor or a missed cover point fails, and the missed
+# lines and cover points are still listed.
 cover_report = { \
 	cover_status=0; \
 	data=$$(find $(1) -name coverage.dat); \
@@ -301,6 +301,8 @@ cover_report = { \
 	  echo "missed RTL lines and branches are listed in $(2)/missed.txt"; \
 	  python3 dv/cover/cover_report.py $$data > $(2)/cover_points.txt || cover_status=1; \
 	  cat $(2)/cover_points.txt; \
+	  grep -q '^cover points hit [0-9]* of [0-9]*, missed 0$$' $(2)/cover_points.txt \
+	    || { echo "coverage: a cover point was missed or none was counted"; cover_status=1; }; \
 	fi; \
 	test $$cover_status = 0; }
 
