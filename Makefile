@@ -32,6 +32,16 @@ SV_FILES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 FORMAL_ROOT ?= dv/formal
 SBY_FILES := $(sort $(wildcard $(FORMAL_ROOT)/*/*.sby))
 FORMAL_TARGETS := $(patsubst $(FORMAL_ROOT)/%.sby,formal-%,$(SBY_FILES))
+# make -j starts the proofs in this order, so the slowest ones of the last
+# CI run are placed first to keep them off the end of a two-core run
+FORMAL_FIRST := $(addprefix formal-,clm_bloom/clm_bloom_handover_r2 \
+  clm_bloom/clm_bloom_handover_r1 clm_fhist_incr/clm_fhist_flash \
+  clm_bloom/clm_bloom_marks clm_dma_proof/clm_dma_proof \
+  clm_peak_bound/clm_peak_bound_zones3 clm_spatial/clm_spatial_confirm \
+  clm_tap_timing/clm_tap_timing clm_peak_bound/clm_peak_bound_zones2 \
+  clm_fhist_incr/clm_fhist_incr clm_bloom/clm_bloom_marks_induct)
+FORMAL_ORDER := $(filter $(FORMAL_TARGETS),$(FORMAL_FIRST)) \
+  $(filter-out $(FORMAL_FIRST),$(FORMAL_TARGETS))
 LINT_WAIVERS := rtl/clm_lint.vlt
 
 # Verilator, for the test runner
@@ -94,7 +104,7 @@ all: lint elab
 # stages share the cores that make -j gives, and the long builds and runs
 # start first. Each stage is timed, and its wall and CPU seconds are printed
 # at the end.
-CI_STAGES := ci-test mutants formal lint elab model-test
+CI_STAGES := ci-test formal mutants lint elab model-test
 
 # The test summary is printed last, because CI reads its closing line
 ci:
@@ -230,7 +240,7 @@ model-bias:
 	@python3 dv/model/spatial_bias.py
 
 # Proofs, each in its own work folder; one that does not end in PASS fails
-formal: $(FORMAL_TARGETS)
+formal: $(FORMAL_ORDER)
 	@test -n "$(SBY_FILES)" || { echo "formal: no proof found in $(FORMAL_ROOT)"; exit 1; }
 
 $(FORMAL_TARGETS): formal-%: $(FORMAL_ROOT)/%.sby
