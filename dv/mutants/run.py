@@ -722,16 +722,32 @@ def main():
     cores = Cores(opts.jobs)
     lock = threading.Lock()
 
+    # Repeat the quick proof of an equivalent survivor on this tree
+    def reprove(row, status, detail, seconds):
+        if opts.baseline or probe or status != "survived" or \
+                row["id"] not in REPROVE:
+            return row, status, detail, seconds
+        strategy, top, *wrap = REPROVE[row["id"]]
+        begin = time.time()
+        result, more = prove(row, row["build"], strategy, "", opts.timeout,
+                             top=top, wrap=wrap[0] if wrap else "")
+        status = "equivalent" if result == "proved" else "unproved"
+        detail = f"{detail}, then proof {result}: {more}"
+        return row, status, detail, seconds + time.time() - begin
+
     # Each row runs one job at a time, on a core of make's job server when
-    # there is one
+    # there is one, and its proof follows on the same core
     def run_on_core(row):
         with lock:
             grant = cores.take(1, lambda: time.sleep(0.2))
         try:
-            return run_row(row, opts.timeout, opts.baseline)
+            return reprove(*run_row(row, opts.timeout, opts.baseline))
         finally:
             cores.give(grant)
 
+    # Rows of the top-level tests take the longest, so they start first
+    rows.sort(key=lambda r: not any(t.startswith("top_")
+                                    for t in r["test"].split(",")))
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
         futures = [pool.submit(run_on_core, r) for r in rows]
         for future in concurrent.futures.as_completed(futures):
@@ -743,27 +759,6 @@ def main():
                   f"{row['build']} {seconds:.0f} s ({detail})", flush=True)
 
     results.sort(key=lambda r: r[0]["id"])
-
-    # Repeat the quick proofs of equivalent survivors on this tree
-    if not opts.baseline and not probe:
-        for index, (row, status, detail, seconds) in enumerate(results):
-            if status != "survived" or row["id"] not in REPROVE:
-                continue
-            strategy, top, *wrap = REPROVE[row["id"]]
-            begin = time.time()
-            result, more = prove(row, row["build"], strategy, "",
-                                 opts.timeout, top=top,
-                                 wrap=wrap[0] if wrap else "")
-            if result == "proved":
-                status = "equivalent"
-            else:
-                status = "unproved"
-            detail = f"{detail}, then proof {result}: {more}"
-            seconds += time.time() - begin
-            results[index] = (row, status, detail, seconds)
-            print(f"{row['id']:8} {status:11} {row['unit']}:{row['line']} "
-                  f"{row['build']} {time.time() - begin:.0f} s ({detail})",
-                  flush=True)
 
     name = "baseline" if opts.baseline else "probe" if probe else "results"
     with open(WORK / f"{name}.tsv", "w") as out:
