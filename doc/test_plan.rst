@@ -31,34 +31,89 @@ names a test and its testbench, the builds in which ``make test`` and
 ``make regress`` run it, the builds in which ``make ci`` runs it, and its
 seeds in ``make regress``. ``make test`` runs every test in each of its
 builds in both simulators. ``make ci`` runs every test in the default build
-in both simulators, and a smaller set in each other build in the simulator
-alone (see Run time). ``make regress`` runs what ``make test`` runs at
+once, in the simulator or in Verilator's coverage build, and a smaller set
+in each other build in the simulator (see Run time). ``make regress`` runs what ``make test`` runs at
 seed 0, and the random tests (top-level and unit, those named ``*_random``)
 also at seeds 1 and 2.
 
 Run time
 --------
 
-CI has to fit two cores as well as eight, so we measured where its time
-goes before changing how it runs. The figures below are CPU seconds of
-single runs in the default build. Those marked idle were taken with nothing
-else running, the others on a machine loaded with other jobs, whose CPU
-times can be up to half as long again.
+CI has to fit two cores as well as eight, so we profiled a whole
+``.ci/run`` of commit e087fc9 before changing what it runs. The run was
+made on eight cores shared with other work (a load of about 27), took
+34.4 minutes and 7,314 CPU-s, and passed 431 of 431 test runs. Each stage
+was timed by ``make ci``. Each build and run was taken from the last line
+of its log, which the test runner writes with the CPU time of the command
+and of every process it waited for, the reference model included. Each
+proof was taken from the process time that SymbiYosys reports, and the
+model's share of a Verilator run from the CPU time that Verilator prints of
+its own, and a script outside the repository summed them over the build
+tree. The release run at commit dff6223, with the same RTL and tests,
+had taken 14,585 CPU-s. We did not find out why this machine took half of
+that, so the figures below are best compared with each other.
+
+=========== ======== ======== ====================================================
+Stage       Wall s   CPU s    Work
+=========== ======== ======== ====================================================
+tests       2,064    5,590    431 runs (4,963 CPU-s) and 103 builds (621 CPU-s)
+proofs      877      1,133    28 proofs
+mutants     591      437      110 planted faults, 363 CPU-s of it in their runs
+lint        110      143      file list, format, refusals, Verilator and slang
+elab        5        6        synthesis lint of every build
+model-test  3        5        the reference models' own checks
+whole run   2,064    7,314
+=========== ======== ======== ====================================================
+
+============================================= ====== ========
+Tests by simulator and build                  Runs   CPU s
+============================================= ====== ========
+Verilator, default, top-level tests           88     1,760
+Verilator, default, unit tests                28     137
+Simulator, default, top-level tests           88     1,641
+Simulator, default, unit tests                28     31
+Simulator, ch32                               23     418
+Simulator, zones3                             24     274
+Simulator, rows1                              28     148
+Simulator, ch4 and zones1                     46     254
+Simulator, ch1, spads4, spads12, win8, ch21z3 78     300
+Verilator build of the top-level testbench    1      329
+Verilator builds of the unit testbenches      14     284
+Simulator build steps                         88     8
+============================================= ====== ========
+
+The flash tests cost the most. ``top_flash_backpressure`` took 272 CPU-s
+in its eight runs and ``top_flash_latency`` 189 CPU-s in seven. The longest
+single runs were ``top_flash_backpressure`` in ch32 in the simulator
+(71 s) and in the default build in Verilator (58 s), then
+``top_stat_periods``, ``top_flash_dma`` and ``top_flash_run_control`` in
+Verilator (51 s to 56 s). A top-level run took 14.5 CPU-s at the median in
+the simulator. The slowest proofs were ``clm_bloom_handover_r2`` (256 CPU-s),
+``clm_bloom_handover_r1`` (156 CPU-s) and ``clm_fhist_flash`` (118 CPU-s),
+and no other took more than 80 CPU-s. Of the planted faults, the rows of
+top-level tests took longest (``m83`` 55 CPU-s, ``m113`` 37 CPU-s).
+
+Each testbench is built once per build and simulator, and every run of it
+in that build and simulator starts from that build. The fixed cost of a run
+is therefore its share of a build, the start of the run and the reference
+model's start and service.
 
 ========================================================= ==========================================
 Work                                                      CPU time
 ========================================================= ==========================================
-Verilator run of ``top_line``, 151-cycle bound sequence   11.3 s (idle)
-Verilator run of ``top_line``, bound counted              7.9 s (idle)
-Verilator build of the top-level testbench, 57 MB of C++  905 s at ``-O1`` (idle)
-The same with ``-fno-inline --unroll-count 32``, 40 MB    616 s to 670 s at ``-O1``
-The same with loops of more than 20 statements kept       421 s, but ``top_line`` ran 15.2 s
-Simulator run of ``top_line``                             10.7 s (idle), 2.4 s of it starting up
-Reference model, one line                                 0.51 s started per line, 0.15 s served
-Top-level tests, one run each                             5 s to 200 s, most 10 s to 30 s
+Verilator coverage build of the top-level testbench       329 s (``make ci``, profile above)
+Verilator builds of the 14 unit testbenches, default      284 s in all, 2 s (``mutant_seq``) to
+                                                          67 s (``clm_regs``) (profile above)
+Simulator build step of a testbench (parse, elaborate)    under 0.7 s
+Simulator start of a top-level run, 13 cycles after reset 1.4 s (three runs of an unknown test name,
+                                                          ``make test`` with a list of its own)
+Simulator run of a unit test, start included              0.1 s to 0.4 s for most, 0.4 s median
+Reference model start and service, top-level run          1.7 s a run on average, 0.38 s a line
+                                                          (88 Verilator runs, profile above)
 ========================================================= ==========================================
 
-Most of Verilator's run time went into the zone-decision bound assertion.
+Earlier changes had already cut the cost of each run. Most of Verilator's
+run time had gone into the zone-decision bound assertion.
 Its ``##[1:151]`` sequence was unrolled into 151 states in every channel,
 each asking the assertion control on every cycle, which took about 65 % of
 a ``top_line`` run. The bound is now counted in a register instead.
@@ -87,9 +142,9 @@ still reaches what its row below says.
 
 CI measures each target in the builds whose parameters move it, and runs
 each unit testbench in the builds whose parameters change its unit. The
-default build runs every test in both simulators, and its Verilator runs of
-the top-level tests are the coverage runs. Each other build runs these tests
-in the simulator alone:
+default build runs every test once, 40 top-level tests in Verilator's
+coverage build and every other test in the simulator (see below). Each
+other build runs these tests in the simulator:
 
 * ``top_line`` and ``top_flash_line`` in every build but ``ch21z3``, as the
   smoke of line and flash mode. With one row the flash test also checks
@@ -226,73 +281,79 @@ In CI, flash lines with KC and KF above 1 still come from
 ``top_flash_random``, whose last run keeps KC 2 and KF 2 or 3 when no
 earlier flash line had both above 1.
 
-In the per-run times of the eight-core run above, the runs that the moves
-take out of CI took 777 CPU-s, and 431 runs remain. The seven CI forms in
-the simulator, default build, took 331 CPU-s against 550 CPU-s for the
-full forms in that run (``make test CI_FORM=1 SIMS=sim``, one run at a
-time on a machine loaded with other work). In ch1 and ch4,
-``top_flash_backpressure`` and ``top_flash_line`` took 48 CPU-s against
-87 CPU-s. The CI forms were not timed in Verilator, and ``make ci`` was not
-run as a whole with them.
+The seven CI forms took 331 CPU-s in the simulator in the default build,
+against 550 CPU-s for their full forms (``make test CI_FORM=1 SIMS=sim``,
+one run at a time on a loaded machine).
 
-``make ci`` times each of its stages with GNU ``time`` and prints the
-wall and CPU seconds of each stage and of the whole run before the test
-summary, and ``.ci/run`` prints the CPU time of its install steps. An
-earlier selection, on earlier RTL, took the following wall and CPU seconds
-in a clean run. The two-core run shared the machine with a regression on
-its other six cores.
+The profile shows that the default build's two simulators were more than
+half of the test stage, and that the Verilator runs of most top-level tests
+added nothing to the coverage. Each test of the default build now runs
+once in CI. The 40 top-level tests whose ``ci-builds`` entry reads
+``default:verilator`` run in Verilator's coverage build, and every other
+test of the default build runs in the simulator. The 40 were chosen from
+the coverage files of the profile, by a greedy cover weighted by CPU time,
+so that together they hit every line, branch and cover point that the 88
+top-level tests hit, and each cover point twice where two tests hit it.
+Merged, their coverage files of the profile give the figures of all 88
+runs: 99.4 % of lines (2,913 of 2,931), 99.1 % of branches (1,508 of
+1,522) and 143 of 143 cover points, and so did a run of the 40 alone
+(``make ci-test BUILDS=default SIMS=verilator``, 40 of 40 passed, 715 CPU-s
+in runs and 322 CPU-s in the build). A missed cover point now fails the
+coverage check, as a figure under 90 % does, so a change of the tests that
+loses a point is seen at once and the list is extended.
+
+The proofs start with the slowest of the profile, and the proof stage
+starts beside the tests, so the longest proofs and the Verilator build of
+the top-level testbench both begin at the start of a two-core run. The
+planted faults of the top-level tests start before those of the unit tests,
+and the proof of an equivalent survivor runs on its row's core right after
+the row instead of after every other row.
+
+These runs left CI. Each still runs in ``make test`` and ``make regress``.
+
+============================================= ==============================================================
+Runs left to ``make regress``                 Reason
+============================================= ==============================================================
+Verilator runs of 48 top-level tests,         Every line, branch and cover point that they hit is hit by the
+default build                                 40 that run in Verilator, and the simulator runs their checks
+Simulator runs of the 40 coverage tests,      Verilator runs the same checks and every concurrent assertion,
+default build                                 because none uses a sequence operator that Verilator does not
+                                              check. Seven of the 40 still run in the simulator in other CI
+                                              builds, and the other 33 run in the simulator only outside CI
+Verilator runs of the 28 unit tests and the   The simulator runs the same checks, and the coverage is taken
+14 unit testbench builds, default build       from the top-level tests alone
+============================================= ==============================================================
+
+The estimate below takes each stage of the profile and removes the CPU
+time that the removed runs and builds took in it. The test stage loses the
+Verilator runs of 48 top-level tests (983 CPU-s), the Verilator runs and
+builds of the unit tests (137 and 284 CPU-s) and the simulator runs of the
+40 coverage tests (756 CPU-s). The other stages keep their work and only
+change its order.
 
 =========== =============== ===============
-Stage       Two cores       Eight cores
+Stage       Profile, CPU s  Estimate, CPU s
 =========== =============== ===============
-tests       4,419 / 7,467   1,538 / 7,058
-mutants     302 / 260       246 / 267
-formal      754 / 748       262 / 582
-lint        147 / 146       85 / 140
-elab        9 / 9           7 / 6
-model-test  3 / 3           3 / 4
-whole run   4,421 / 8,633   1,539 / 8,059
+tests       5,590           3,430
+proofs      1,133           1,133
+mutants     437             437
+lint        143             143
+elab        6               6
+model-test  5               5
+whole run   7,314           5,154
 =========== =============== ===============
 
-The tests are nearly all of it. In the per-run times of an eight-core
-``make ci`` with the selection before the moves above (459 runs), the runs
-took 11,262 CPU-s and the test stage 12,317 CPU-s with its builds. The
-default build took 7,094 s, of which 3,642 s were Verilator's coverage runs
-and 3,452 s the simulator's, 116 runs each. The 227 simulator runs of the
-other builds took 4,168 s (ch32 1,106 s, zones3 736 s, rows1 447 s, ch4
-388 s, zones1 359 s, spads4 301 s, spads12 276 s, win8 254 s, ch1 174 s
-and ch21z3 129 s). The top-level tests took 10,506 s and the unit tests
-756 s. By feature, the flash tests took 3,722 s in 66 runs, the line-mode
-tests 2,612 s, blooming 1,683 s, spatial coincidence 1,177 s, the readout
-759 s and the statistics 552 s. The 37 runs of over 60 s took 3,397 s, led
-by ``top_flash_run_control`` and ``top_bloom_flash_backpressure`` in
-Verilator (about 160 s each) and ``top_flash_backpressure``,
-``top_flash_latency`` and ``top_flash_random`` in ch32 (134 s to 151 s).
+On two cores that is 43 minutes if both are kept busy, and the end of the
+run should hold only short runs and the coverage report, because the
+longest jobs start first. Two-core CI was not run with this selection. At the CPU rate of the release run, twice this
+machine's, it would be 86 minutes. ``make ci`` prints the wall and CPU
+seconds of each stage and of the whole run before the test summary, and
+``.ci/run`` prints the CPU time of its install steps.
 
-Each testbench is built once per build and simulator, and every run of it
-in that build and simulator starts from that build. The fixed cost of a
-test run is therefore its share of a build plus the start of the run. We
-measured both on two cores (``taskset -c 0,1``) shared with other work, so
-the figures can be up to half as long again as on an idle machine.
-
-========================================================= ==========================================
-Work                                                      CPU time
-========================================================= ==========================================
-Verilator coverage build of the top-level testbench       597 s (``make coverage``)
-The same build without coverage                           609 s (``make test``)
-Verilator builds of the 14 unit testbenches, default      413 s in all, 3.5 s (``mutant_seq``) to
-                                                          97 s (``clm_regs``) (``make test``)
-Verilator's own library in a build, compiler cache empty  about 17 s at ``-Os``, 20 s with coverage
-Simulator build step of a testbench (parse, elaborate)    under 0.6 s, 0.3 s more with a DPI source
-Simulator start of a top-level run, 13 cycles after reset 2.6 s to 3.4 s (3.0 s on average), 2.8 s
-                                                          on average with the DPI library built once
-Simulator run of a unit test, start included              0.1 s to 0.4 s for most
-Reference model process, start                            0.3 s to 0.4 s
-========================================================= ==========================================
-
-The library figure is paid by the first builds alone, because the compiler
-cache serves the later ones. The largest unit builds are ``clm_regs`` (23 s
-of it in Verilator itself), ``clm_bloom`` (63 s) and ``clm_fe`` (51 s). The
+Verilator's own library is compiled by the first build alone, because the
+compiler cache serves the later ones. The largest unit builds are
+``clm_regs``, ``clm_bloom`` and ``clm_fe`` (67, 46 and 41 CPU-s in the
+profile). The
 stimulus process of ``clm_bloom`` becomes one C++ coroutine of about
 240,000 lines, because the functions and tasks it calls are inlined into
 it. Verilator refused a ``no_inline`` setting for tasks. With loops of more
