@@ -144,7 +144,7 @@ make -j$(nproc) ci
 | `make formal-faults` | the proofs' planted faults of `dv/formal/faults/faults.tsv`, each in a copy of the RTL, after every check on the unchanged RTL (not part of `make ci`) |
 | `make mutants`     | the planted faults of `dv/mutants/mutants.tsv`, each in a copy of the tree           |
 | `make ci`          | lint, elab, formal, mutants, coverage, model-test and the tests, each in the builds of its `ci-builds` column, side by side, each stage timed |
-| `make coverage`    | line and branch coverage of the top-level tests in the default build, at least 90 %, and the test plan's cover points, hit and missed |
+| `make coverage`    | line and branch coverage of every top-level test in the default build, at least 90 %, and the test plan's cover points, every one hit |
 | `make synth`       | synthesis and timing of `clm_top` at `SYNTH_BUILD` (default `ch4`)                    |
 | `make synth-full`  | synthesis and timing of `clm_top` in the default build                                |
 | `make synth-units` | synthesis and timing of each unit alone                                               |
@@ -179,13 +179,18 @@ stage is timed with GNU `time`, and when all are done a table gives the
 wall and CPU seconds of each stage and of the whole run. The test results
 are printed after the table, so the closing line is the test summary. Any
 stage that fails fails `make ci`, and so does a stage whose time was not
-recorded.
+recorded. The proofs start beside the tests, slowest first, and the planted
+faults of the top-level tests start before those of the unit tests, so
+that the longest jobs start first.
 
 CI measures every target in every build, and runs each unit testbench in
 the builds whose parameters change its unit. The default build runs every
-test in both simulators, and its Verilator runs of the top-level tests are
-those of the coverage build, so that the coverage figures come from the same
-runs. Each other build runs in the simulator alone the tests that measure
+test once. The 40 top-level tests whose `ci-builds` entry reads
+`default:verilator` run there in Verilator's coverage build, and together
+they hit every line, branch and cover point that all the top-level tests
+hit. The coverage figures come from their runs, and a missed cover point
+fails CI. Every other test of the default build runs in the simulator.
+Each other build runs in the simulator the tests that measure
 the targets in line and flash mode (`top_line`, `top_zone_latency`,
 `top_record_latency`, `top_dense`, `top_backpressure`, `top_random`,
 `top_flash_line`, `top_flash_latency`, `top_flash_dense`,
@@ -369,15 +374,15 @@ tests that measure them, at one seed per test.
 | Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2), `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2), `top_bloom_retro_r1` (retroreflectors with BL_MODE 2 and BL_RADIUS 1, with the fixed ghost hits: 16 beats, 4 marked, 4 with VALID cleared) and `top_bloom_flash` (four-row flash lines with BL_MODE 1 and 2, BL_RADIUS 2 with the source at the edge channel, marks kept to the source's row: 64 beats, 4 marked, 2 with VALID cleared), checked at the ports, `o_tuser` included, against the model from an unknown state, on the RTL of f369d3c (631 CPU-s with the synthesis, 51 minutes on two cores of a machine loaded to about 35 jobs) | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output, `o_tuser` included, known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3, on the RTL of f369d3c | `make netlist-reset` |
 
-`make ci` makes 431 test runs, every one of the 116 tests in both
-simulators in the default build (232 runs) and 199 runs of the other ten
-builds in the simulator, each in its CI form: the flash tests whose KC and
+`make ci` makes 315 test runs, every one of the 116 tests once in the
+default build (76 in the simulator and 40 in Verilator's coverage build)
+and 199 runs of the other ten builds in the simulator, each in its CI form: the flash tests whose KC and
 KF are drawn run KC 1 and KF 1, and `top_flash_random`,
 `top_spatial_random` and `top_stat_random` run fewer runs, with the same
 checks (test plan, Run time). `make test CI_FORM=1` replays a CI run. It
 also runs the reference models' own checks, 28 proofs and 110 planted
 faults. Its coverage figures come from its Verilator
-runs of the top-level tests in the default build. `make test` makes 2,358
+runs of the 40 coverage tests in the default build. `make test` makes 2,358
 test runs (116 tests, most of them in every build, in both simulators), and
 `make regress` makes 2,806, because the eleven random tests also run at
 seeds 1 and 2. `make test` and `make regress` run the full forms. The
@@ -426,6 +431,13 @@ time).
   `make regress` only. The CI forms were run in the default build in both
   simulators and in the simulator in some builds; a whole coverage run of
   the CI forms was made only by CI itself.
+- CI leaves to `make regress` the Verilator runs of 48 top-level tests and
+  of the 28 unit tests, and the simulator runs of the 40 coverage tests, all
+  in the default build (test plan, Run time). 33 of the 40 run in no other
+  CI build, so a fault that only the simulator would show in them is found
+  by `make regress`. The 40 were chosen on the tests and seeds of commit
+  e087fc9, so a changed test can miss a cover point in CI and fail it until
+  the list is extended.
 - Two-core CI is a miss: by its CPU, CI takes about two hours on two cores,
   against the aim of 100 minutes and the limit of 120. Two attempts were
   made. The first found no growth per run against the commit before
@@ -441,7 +453,13 @@ time).
   builds from 413 to 289 CPU-s but changed results (`spatial_directed`
   failed at every seed tried, `rng_lane_ranging` at seed 0), for a reason
   not found; it was not kept, and whether the tool, the RTL or a testbench
-  is at fault is open.
+  is at fault is open. A third attempt profiled `.ci/run` of commit e087fc9
+  beside other work: 7,314 CPU-s and 34.4 minutes, half the CPU of the
+  release run for the same RTL and tests, for a reason not found. It then
+  ran each test of the default build in one simulator (above), which takes
+  2,160 CPU-s of that profile out of CI. The estimate is 5,154
+  CPU-s, 43 minutes on two cores at the profile's rate and 86 minutes at
+  the release run's; two-core CI was not run with it.
 - In the regression `top_stat_random` failed once in ch1: its CNT_CLR
   between two shots was written while a shot fired, because the
   testbench's quiet-time test read only the laser monitor's next slot,
