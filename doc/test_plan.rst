@@ -345,7 +345,9 @@ whole run   7,314           5,154
 
 On two cores that is 43 minutes if both are kept busy, and the end of the
 run should hold only short runs and the coverage report, because the
-longest jobs start first. Two-core CI was not run with this selection. At the CPU rate of the release run, twice this
+longest jobs start first. A list schedule of the profile's jobs on two
+cores, in the order of the runner and of the proof list, also ended at
+43 minutes. Two-core CI was not run with this selection. At the CPU rate of the release run, twice this
 machine's, it would be 86 minutes. ``make ci`` prints the wall and CPU
 seconds of each stage and of the whole run before the test summary, and
 ``.ci/run`` prints the CPU time of its install steps.
