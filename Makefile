@@ -7,7 +7,7 @@ include tools/tools.mk
 BUILDS_ALL := default ch1 ch4 ch32 spads4 spads12 win8 zones1 zones3 rows1 ch21z3
 BUILDS ?= $(BUILDS_ALL)
 SIMS ?= sim verilator
-CI_OTHER_SIMS ?= sim
+CI_SIMS ?= sim
 TESTS ?=
 TEST_LIST ?= dv/tests.txt
 KNOWN_LIST ?= dv/known_failures.txt
@@ -32,6 +32,16 @@ SV_FILES := $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 FORMAL_ROOT ?= dv/formal
 SBY_FILES := $(sort $(wildcard $(FORMAL_ROOT)/*/*.sby))
 FORMAL_TARGETS := $(patsubst $(FORMAL_ROOT)/%.sby,formal-%,$(SBY_FILES))
+# make -j starts the proofs in this order, so the slowest ones of the last
+# CI run are placed first to keep them off the end of a two-core run
+FORMAL_FIRST := $(addprefix formal-,clm_bloom/clm_bloom_handover_r2 \
+  clm_bloom/clm_bloom_handover_r1 clm_fhist_incr/clm_fhist_flash \
+  clm_bloom/clm_bloom_marks clm_dma_proof/clm_dma_proof \
+  clm_peak_bound/clm_peak_bound_zones3 clm_spatial/clm_spatial_confirm \
+  clm_tap_timing/clm_tap_timing clm_peak_bound/clm_peak_bound_zones2 \
+  clm_fhist_incr/clm_fhist_incr clm_bloom/clm_bloom_marks_induct)
+FORMAL_ORDER := $(filter $(FORMAL_TARGETS),$(FORMAL_FIRST)) \
+  $(filter-out $(FORMAL_FIRST),$(FORMAL_TARGETS))
 LINT_WAIVERS := rtl/clm_lint.vlt
 
 # Verilator, for the test runner
@@ -94,7 +104,7 @@ all: lint elab
 # stages share the cores that make -j gives, and the long builds and runs
 # start first. Each stage is timed, and its wall and CPU seconds are printed
 # at the end.
-CI_STAGES := ci-test mutants formal lint elab model-test
+CI_STAGES := ci-test formal mutants lint elab model-test
 
 # The test summary is printed last, because CI reads its closing line
 ci:
@@ -121,14 +131,14 @@ ci-stages: $(addprefix ci-timed-,$(CI_STAGES))
 ci-timed-%:
 	@$(TIME_CMD) -f '%e %U %S' -o $(OUT)/ci/$*.time $(MAKE) --no-print-directory $*
 
-# Every test of the default build runs in both simulators, and their
-# Verilator runs of the top-level tests are those of the coverage build, from
-# which the coverage figures are taken. Every other build runs the tests of
-# its CI column in the simulator alone.
+# Every test runs in the simulator in each build of its CI column, but for
+# the top-level tests whose column names default:verilator. Those run in the
+# default build in Verilator's coverage build instead, and the coverage
+# figures are taken from their runs.
 ci-test:
 	@mkdir -p $(OUT)/ci
 	@status=0; \
-	$(RUN_TESTS) --sims '$(SIMS)' --ci --ci-sims '$(CI_OTHER_SIMS)' \
+	$(RUN_TESTS) --sims '$(SIMS)' --ci --ci-sims '$(CI_SIMS)' \
 	  $(if $(filter verilator,$(SIMS)),--cover 'default:$(COVER_DIRS)') \
 	  --out $(OUT)/test > $(OUT)/ci/test.log 2>&1 \
 	  && echo "ci-test: $$(tail -1 $(OUT)/ci/test.log)" \
@@ -230,7 +240,7 @@ model-bias:
 	@python3 dv/model/spatial_bias.py
 
 # Proofs, each in its own work folder; one that does not end in PASS fails
-formal: $(FORMAL_TARGETS)
+formal: $(FORMAL_ORDER)
 	@test -n "$(SBY_FILES)" || { echo "formal: no proof found in $(FORMAL_ROOT)"; exit 1; }
 
 $(FORMAL_TARGETS): formal-%: $(FORMAL_ROOT)/%.sby
@@ -259,8 +269,8 @@ mutants:
 	  $(if $(MUTANT_UNITS),--units '$(MUTANT_UNITS)')
 
 # Line and branch coverage of the top-level tests, default build, and the
-# cover points of dv/cover. Only the line and branch floor fails the target,
-# and a missed cover point is listed.
+# cover points of dv/cover. A figure under the floor or a missed cover point
+# fails the target.
 coverage:
 	@rm -rf $(OUT)/coverage
 	@status=0; \
@@ -274,8 +284,8 @@ coverage:
 	exit $$status
 
 # cover_report: coverage.dat files found under $(1), report written to $(2).
-# A figure below the floor fails, and the missed lines and cover points are
-# still listed.
+# A figure below the floor or a missed cover point fails, and the missed
+# lines and cover points are still listed.
 cover_report = { \
 	cover_status=0; \
 	data=$$(find $(1) -name coverage.dat); \
@@ -301,6 +311,8 @@ cover_report = { \
 	  echo "missed RTL lines and branches are listed in $(2)/missed.txt"; \
 	  python3 dv/cover/cover_report.py $$data > $(2)/cover_points.txt || cover_status=1; \
 	  cat $(2)/cover_points.txt; \
+	  grep -q '^cover points hit [0-9]* of [0-9]*, missed 0$$' $(2)/cover_points.txt \
+	    || { echo "coverage: a cover point was missed or none was counted"; cover_status=1; }; \
 	fi; \
 	test $$cover_status = 0; }
 
