@@ -623,6 +623,9 @@ belongs to or under Known issues: history.
 
 ### Tests and testbench
 
+- The lane unit testbench writes `done_count` and `seen` both from a clocked
+  block with blocking writes and from its stimulus process, an ordering
+  hazard that Verilator warns of (BLKSEQ). No effect on results was seen.
 - The long form of `top_flash_stat` (KC = KF = 255, every SPAD firing) runs
   outside CI (`make test TEST_LIST=dv/tests_long.txt`). It passed once in
   Verilator in the default build and was not run in the simulator.
