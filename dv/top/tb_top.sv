@@ -963,6 +963,8 @@ clm_cover_flash u_cover_flash (
   endtask
 
   task automatic test_record_latency();
+    int lines;
+    lines = ci_form ? 2 : 3;
     record_latency_wanted = 1;
     cfg_random_channels();
     // Returns at the same gate bins in every channel, so that the
@@ -970,11 +972,11 @@ clm_cover_flash u_cover_flash (
     if (cfg.sp_mode > 0) begin
       sp_close_t0();
       sp_scene_returns(ZONES, 12.0, 2.5);
-      run_lines(3);
-      sp_check_echoes(3);
+      run_lines(lines);
+      sp_check_echoes(lines);
     end else begin
       scene_returns(ZONES, 12.0, 2.5);
-      run_lines(3);
+      run_lines(lines);
     end
   endtask
 
@@ -984,7 +986,7 @@ clm_cover_flash u_cover_flash (
     cfg.kf = 2;
     u_sink.set_random(50);
     scene_returns(ZONES, 10.0, 2.5);
-    run_lines(2);
+    run_lines(ci_form ? 1 : 2);
     u_sink.set_stall(3 * (cfg.kc + cfg.kf) * cfg.period);
     scene_returns(ZONES, 10.0, 2.5);
     run_lines(4, 0);

@@ -85,6 +85,8 @@ endfunction
 // BL_MODE 1 and BL_RADIUS 2 on the same hits
 task automatic test_record_latency_bl();
   longint figure[2];
+  int lines;
+  lines = ci_form ? 1 : 2;
   record_latency_wanted = 1;
   cfg_random_channels();
   cfg.sp_mode = 1;
@@ -95,9 +97,9 @@ task automatic test_record_latency_bl();
   for (int pass = 0; pass < 2; pass++) begin
     cfg.bl_mode = pass;
     if (pass) spad.tape_rewind();
-    run_lines(2);
-    sp_check_echoes(2);
-    figure[pass] = flow_latency(2);
+    run_lines(lines);
+    sp_check_echoes(lines);
+    figure[pass] = flow_latency(lines);
   end
   if (!spad.tape_done()) sb.fail("the BL_MODE 1 lines did not replay the hits of BL_MODE 0");
   spad.tape_stop();

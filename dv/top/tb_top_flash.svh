@@ -231,11 +231,14 @@ endfunction
 // row 1 can have is 127. A second line without dither has T0 1023 and 0
 // on the same rows. The settle time is 0 and the period 960.
 task automatic test_flash_latency();
+  clm_tb_line made[$];
+  string scenes[$];
   zone_latency_wanted   = 1;
   record_latency_wanted = 1;
   for (int pass = 0; pass < 2; pass++) begin
     logic [15:0] target;
     int shot;
+    int lines;
     flash_channels();
     cfg.kc = 2;
     cfg.kf = 2;
@@ -257,23 +260,47 @@ task automatic test_flash_latency();
     $display("pass %0d: dither %s, SEED %04h", pass, pass == 0 ? $sformatf
              ("255 on shot %0d, then %0d", shot, (target >> 1) & 'hFF) : "off", cfg.seed);
 
-    // Equal peaks every third coarse bin in the first line, dense counts in the second
-    scene_clear();
-    for (int p = 0; p < PIXELS; p++)
-    for (int g = 4; g < GATE_BINS; g += 24) begin
-      spad.scene[p].fixed_coarse.push_back(cfg.t0[p] + g);
-      spad.scene[p].fixed_fine.push_back(cfg.t0[p] + g);
+    // Equal peaks every third coarse bin in the first line, dense counts
+    // in the second. The CI form keeps the first line of the dither pass,
+    // which carries the FM-3 shot, and the second line of the pass without
+    // dither.
+    lines = 0;
+    if (!ci_form || pass == 0) begin
+      scene_clear();
+      for (int p = 0; p < PIXELS; p++)
+      for (int g = 4; g < GATE_BINS; g += 24) begin
+        spad.scene[p].fixed_coarse.push_back(cfg.t0[p] + g);
+        spad.scene[p].fixed_fine.push_back(cfg.t0[p] + g);
+      end
+      sb.make_line(cfg, spad);
+      made.push_back(sb.drive_q[$]);
+      scenes.push_back($sformatf("pass %0d, peak", pass));
+      lines++;
     end
-    sb.make_line(cfg, spad);
-    scene_clear();
-    for (int p = 0; p < PIXELS; p++) spad.scene[p].ambient = 0.01;
-    sb.make_line(cfg, spad);
-    cfg.line_count = 2;
+    if (!ci_form || pass == 1) begin
+      scene_clear();
+      for (int p = 0; p < PIXELS; p++) spad.scene[p].ambient = 0.01;
+      sb.make_line(cfg, spad);
+      made.push_back(sb.drive_q[$]);
+      scenes.push_back($sformatf("pass %0d, dense", pass));
+      lines++;
+    end
+    cfg.line_count = lines;
     configure(cfg);
     apb.write(clm_tb_reg("CTRL", 0), clm_tb_reg("CTRL_EN", 0));
     wait_idle();
   end
   flash_wait_row_zero();
+
+  // Latency of each line, to show which case sets the figures
+  foreach (made[i]) begin
+    longint zone;
+    zone = -1;
+    foreach (made[i].zone_latency[p])
+    if (made[i].zone_latency[p] > zone) zone = made[i].zone_latency[p];
+    $display("%s line: zone latency up to %0d, record latency %0d", scenes[i], zone,
+             made[i].record_latency);
+  end
 endtask
 
 // A stalled sink holds the laser after exactly two lines of the active mode.
@@ -303,7 +330,7 @@ task automatic test_flash_backpressure();
   flash_channels();
   u_sink.set_random(50);
   scene_flash(ZONES, 10.0, 2.5);
-  run_lines(2);
+  run_lines(ci_form ? 1 : 2);
   flash_wait_row_zero();
 
   flash_cfg = cfg.copy();

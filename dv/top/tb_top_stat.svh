@@ -591,6 +591,8 @@ endfunction
 task automatic test_stat_periods();
   int masked;
   int step;
+  int first;
+  first = ci_form ? 3 : 7;
   stat_begin(4'(1 << IRQ_STAT));
   stat_check("after reset");
   step = $urandom_range(0, STAT_KINDS - 1);
@@ -599,13 +601,14 @@ task automatic test_stat_periods();
   apb.check(stat_reg(5'h1C, $urandom_range(0, NUM_CH - 1)), 0, 1);
   if (NUM_CH < 32) apb.check(stat_reg(REG_ST_SINGLES_LO, NUM_CH), 0, 1);
 
-  // Periods of two lines over a run of seven
+  // Periods of two lines over a run of seven, or three in the CI form.
+  // Either leaves a period open at the end of the run.
   stat_write_period(2);
   stat_check("STAT_PERIOD written");
-  stat_run(7, step);
-  for (int i = 1; i <= 7; i++) begin
+  stat_run(first, step);
+  for (int i = 1; i <= first; i++) begin
     stat_wait_lines(i);
-    stat_check($sformatf("line %0d of 7", i));
+    stat_check($sformatf("line %0d of %0d", i, first));
     stat_clear_irq();
   end
   wait_idle();
@@ -615,9 +618,9 @@ task automatic test_stat_periods();
   masked = $urandom_range(0, NUM_CH - 1);
   cfg.mask[masked] = 0;
   $display("channel %0d masked off", masked);
-  stat_run(5, step + 7);
+  stat_run(5, step + first);
   for (int i = 1; i <= 5; i++) begin
-    stat_wait_lines(7 + i);
+    stat_wait_lines(first + i);
     stat_check($sformatf("line %0d of 5", i));
     stat_clear_irq();
     if (i == 2) begin
@@ -626,7 +629,7 @@ task automatic test_stat_periods();
     end
   end
   wait_idle();
-  for (int k = 7; k < 12; k++)
+  for (int k = first; k < first + 5; k++)
     if (stat_fired[k].singles[masked] != 0)
       sb.fail($sformatf("masked channel %0d has singles in line %0d", masked, k));
   cfg.mask[masked] = (1 << SPADS) - 1;
@@ -634,16 +637,16 @@ task automatic test_stat_periods();
   // Periods of one line, then the statistics stopped. The high bytes of
   // the write are ignored.
   stat_write_period(32'hABCD_0001, 4'b1101);
-  stat_run(2, step + 12);
+  stat_run(2, step + first + 5);
   for (int i = 1; i <= 2; i++) begin
-    stat_wait_lines(12 + i);
+    stat_wait_lines(first + 5 + i);
     stat_check($sformatf("line %0d of 2", i));
     stat_clear_irq();
   end
   wait_idle();
   stat_write_period(0);
-  stat_run(1, step + 14);
-  stat_wait_lines(15);
+  stat_run(1, step + first + 7);
+  stat_wait_lines(first + 8);
   stat_check("line with the statistics stopped");
   wait_idle();
   stat_check("after the last run");
