@@ -208,23 +208,79 @@ and ``make regress`` run the full form. The short form draws the same
 settings as the full one and then runs fewer lines or shots, and every
 check stays as it is.
 
-============================= ========================================== ==========================
-Test                          Full form                                  CI form
-============================= ========================================== ==========================
-top_flash_line                KC 1 or 2 and KF 1 to 3 in each flash      KC 1 and KF 1
+============================= ======================================== =======================================
+Test                          Full form                                CI form
+============================= ======================================== =======================================
+top_flash_line                KC 1 or 2 and KF 1 to 3 in each flash    KC 1 and KF 1
                               setting that ``flash_channels`` draws
-top_flash_backpressure        the same                                   KC 1 and KF 1
-top_bloom_flash_backpressure  the same                                   KC 1 and KF 1
-top_flash_run_control         the same                                   KC 1 and KF 1
-top_flash_random              three or four runs                         two runs
-top_spatial_random            two or three runs                          two runs
-top_stat_random               four to six runs                           four runs
-============================= ========================================== ==========================
+top_flash_backpressure        the same, and two lines at 50 % ready    KC 1 and KF 1, one line at 50 % ready
+top_bloom_flash_backpressure  the same, and two lines at 50 % ready    KC 1 and KF 1, one line at 50 % ready
+top_flash_run_control         the same                                 KC 1 and KF 1
+top_flash_random              three or four runs                       two runs
+top_spatial_random            two or three runs                        two runs
+top_stat_random               four to six runs                         four runs
+top_flash_latency             a peak and a dense line in each pass     the peak line of the pass with dither
+                                                                       and the dense line of the pass without
+top_flash_latency_sp1, _sp2   the same                                 the same
+top_backpressure              two lines at 50 % ready                  one line at 50 % ready
+top_record_latency            three lines                              two lines
+top_record_latency_sp1, _sp2  the same                                 the same
+top_record_latency_bl         two lines with each ``BL_MODE``          one line with each ``BL_MODE``
+top_stat_periods              a first run of seven lines               a first run of three lines
+============================= ======================================== =======================================
 
 In CI, flash lines with KC and KF above 1 still come from
 ``top_flash_latency`` and its spatial forms (KC 2 and KF 2) and from
 ``top_flash_random``, whose last run keeps KC 2 and KF 2 or 3 when no
 earlier flash line had both above 1.
+
+The CI form of ``top_flash_latency`` and its spatial forms keeps the line
+with the FM-3 shot (dither 255 on row 0's last coarse shot, T0 1023 on row
+0 and 0 on row 1), which is the first line of the pass with dither, and
+the dense line of the pass without dither, so both figures are still
+measured with and without dither. It leaves out the dense line of the first pass and
+the peak line of the second. The test prints the zone and record latency
+of every line. In the full forms of the three tests in the default build
+and ch32 (``make test TESTS='top_flash_latency top_flash_latency_sp1
+top_flash_latency_sp2' BUILDS=default,ch32 SIMS=sim``), the zone decision
+took the same number of cycles in every line (29, or 38 with ``SP_MODE``
+above 0), and the last record was latest in a dense line in all six runs,
+tied with the peak line of the same pass in two of them. In one run
+(``top_flash_latency_sp1``, default build) it was latest in the dense line
+of the first pass, which the CI form leaves out, at 66 cycles against 54
+in the lines that CI keeps. The record figure of CI can therefore be a few
+cycles lower than that of ``make test``, against a bound of 640.
+
+The CI form of ``top_stat_periods`` starts with a run of three lines
+instead of seven. Its third line still leaves a period of two lines open
+across the two runs, and the restart, the masked channel, the periods of
+one line and ``STAT_PERIOD`` 0 follow as in the full form. The CI forms of
+``top_backpressure``, ``top_flash_backpressure`` and
+``top_bloom_flash_backpressure`` run one line at 50 % ready before the
+sink is stalled. The CI forms of ``top_record_latency`` and its spatial
+forms run two lines, so one line still follows another, and that of
+``top_record_latency_bl`` one line with each ``BL_MODE``, the second
+replaying the hits of the first. In line mode the last record's latency
+hardly depends on the scene. In the CI builds of these four tests (seed 0,
+simulator) the CI forms gave the figures of the full forms, or one cycle
+less (``top_record_latency`` in zones3, ``top_record_latency_bl`` in ch32,
+zones1 and zones3).
+
+These CI forms were chosen from the per-run times of a CI run of the
+release (``make ci`` on eight cores loaded with other work), in which the
+top-level test runs took 4,662 CPU-s. There the eleven tests given a new
+or shorter CI form here took 1,244 CPU-s in all their CI runs. On the same machine, also loaded, their
+new CI forms took 909 CPU-s (``make test CI_FORM=1 SIMS=sim`` in each CI
+build and ``make coverage CI_FORM=1`` for Verilator in the default build),
+and their full forms 1,352 CPU-s. The cover points and the RTL lines and
+branches that CI's coverage runs hit are the same with the new CI forms
+as with the old ones. On a loaded machine the CPU time of one run can
+differ widely between two runs of the same form (3.1 and 5.9 CPU-s for
+``top_backpressure`` in ch1), so the cycle counts are the steadier
+measure. The CI forms of the three ``top_flash_latency`` tests run 32,600
+to 34,700 cycles against 63,300 to 65,300, those of the four record
+latency tests 16,200 to 19,700 against 23,900 to 35,000, and that of
+``top_stat_periods`` 72,100 against 95,100.
 
 In the per-run times of the eight-core run above, the runs that the moves
 take out of CI took 777 CPU-s, and 431 runs remain. The seven CI forms in
