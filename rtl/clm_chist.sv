@@ -1,12 +1,13 @@
-// Coarse histogram of one channel in two single-port banks, one per line parity
+// Coarse histogram of one channel in two banks, one per line parity
 //
 // Each coarse shot streams through its row's region of the bank of its parity
 // as a read-modify-write of one 64-bit word per eight gate cycles: the word is
 // read in the fourth cycle of its bins, the eight increments are gathered while
 // its bins pass, and the sum is written two cycles after the last bin. The
 // first coarse shot of each row skips the read, which clears that region
-// lazily. Outside those two accumulator slots the bank port serves the
-// histogram readout, which addresses a bank by {row, word}.
+// lazily. Every row region of a bank is a RAM of its own with its own port,
+// and outside the two accumulator slots of a bank the port of the addressed
+// region serves the histogram readout, which addresses a bank by {row, word}.
 module clm_chist
   import clm_pkg::*;
 (
@@ -34,13 +35,16 @@ module clm_chist
   localparam logic [SUB_W-1:0] LAST_SLOT = SUB_W'(WORD_BINS - 1);
   localparam logic [CH_ADDR_W-1:0] LAST_WORD = CH_ADDR_W'(CH_WORDS - 1);
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(ROWS - 1);
-  // Each row region takes a whole 128-word macro, and a bank of one row stays at 96 words
-  localparam int unsigned BANK_DEPTH = (ROWS > 1) ? ROWS * 128 : CH_WORDS;
-  localparam int unsigned ROW_STRIDE = (ROWS > 1) ? 128 : 0;
 
-  function automatic logic [BANK_ADDR_W-1:0] bank_addr(logic [ROW_W-1:0] row,
-                                                       logic [CH_ADDR_W-1:0] w);
-    return BANK_ADDR_W'(32'(w) + 32'(row) * ROW_STRIDE);
+  // Row regions, ROWS a bank
+  // Each region is a RAM of 128 words on one macro. A bank of one row is a
+  // single region of CH_WORDS words, which also maps onto one macro.
+  localparam int unsigned REGIONS = BANKS * ROWS;
+  localparam int unsigned REGION_W = $clog2(REGIONS);
+  localparam int unsigned REGION_DEPTH = (ROWS > 1) ? 128 : CH_WORDS;
+
+  function automatic logic [REGION_W-1:0] region(logic bank, logic [ROW_W-1:0] row);
+    return REGION_W'(32'(bank) * ROWS + ((ROWS > 1) ? 32'(row) : 0));
   endfunction
 
   // Input stage
@@ -79,30 +83,32 @@ module clm_chist
   end
 
   // Old word read
-  logic                          acc_rd;
-  logic                          rd_pend_r;
-  logic                          rd_zero_r;
-  logic                          rd_bank_r;
-  logic [WORD_W-1:0]             old_r;
-  logic [ BANKS-1:0][WORD_W-1:0] rdata;
+  logic                            acc_rd;
+  logic [REGION_W-1:0]             rd_region;
+  logic                            rd_pend_r;
+  logic                            rd_zero_r;
+  logic [REGION_W-1:0]             rd_region_r;
+  logic [  WORD_W-1:0]             old_r;
+  logic [ REGIONS-1:0][WORD_W-1:0] rdata;
 
-  assign acc_rd = acc_beat && (slot == READ_SLOT) && !event_r.phase.first;
+  assign acc_rd    = acc_beat && (slot == READ_SLOT) && !event_r.phase.first;
+  assign rd_region = region(event_r.phase.parity, event_r.phase.row);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_pend_r <= 1'b0;
-      rd_zero_r <= 1'b0;
-      rd_bank_r <= 1'b0;
+      rd_pend_r   <= 1'b0;
+      rd_zero_r   <= 1'b0;
+      rd_region_r <= '0;
     end else begin
-      rd_pend_r <= acc_beat && (slot == READ_SLOT);
-      rd_zero_r <= event_r.phase.first;
-      rd_bank_r <= event_r.phase.parity;
+      rd_pend_r   <= acc_beat && (slot == READ_SLOT);
+      rd_zero_r   <= event_r.phase.first;
+      rd_region_r <= rd_region;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (rd_pend_r) begin
-      old_r <= rd_zero_r ? '0 : rdata[rd_bank_r];
+      old_r <= rd_zero_r ? '0 : rdata[rd_region_r];
     end
   end
 
@@ -142,6 +148,7 @@ module clm_chist
   logic                 wr_last_r;
   logic [    ROW_W-1:0] wr_row_r;
   logic                 wr_final_r;
+  logic [ REGION_W-1:0] wr_region;
   logic [   WORD_W-1:0] sum_data;
 
   always_comb begin
@@ -169,6 +176,8 @@ module clm_chist
     end
   end
 
+  assign wr_region = region(wr_bank_r, wr_row_r);
+
   // Final-shot tap
   logic tap_last;
 
@@ -178,12 +187,8 @@ module clm_chist
   assign o_tap_data  = wr_data_r;
   assign tap_last    = o_tap_valid && (wr_addr_r == LAST_WORD);
 
-  // Port arbitration, accumulator then readout
+  // Bank use by the accumulator
   logic [BANKS-1:0] acc_use;
-  logic [BANKS-1:0] dma_use;
-  logic [BANKS-1:0] ram_en;
-  logic [BANKS-1:0] ram_we;
-  logic [BANKS-1:0][BANK_ADDR_W-1:0] ram_addr;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
@@ -191,43 +196,79 @@ module clm_chist
     end
   end
 
-  assign o_dma_gnt = i_dma_req && !acc_use[i_dma_bank];
+  // Region requests
+  // The readout is refused while the accumulator uses any region of its
+  // bank, not only the addressed one, just as with one port per bank. A
+  // readout that runs on into the next line of its bank (an overrun) can
+  // address another row than the accumulator, and must not gain grants there.
+  localparam int unsigned PORT_ACC = 0;
+  localparam int unsigned PORT_DMA = 1;
+  localparam int unsigned PORTS = 2;
+
+  logic [   ROW_W-1:0]                           dma_row;
+  logic [REGION_W-1:0]                           dma_region;
+  logic [ REGIONS-1:0][PORTS-1:0]                port_req;
+  logic [ REGIONS-1:0][PORTS-1:0]                port_gnt;
+  logic [ REGIONS-1:0][PORTS-1:0]                port_we;
+  logic [ REGIONS-1:0][PORTS-1:0][CH_ADDR_W-1:0] port_addr;
+
+  assign dma_row    = ROW_W'(32'(i_dma_addr) >> CH_ADDR_W);
+  assign dma_region = region(i_dma_bank, dma_row);
 
   always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      dma_use[b] = o_dma_gnt && (i_dma_bank == 1'(b));
-      ram_en[b]  = i_rst_n && (acc_use[b] || dma_use[b]);
-      ram_we[b]  = wr_valid_r && (wr_bank_r == 1'(b));
-      if (ram_we[b]) begin
-        ram_addr[b] = bank_addr(wr_row_r, wr_addr_r);
-      end else if (acc_rd && (event_r.phase.parity == 1'(b))) begin
-        ram_addr[b] = bank_addr(event_r.phase.row, word);
-      end else begin
-        ram_addr[b] = i_dma_addr;
+    for (int r = 0; r < REGIONS; r++) begin
+      port_we[r][PORT_ACC]   = wr_valid_r && (wr_region == REGION_W'(r));
+      port_req[r][PORT_ACC]  = port_we[r][PORT_ACC] || (acc_rd && (rd_region == REGION_W'(r)));
+      port_addr[r][PORT_ACC] = port_we[r][PORT_ACC] ? wr_addr_r : word;
+
+      port_req[r][PORT_DMA]  = i_dma_req && !acc_use[i_dma_bank] && (dma_region == REGION_W'(r));
+      port_we[r][PORT_DMA]   = 1'b0;
+      port_addr[r][PORT_DMA] = CH_ADDR_W'(i_dma_addr);
+    end
+  end
+
+  assign o_dma_gnt = port_gnt[dma_region][PORT_DMA];
+
+  // Region ports, lowest port first
+  logic [REGIONS-1:0]                ram_en;
+  logic [REGIONS-1:0]                ram_we;
+  logic [REGIONS-1:0][CH_ADDR_W-1:0] ram_addr;
+
+  always_comb begin
+    for (int r = 0; r < REGIONS; r++) begin
+      port_gnt[r] = port_req[r] & ~(port_req[r] - PORTS'(1));
+      ram_en[r]   = i_rst_n && (port_req[r] != '0);
+      ram_we[r]   = 1'b0;
+      ram_addr[r] = '0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (port_gnt[r][p]) begin
+          ram_we[r]   = port_we[r][p];
+          ram_addr[r] = port_addr[r][p];
+        end
       end
     end
   end
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+  for (genvar r = 0; r < REGIONS; r++) begin : g_region
     clm_ram_1rw #(
-        .DEPTH (BANK_DEPTH),
+        .DEPTH (REGION_DEPTH),
         .WIDTH (WORD_W),
-        .ADDR_W(BANK_ADDR_W)
+        .ADDR_W(CH_ADDR_W)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_en   (ram_en[b]),
-        .i_we   (ram_we[b]),
-        .i_addr (ram_addr[b]),
+        .i_en   (ram_en[r]),
+        .i_we   (ram_we[r]),
+        .i_addr (ram_addr[r]),
         .i_wdata(wr_data_r),
-        .o_rdata(rdata[b])
+        .o_rdata(rdata[r])
     );
   end
 
   // Read data return, two cycles after the grant
-  logic dma_rd_r;
-  logic dma_rd_bank_r;
-  logic dma_valid_r;
-  logic [WORD_W-1:0] dma_data_r;
+  logic                dma_rd_r;
+  logic [REGION_W-1:0] dma_rd_region_r;
+  logic                dma_valid_r;
+  logic [  WORD_W-1:0] dma_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -240,9 +281,9 @@ module clm_chist
   end
 
   always_ff @(posedge i_clk) begin
-    dma_rd_bank_r <= i_dma_bank;
+    dma_rd_region_r <= dma_region;
     if (dma_rd_r) begin
-      dma_data_r <= rdata[dma_rd_bank_r];
+      dma_data_r <= rdata[dma_rd_region_r];
     end
   end
 

@@ -1,4 +1,4 @@
-// Single-port RAM, flops up to 4096 bits and SRAM macros above that
+// Single-port RAM, flops up to 4096 bits and one 128-word SRAM macro above that
 module clm_ram_1rw #(
     parameter int unsigned DEPTH  = 96,
     parameter int unsigned WIDTH  = 64,
@@ -44,48 +44,6 @@ module clm_ram_1rw #(
         .wd_in  (i_wdata),
         .rd_out (o_rdata)
     );
-
-  end else if (DEPTH % MACRO_WORDS == 0 && WIDTH == 64) begin : g_rows_128x64
-
-    // One macro per block of 128 words, picked by the address bits above
-    // them. Only the picked macro is enabled, and the read data follows the
-    // macro of the last read, which keeps the port's hold-through-write.
-    localparam int unsigned MACROS = DEPTH / MACRO_WORDS;
-    localparam int unsigned SEL_W = ADDR_W - MACRO_ADDR_W;
-
-    logic [MACRO_ADDR_W-1:0]            macro_addr;
-    logic [       SEL_W-1:0]            sel;
-    logic [       SEL_W-1:0]            rd_sel_r;
-    logic [      MACROS-1:0][WIDTH-1:0] macro_rdata;
-
-    assign macro_addr = i_addr[MACRO_ADDR_W-1:0];
-    assign sel        = i_addr[ADDR_W-1:MACRO_ADDR_W];
-
-    for (genvar m = 0; m < MACROS; m++) begin : g_macro
-      fakeram7_128x64 u_macro (
-          .clk    (i_clk),
-          .ce_in  (i_en && (sel == SEL_W'(m))),
-          .we_in  (i_we),
-          .addr_in(macro_addr),
-          .wd_in  (i_wdata),
-          .rd_out (macro_rdata[m])
-      );
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        rd_sel_r <= sel;
-      end
-    end
-
-    always_comb begin
-      o_rdata = macro_rdata[0];
-      for (int m = 1; m < MACROS; m++) begin
-        if (rd_sel_r == SEL_W'(m)) begin
-          o_rdata = macro_rdata[m];
-        end
-      end
-    end
 
   end else begin : g_no_macro
 

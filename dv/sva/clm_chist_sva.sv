@@ -2,23 +2,23 @@
 module clm_chist_sva
   import clm_pkg::*;
 (
-    input logic                                      i_clk,
-    input logic                                      i_rst_n,
-    input event_t                                    i_event,
-    input logic                                      i_tap_valid,
-    input logic   [  CH_ADDR_W-1:0]                  i_tap_addr,
-    input logic   [      ROW_W-1:0]                  i_tap_row,
-    input logic   [     WORD_W-1:0]                  i_tap_data,
-    input logic                                      i_dma_bank,
-    input logic   [BANK_ADDR_W-1:0]                  i_dma_addr,
-    input logic                                      i_dma_gnt,
-    input logic                                      i_dma_valid,
-    input logic   [     WORD_W-1:0]                  i_dma_data,
-    input logic   [            1:0]                  i_readable,
-    input logic   [            1:0]                  i_ram_en,
-    input logic   [            1:0]                  i_ram_we,
-    input logic   [            1:0][BANK_ADDR_W-1:0] i_ram_addr,
-    input logic   [            1:0][     WORD_W-1:0] i_ram_wdata
+    input logic                                    i_clk,
+    input logic                                    i_rst_n,
+    input event_t                                  i_event,
+    input logic                                    i_tap_valid,
+    input logic   [  CH_ADDR_W-1:0]                i_tap_addr,
+    input logic   [      ROW_W-1:0]                i_tap_row,
+    input logic   [     WORD_W-1:0]                i_tap_data,
+    input logic                                    i_dma_bank,
+    input logic   [BANK_ADDR_W-1:0]                i_dma_addr,
+    input logic                                    i_dma_gnt,
+    input logic                                    i_dma_valid,
+    input logic   [     WORD_W-1:0]                i_dma_data,
+    input logic   [            1:0]                i_readable,
+    input logic   [     2*ROWS-1:0]                i_ram_en,
+    input logic   [     2*ROWS-1:0]                i_ram_we,
+    input logic   [     2*ROWS-1:0][CH_ADDR_W-1:0] i_ram_addr,
+    input logic   [     WORD_W-1:0]                i_ram_wdata
 );
 
   localparam int unsigned TAP_LATENCY = 3;
@@ -117,9 +117,10 @@ module clm_chist_sva
   end
 
   // Expected bank writes, one per coarse word, into the region of its row
-  logic [TAP_LATENCY-1:0]                  write_expect_r;
-  logic [TAP_LATENCY-1:0]                  write_bank_r;
-  logic [TAP_LATENCY-1:0][BANK_ADDR_W-1:0] write_addr_r;
+  logic [TAP_LATENCY-1:0]                write_expect_r;
+  logic [TAP_LATENCY-1:0]                write_bank_r;
+  logic [TAP_LATENCY-1:0][    ROW_W-1:0] write_row_r;
+  logic [TAP_LATENCY-1:0][CH_ADDR_W-1:0] write_word_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -130,10 +131,8 @@ module clm_chist_sva
       };
     end
     write_bank_r <= {write_bank_r[TAP_LATENCY-2:0], bank};
-    write_addr_r <= {
-      write_addr_r[TAP_LATENCY-2:0],
-      BANK_ADDR_W'((row << REGION_W) + int'(i_event.coarse[COARSE_W-1:SUB_W]))
-    };
+    write_row_r  <= {write_row_r[TAP_LATENCY-2:0], ROW_W'(row)};
+    write_word_r <= {write_word_r[TAP_LATENCY-2:0], i_event.coarse[COARSE_W-1:SUB_W]};
   end
 
   // Readout returns, two cycles after the grant
@@ -160,25 +159,32 @@ module clm_chist_sva
   end
 
   // Checks
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    a_write_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ram_en[b] && i_ram_we[b] && count_ok(
-        1'(b), addr_row(i_ram_addr[b]), addr_word(i_ram_addr[b])
-    ) |-> i_ram_wdata[b] == count_word(
-        1'(b), addr_row(i_ram_addr[b]), addr_word(i_ram_addr[b])
-    ))
-    else $error("clm_chist: bank %0d word %0d written with a wrong count", b, i_ram_addr[b]);
-  end
+  // Every row region has a port of its own
+  for (genvar r = 0; r < 2 * ROWS; r++) begin : g_region
+    localparam logic B = 1'(r / ROWS);
+    localparam int unsigned R = r % ROWS;
 
-  for (genvar b = 0; b < 2; b++) begin : g_write
-    a_write_place :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (i_ram_en[b] && i_ram_we[b]) == (write_expect_r[TAP_LATENCY-1]
-        && (write_bank_r[TAP_LATENCY-1] == 1'(b))) && (!(i_ram_en[b] && i_ram_we[b])
-        || (i_ram_addr[b] == write_addr_r[TAP_LATENCY-1])))
+    a_write_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ram_en[r] && i_ram_we[r] && count_ok(
+        B, R, i_ram_addr[r]
+    ) |-> i_ram_wdata == count_word(
+        B, R, i_ram_addr[r]
+    ))
     else
       $error(
-          "clm_chist: bank %0d write not once in its row's region three cycles after its word", b
+          "clm_chist: bank %0d row %0d word %0d written with a wrong count", B, R, i_ram_addr[r]
+      );
+
+    a_write_place :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_ram_en[r] && i_ram_we[r]) == (write_expect_r[TAP_LATENCY-1]
+        && (write_bank_r[TAP_LATENCY-1] == B) && (int'(write_row_r[TAP_LATENCY-1]) == R))
+        && (!(i_ram_en[r] && i_ram_we[r]) || (i_ram_addr[r] == write_word_r[TAP_LATENCY-1])))
+    else
+      $error(
+          "clm_chist: bank %0d row %0d write not once in its region three cycles after its word",
+          B,
+          R
       );
   end
 
@@ -222,8 +228,8 @@ bind clm_chist clm_chist_sva u_chist_sva (
     .i_dma_valid(o_dma_valid),
     .i_dma_data (o_dma_data),
     .i_readable (o_bank_readable),
-    .i_ram_en   ({g_bank[1].u_ram.i_en, g_bank[0].u_ram.i_en}),
-    .i_ram_we   ({g_bank[1].u_ram.i_we, g_bank[0].u_ram.i_we}),
-    .i_ram_addr ({g_bank[1].u_ram.i_addr, g_bank[0].u_ram.i_addr}),
-    .i_ram_wdata({g_bank[1].u_ram.i_wdata, g_bank[0].u_ram.i_wdata})
+    .i_ram_en   (ram_en),
+    .i_ram_we   (ram_we),
+    .i_ram_addr (ram_addr),
+    .i_ram_wdata(wr_data_r)
 );

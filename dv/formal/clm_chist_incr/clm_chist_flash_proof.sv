@@ -191,9 +191,9 @@ module clm_chist_flash_proof
   );
 
   // Tracked row region and word
-  // The bank's RAM model keeps one word of the whole bank address, which
-  // names the row region and the word in it. Words 96 to 127 of a region hold
-  // no bins.
+  // The probe gives the RAM model of one free row region of the bank, and
+  // its tracked word with the row above it names the bank address. Words 96
+  // to 127 of a region hold no bins.
   logic [CH_ADDR_W-1:0] track_word;
   logic [    ROW_W-1:0] track_row;
   logic [ COARSE_W-1:0] track_beat;

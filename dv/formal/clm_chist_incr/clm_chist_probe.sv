@@ -71,17 +71,45 @@ module clm_chist_probe
     u_dut.wr_final_r
   };
 
-  assign o_ram_en[0] = u_dut.g_bank[0].u_ram.i_en;
-  assign o_ram_we[0] = u_dut.g_bank[0].u_ram.i_we;
-  assign o_ram_addr[0] = u_dut.g_bank[0].u_ram.i_addr;
-  assign o_ram_wdata[0] = u_dut.g_bank[0].u_ram.i_wdata;
-  assign o_track_addr[0] = u_dut.g_bank[0].u_ram.track_addr_r;
-  assign o_track_data[0] = u_dut.g_bank[0].u_ram.track_data_r;
-  assign o_ram_en[1] = u_dut.g_bank[1].u_ram.i_en;
-  assign o_ram_we[1] = u_dut.g_bank[1].u_ram.i_we;
-  assign o_ram_addr[1] = u_dut.g_bank[1].u_ram.i_addr;
-  assign o_ram_wdata[1] = u_dut.g_bank[1].u_ram.i_wdata;
-  assign o_track_addr[1] = u_dut.g_bank[1].u_ram.track_addr_r;
-  assign o_track_data[1] = u_dut.g_bank[1].u_ram.track_data_r;
+  // Tracked region of each bank, free but constant
+  // Every row region has a RAM model of its own, each keeping one word. The
+  // bank's tracked word is the one of the region picked here, and the bank
+  // port seen by the proofs is that region's port, with its row put back
+  // above the word address.
+  localparam int unsigned REGIONS = 2 * ROWS;
+
+  logic [REGIONS-1:0]                region_en;
+  logic [REGIONS-1:0]                region_we;
+  logic [REGIONS-1:0][CH_ADDR_W-1:0] region_addr;
+  logic [REGIONS-1:0][   WORD_W-1:0] region_wdata;
+  logic [REGIONS-1:0][CH_ADDR_W-1:0] region_track_addr;
+  logic [REGIONS-1:0][   WORD_W-1:0] region_track_data;
+  logic [        1:0][    ROW_W-1:0] track_row_r;
+  logic [        1:0][    ROW_W-1:0] track_row;
+
+  for (genvar r = 0; r < REGIONS; r++) begin : g_region
+    assign region_en[r] = u_dut.g_region[r].u_ram.i_en;
+    assign region_we[r] = u_dut.g_region[r].u_ram.i_we;
+    assign region_addr[r] = u_dut.g_region[r].u_ram.i_addr;
+    assign region_wdata[r] = u_dut.g_region[r].u_ram.i_wdata;
+    assign region_track_addr[r] = u_dut.g_region[r].u_ram.track_addr_r;
+    assign region_track_data[r] = u_dut.g_region[r].u_ram.track_data_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    track_row_r <= track_row_r;
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    assign track_row[b] = ROW_W'(32'(track_row_r[b]) % ROWS);
+    assign o_ram_en[b] = region_en[b*ROWS+32'(track_row[b])];
+    assign o_ram_we[b] = region_we[b*ROWS+32'(track_row[b])];
+    assign o_ram_addr[b] = BANK_ADDR_W'((32'(track_row[b]) << CH_ADDR_W)
+        + 32'(region_addr[b*ROWS+32'(track_row[b])]));
+    assign o_ram_wdata[b] = region_wdata[b*ROWS+32'(track_row[b])];
+    assign o_track_addr[b] = BANK_ADDR_W'((32'(track_row[b]) << CH_ADDR_W)
+        + 32'(region_track_addr[b*ROWS+32'(track_row[b])]));
+    assign o_track_data[b] = region_track_data[b*ROWS+32'(track_row[b])];
+  end
 
 endmodule
