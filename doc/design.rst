@@ -66,8 +66,8 @@ u_seq                           clm_seq           1           Shot timer, line a
                                                               delay, row select, credits
 g_chan[c].u_chan                clm_chan          NUM_CH      u_fe, u_spatial, u_coinc, u_chist, u_peak,
                                                               u_fhist
-u_chist.g_bank[b].u_ram         clm_ram_1rw       2 per slice Coarse banks, one per line parity, one SRAM
-                                                              macro per row region
+u_chist.g_region[r].u_ram       clm_ram_1rw       2 x ROWS    Row regions of the coarse banks, one SRAM
+                                                  per slice   macro each
 u_peak.u_sel                    clm_peak_sel      1 per slice Greedy selection machines
 u_peak.u_amb                    clm_peak_amb      1 per slice Ambient and threshold path
 u_rng.g_lane[l].g_used.u_lane   clm_rng_lane      1 or 2      Ranging lane, u_stage_a and u_stage_b
@@ -572,11 +572,14 @@ Coarse histogram
 ----------------
 
 clm_chist keeps one bank of 64-bit words per line parity, each word holding
-eight 8-bit bins, and a histogram takes 96 words. With more than one row a
-bank holds one region per row. Each region lies on a 128 by 64 macro of its
-own, and the bank address is ``{row, word}``, so the row picks the macro and
-words 96 to 127 of each macro stay unused. A line-mode line uses region 0.
-The one-row build keeps a single 96-word bank on one macro.
+eight 8-bit bins, and a histogram takes 96 words. A bank holds one region per
+row, and each region is a single-port RAM of its own (``g_region``) on a 128
+by 64 macro, with its own port. The readout addresses a bank as ``{row,
+word}``, so the row picks the region and words 96 to 127 of each macro stay
+unused. A line-mode line uses region 0. The one-row build has a single
+96-word region per bank, which also sits on one macro. A channel at four rows
+therefore has eight macros, and the regions are numbered ``bank * ROWS +
+row``.
 
 Every coarse shot streams through its row's region of the bank of its
 parity as a read-modify-write of one word per eight gate cycles. The old
@@ -587,10 +590,23 @@ after the last bin, in the second cycle of the next word. A coarse shot with
 without an extra pass. In flash mode that is each row's first coarse shot,
 so every region is cleared by its own row.
 
-The accumulator therefore needs two of each eight bank cycles and leaves
-six free. The bank port is shared in a fixed order: the accumulator, then
-the zone scan, then the histogram readout. The readout is granted only when
-neither of the other two wants that bank.
+The accumulator therefore needs two of each eight cycles of its region's
+port and leaves six free. Each region port has an arbiter of its own, which
+takes the requests in a fixed order, the accumulator first and then the
+histogram readout, and selects the address and write enable of the granted
+one. The read data of the accumulator and of the readout each come back from
+the region that they read, one cycle after the access.
+
+The readout is refused in any cycle in which the accumulator uses any region
+of the same bank, not only the region it addresses, so its grants are exactly
+those of a bank with one port. In normal operation the two never meet on a
+bank, because a bank is readable only from its line's last tap word until the
+next coarse line of its parity. They meet when a readout runs on into that
+next line (an overrun, see ``o_bank_lost``). In flash mode the readout can then
+address another row than the accumulator, and a grant per region would let
+it through in cycles in which a bank with one port refuses it. For example, a
+readout still copying row 2 of bank 0 while row 0 of the next line writes
+its word 5 is refused in that write cycle.
 
 The words written in a last coarse shot leave on the tap in the cycle of
 their write, with the shot's row, so the tap carries the complete final
@@ -609,7 +625,7 @@ clm_peak works only from the tap and never reads the bank back. The tap
 delivers eight bins per eight cycles, a serialiser turns that into one bin
 per cycle, and one bin per cycle is all that the selection needs. The whole
 decision therefore runs in a single pass while the last coarse shot streams
-in, finishes about 30 cycles after the gate, and leaves the bank port to the
+in, finishes about 30 cycles after the gate, and leaves the bank ports to the
 readout.
 
 clm_peak itself holds the serialiser, the boxcar sums, the peak test, the
@@ -1027,7 +1043,7 @@ The AW, W and B valid and ready flops take the port reset, like the stream
 flops of clm_out. Everything else, including the status, takes the internal
 reset. A memory that never answers holds the capture with ``BUSY`` set, and
 ranging never waits for the readout, because the accumulator always wins
-the bank port.
+its region's port.
 
 The three stages were proved equivalent to the single module that they
 replaced (``rtl/clm_dma.sv`` of commit e62dd92), both flattened, with
@@ -1185,9 +1201,10 @@ Storage
 
 The two RAM wrappers keep flops up to 4096 bits and use 128 by 64 macros
 above that, and elaboration stops with an error for a size that no macro
-arrangement fits. A deeper memory is built from one macro per 128 words,
-only the addressed macro is enabled, and the read data follows the macro of
-the last read. Both flop versions behave like the macros, including a read
+arrangement fits. The single-port wrapper takes at most one macro, because
+clm_chist gives every row region its own wrapper. The two-port wrapper builds
+a deeper memory from one macro per 128 words, only the addressed macro is
+enabled, and the read data follows the macro of the last read. Both flop versions behave like the macros, including a read
 output that holds its value through a write. The macro models in
 ``rtl/macros`` serve simulation only, and the layout uses the macro views of
 the PDK.

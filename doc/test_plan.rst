@@ -1376,9 +1376,9 @@ clm_bloom_reach            The marks checks reach the last pixel of the first ro
 ========================== ================================================================== =================
 
 The accumulator proof tracks one bank, one word and one bin, each free but
-constant, so it covers every bin. Its banks are a RAM model that keeps only
-the word at the tracked address and returns a free value for any other read
-(``dv/formal/common``). Gates follow the line order of the sequencer, with
+constant, so it covers every bin. Each row region of its banks is a RAM
+model that keeps only the word at its own tracked address and returns a free
+value for any other read (``dv/formal/common``). Gates follow the line order of the sequencer, with
 any number of coarse and fine shots and any gap between gates. A gate starts
 at word 0 and ends after word 95, but the words between may come in any order
 as long as no word follows itself. The real order is one of these, and the
@@ -1386,8 +1386,11 @@ freedom keeps every state within a few cycles of reset, which the induction
 needs, because the gate length is fixed at 768 cycles in the package and
 cannot be shortened for a proof. A bin is checked from the first coarse shot
 that passes it after reset, and a readout is checked when its bank reads as
-readable. The RAM model keeps a word of the whole bank address ({row, word}),
-and the proof assumes it in row 0's region, the only one that a line-mode
+readable. The probe picks one region of each bank, free but constant, and
+gives the proof that region's port and tracked word with the row above the
+word address ({row, word}), as a bank address. A read of another region's
+tracked word returns what was last written there, as the RAM does. The proof
+assumes the tracked word in row 0's region, the only one that a line-mode
 shot uses. One lemma states that every valid stage of the accumulator's
 pipeline (``event_r``, ``sum_*``, ``wr_*``) holds a row 0 line-mode word.
 
@@ -1930,6 +1933,28 @@ f32   FAIL at step 802 in 249 s, load before the next pass
 f33   FAIL at step 781 in 172 s, row of the load
 ===== ==================================================================
 
+When each row region of a coarse bank became a RAM of its own with its own
+port (design description, Coarse histogram), the two accumulator proofs
+passed again (``make formal-clm_chist_incr/clm_chist_incr`` and
+``formal-clm_chist_incr/clm_chist_flash``), and three faults were planted on
+the lines that now hold their logic. f04 reads the old word from the same row
+of the other bank (``rdata[rd_region_r ^ REGION_W'(ROWS)]``), f06 grants
+every readout request, and f28 takes row 0 as the region of every write.
+They were run with the baselines of their checks (``run.py --jobs 2 --ids
+"f04 f06 f28"``, about 17 minutes of wall time beside other jobs), and every
+run ended as before.
+
+===== ======================================================================
+Fault Outcome on the region ports
+===== ======================================================================
+f04   FAIL at step 27 in 290 s
+f06   escapes, PASS to step 40 in 124 s
+f28   FAIL at step 27 in 186 s
+===== ======================================================================
+
+The baselines ``clm_chist_incr`` bmc 30 and bmc3 40 and ``clm_chist_flash``
+bmc 40 passed in 328 s, 218 s and 814 s.
+
 Faults f36 to f45 sit on spatial coincidence in the detector, the spatial
 stage and the tap-timing chain, and f46 to f51 on the confirmation of the
 spatial stage. They were run with the runner (``run.py --ids``) after the
@@ -2341,8 +2366,10 @@ unit, two of them in ``ch1``. Eight were killed by their tests at once.
 unit's lane valid flags crossed) survived, and are now killed after
 ``top_bloom_apply_idle`` gave its last line a pixel whose last echo is valid
 and ``top_bloom_lanes`` was made to see a lane deliver alone. The table now
-holds 110 rows, 56 in control and 54 in data logic, of which 102 are
+holds 108 rows, 54 in control and 54 in data logic, of which 100 are
 killed, 6 proved equivalent and 2 waived, counting the last whole-table run
-for the first 100 and the runs of the ten on their own. The table and the
+for the first 98 and the runs of the ten on their own. ``m01`` and ``m45``
+left the table when the coarse banks got one RAM per row region, because
+their lines are gone. The table and the
 fate of every survivor are kept with the mutation scripts.
 
