@@ -361,11 +361,11 @@ tests that measure them, at one seed per test.
 | Full regression of release 1.1: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (Known issues). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | At commit dff6223, on a machine with no other work: 31.3 minutes (1,877 s) and 14,585 CPU-s (tests 11,685, planted faults 900, proofs 1,753, lint 228, elab 11, model checks 8), 431 of 431 test runs passed, 28 proofs, 102 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Earlier, at commit 642fbe2, on a machine shared with the regression at a lower priority: 74.7 minutes and 15,951 CPU-s (tests 12,628, planted faults 749, proofs 2,308, lint 246), 458 of 459 test runs passed and `top_flash_random` in zones1 failed on `a_final_bound` (since listed as a known failure), 26 proofs, 92 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Earlier, 31.6 minutes (1,897 s) and 14,653 CPU-s at commit 0822f23, with blooming suppression, on a machine with no other work. Wall and CPU seconds by stage: tests 1,897 and 12,317, planted faults 565 and 704, proofs 392 and 1,400, lint 162 and 215, elab 7 and 10, model checks 5 and 7. 461 of 462 test runs passed and `top_bloom_retro_r1` in ch4 ended as its listed known failure, 24 proofs, 92 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Release 1.2 at commit ae1fa0e: 13.2 minutes and 5,971 CPU-s | `.ci/run` (`make -j8 ci`) |
 | CI on two cores (`nproc` 2), clean clone, empty HOME | under 100 minutes | missed by estimate, not measured with blooming suppression: the 14,585 CPU-s of the eight-core run above at commit dff6223 would take about 122 minutes on two cores, past the limit of CI's time (known issues). Release 1.2: 44.2 minutes (2,651 s) and 5,132 CPU-s at commit ae1fa0e on cores 0 and 1 (`taskset -c 0,1`) while the regression ran on the other six | `.ci/run` (`make -j2 ci`) |
-| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +21 ps estimated with wires, +286.2 ps ideal clock, 1,141k cells, 232.8k registers, 128 + 4 macros, with one RAM per row region of the coarse banks, on the RTL of commit 6270ff0 (the worst estimated path now runs from the settings into the fine-histogram read). Before that, +39 ps estimated with wires, +276.3 ps ideal clock (TNS 0) on the APB read (19 cells), 1,140k cells, 232.8k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros, 4.5 minutes and 3.1 GB, with blooming suppression, on the RTL of commit f369d3c. Without blooming suppression, after the ambient steps were split and the statistics clear decoded early (commit de16c65): +2 ps estimated, +213.8 ps ideal clock, 1,122k cells, 230.0k registers. Release 1.2: +42 ps estimated, +4.3 ps ideal clock in the statistics unit (50 cells), 1,124k cells, 229.6k registers | `make synth-full` |
-| Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,761 ps (ideal clock, no wires, before the layout's hold repair), every endpoint short of hold a data or enable pin of the register files of the output FIFO and the readout buffer. Before blooming suppression -15.7 ps, TNS -2,707 ps, and in release 1.2 -15.7 ps, TNS -2,354 ps | `make synth-full` |
+| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +39 ps estimated with wires, +236.2 ps ideal clock (TNS 0) from the statistics snapshot into a singles count (35 cells), 1,141k cells, 232.8k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros, on the RTL of commit 715af06 (shared register functions, registered blooming idle flag, one RAM per row region of the coarse banks). With the row-region RAMs alone (commit 6270ff0): +21 ps estimated, +286.2 ps ideal clock, the worst estimated path from the settings into the fine-histogram read. Before that, +39 ps estimated with wires, +276.3 ps ideal clock (TNS 0) on the APB read (19 cells), 1,140k cells, 232.8k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros, 4.5 minutes and 3.1 GB, with blooming suppression, on the RTL of commit f369d3c. Without blooming suppression, after the ambient steps were split and the statistics clear decoded early (commit de16c65): +2 ps estimated, +213.8 ps ideal clock, 1,122k cells, 230.0k registers. Release 1.2: +42 ps estimated, +4.3 ps ideal clock in the statistics unit (50 cells), 1,124k cells, 229.6k registers | `make synth-full` |
+| Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,385 ps on the RTL of commit 715af06 and -2,761 ps on that of f369d3c (ideal clock, no wires, before the layout's hold repair), every endpoint short of hold a data or enable pin of the register files of the output FIFO and the readout buffer. Before blooming suppression -15.7 ps, TNS -2,707 ps, and in release 1.2 -15.7 ps, TNS -2,354 ps | `make synth-full` |
 | Setup at the slow corner, 384 MHz, rows1, RTL of commit 389a34e | no negative slack | met, +55 ps estimated, +38.7 ps ideal clock, 897k cells, 174k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +17 ps, 752k cells, 138k registers) | `make synth-full SYNTH_FULL_BUILD=rows1` |
 | Hold at the fast corner after synthesis, rows1, RTL of commit 389a34e | reported | -14.0 ps, TNS -1,515 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full SYNTH_FULL_BUILD=rows1` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +57 ps estimated with wires, +227.8 ps ideal clock, 342.7k cells, 71.2k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros, with one RAM per row region of the coarse banks, on the RTL of commit 6270ff0. Before that, +53 ps estimated with wires, +206.0 ps ideal clock (TNS 0) on the APB read (15 cells), 341k cells, 71.2k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros, with blooming suppression, on the RTL of commit f369d3c. Before blooming suppression (commit de16c65, `make synth`): +30 ps estimated, +176.3 ps ideal clock, 335k cells. Release 1.2: missed with an ideal clock, -170.3 ps (TNS -769 ps) on the ambient divider of a peak finder (39 cells), +48 ps estimated | `make pnr` (its synthesis step) |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +53 ps estimated with wires, +147.0 ps ideal clock (TNS 0) on the APB read (15 cells), 341.2k cells, 71.2k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros, on the RTL of commit 715af06. With the row-region RAMs alone (commit 6270ff0): +57 ps estimated, +227.8 ps ideal clock, 342.7k cells. Before that, +53 ps estimated with wires, +206.0 ps ideal clock (TNS 0) on the APB read (15 cells), 341k cells, 71.2k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros, with blooming suppression, on the RTL of commit f369d3c. Before blooming suppression (commit de16c65, `make synth`): +30 ps estimated, +176.3 ps ideal clock, 335k cells. Release 1.2: missed with an ideal clock, -170.3 ps (TNS -769 ps) on the ambient divider of a peak finder (39 cells), +48 ps estimated | `make pnr` (its synthesis step) |
 | Hold at the fast corner after synthesis, ch4 | reported | -12.2 ps, TNS -1,570 ps (ideal clock, no wires, before the layout's hold repair; release 1.2 -12.2 ps, TNS -1,563 ps) | `make pnr` (its synthesis step) |
 | Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +28 ps estimated, +413.2 ps ideal clock, 58.3k cells (before the early clear: +59 ps, +261.7 ps, 57.7k cells) | `make synth-run-clm_stat-ch32` |
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
@@ -562,8 +562,10 @@ belongs to or under Known issues: history.
   default build, `make synth-full`, +53 ps in ch4, `make pnr`), which move
   between runs of nearly the same RTL because synthesis spends spare time
   on area.
-- The worst path of both builds with an ideal clock is the APB read from
-  `i_paddr` to `o_prdata`, which has no register, so its margin rests on the
+- The worst path of ch4 with an ideal clock is the APB read from
+  `i_paddr` to `o_prdata` (+147.0 ps on the RTL of commit 715af06 against
+  +206.0 ps before the register files shared their functions, for a reason
+  not traced), which has no register, so its margin rests on the
   port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
   50 ps minimum at the inputs, -20 ps at the outputs), our own assumption
   of the integration.
@@ -575,8 +577,9 @@ belongs to or under Known issues: history.
   detailed routing.
 - The fast-corner library has no A to Y timing of the XOR2 and XNOR2 cells
   of size 1 and 2, so the timer skips that arc of their instances there.
-- The layout is made at four channels only. The default build's hold after
-  synthesis is short by 15.7 ps (TNS -2,761 ps, ideal clocks,
+- The layout is made at four channels only, and not again since the coarse
+  banks got one RAM per row region. The default build's hold after
+  synthesis is short by 15.7 ps (TNS -2,385 ps, ideal clocks,
   `make synth-full`) at the register files of the output FIFO and the
   readout buffer, which the layout's hold repair would have to pad.
 - The covered abstract of the register file is our own repair of the
