@@ -2478,6 +2478,11 @@ whose load average was about 27 on eight cores. All four baselines passed
 (``clm_bloom_handover_z1_r1`` in 62 s, ``_z1_r2`` in 55 s, ``_r1`` in
 178 s and ``_r2`` in 185 s) and all four faults failed from reset on the
 rate check, each with a trace.
+f72 to f75 were run again with the rate check as well (``run.py --jobs 2
+--ids f72,f73,f74,f75``, 35 s of wall time and 69 CPU-s on four otherwise
+idle cores). Both baselines passed, and all four faults failed from reset
+on the rate check, earlier than on the bound from the turn: f72 at step 9,
+f73 at step 3, f74 at step 6 and f75 at step 4.
 
 ===== ======================== ============================================== ========= ===================================
 Fault Proof                    Planted fault                                  Run       Outcome

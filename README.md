@@ -351,7 +351,7 @@ tests that measure them, at one seed per test.
 | Faults planted in copies of the RTL for the increment, zone-bound, front-end and tap-timing proofs | each proof fails with a trace | line-mode design: all 10 checks passed on the unchanged RTL, and 23 of 25 faults failed with a trace from reset, the gate one beat short in a deep check of one shot. f06 changes nothing that its proof checks, f16 was stopped undecided at step 956 by the time limit of that run, and the proofs themselves end UNKNOWN on the short gate. Flash-mode design, run in parts: all baselines passed, 21 faults failed with a trace from reset, f21 and f25 (gate one beat short) failed in the induction step run alone at step 4, f34 and f35 (the same fault, one shot) failed from reset at step 769, f06, f16 (PASS to step 960 in 1,078 s), f26 and f27 escaped as listed (known issues). Flash-mode faults f28 to f33 on the row logic: all 4 baselines passed and all 6 faults failed with a trace from reset. Spatial faults f36 to f45 on the coincidence, tap-timing and spatial-stage proofs: all 3 baselines passed and all 10 faults failed with a trace from reset, f45 only in the first cycle after reset. On the spatial RTL the tap-timing faults f22 to f25 and f35 and the front-end faults f18 to f21 and f34 were run again and ended as before, and f26 and f27 escaped as listed. With the detector and spatial-stage proofs on the shared gate environment, f36 to f45 were run again (`run.py --ids`): all 3 baselines passed and all 10 faults failed with a trace from reset, in 178 s and 328 CPU-s. Confirmation faults f46 to f51 on the confirmation proof (`clm_spatial_confirm`, bmc 17): the baseline passed in 90 s and all 6 faults failed with a trace from reset, five at step 15 (beat 0) and the beat j - 1 fault (f49) at step 16, in 91 s and 154 CPU-s | `make formal-faults` |
 | Blooming suppression: every pixel of a row handed to the record packer once, in pixel order, with its row, parity and clear bit, not before the last echo of its window, and nothing with BL_MODE 0 (4 channels, 2 rows, lane results free within the lanes' contract). With 2 zones within 9 cycles of the window's last echo; with 1 zone within 6 cycles of the later of the window's last echo and the hand-over of the pixel before. In every job, a pixel whose window is complete and whose predecessor has been handed over is handed over in the next cycle | proof | proved (property-directed reachability), with the hand-over rate: 2 zones with BL_RADIUS 1 in 349 s (115 CPU-s) and 2 in 349 s (111 CPU-s), 1 zone with BL_RADIUS 1 in 83 s (30 CPU-s) and 2 in 53 s (19 CPU-s), on a machine loaded to 20 to 28 jobs on eight cores. 6 is the least bound from the turn that holds (a bound of 5 fails at steps 6 and 7). The bound from the window alone holds at one zone with 4 channels (proved) and fails with 8 (bounded check, step 13: pixel 7 waits behind pixels 0 to 6, 9 cycles after its window's last echo) | `make formal` (`clm_bloom_handover_r1`, `_r2`, `_z1_r1`, `_z1_r2`) |
 | Blooming suppression: the mark of every echo equals the rule over every echo of its window, settings free | proof | proved by k-induction (depth 3) at 4 channels (76 CPU-s) and at 2 channels (14 CPU-s), 2 zones, 2 rows, with lemmas on the unit's queue, table, compare steps and hand-over pointer, each one asserted and proved. The bounded checks of depth 13 at 4 channels and 15 at 2 channels also still run | `make formal` (`clm_bloom_marks_induct`, `clm_bloom_marks_induct_ch2`, `clm_bloom_marks`, `clm_bloom_marks_ch2`) |
-| Faults planted in copies of the RTL for the blooming and packer proofs (f52 to f84) | each proof fails with a trace | f52 to f62: all 4 baselines passed and all 11 faults failed with a trace from reset, between steps 3 and 13, in 499 s and 958 CPU-s. f52 to f56 and f63 to f69 against the assertions of the marks induction (run as a bounded check of depth 13): both baselines passed and all 12 faults failed from reset, f68 and f69 (row change) on a lemma. f62, f70 and f71 (the packer read the active BL_MODE) with the packer's proofs: both baselines passed and all 3 failed from reset, and f70 and f71 passed the earlier harness that held BL_MODE. Those runs were made under the numbers f63 and f64 for f70 and f71, before they were renumbered. f72 to f76 on the one-zone hand-over (`run.py --ids f72,...,f76`, 204 CPU-s): both baselines passed, f72 to f75 (a hand-over held a cycle while another valid echo is in the last compare step, or while a lane delivers an invalid echo) failed from reset at steps 7 and 8 on the bound from the turn, and f76 (no hand-over in the cycle after a hand-over, so pixels leave every other cycle) escaped the one-zone proof before the hand-over rate was asserted. With the rate, f76 fails at step 4 (`run.py --ids f76`, 27 CPU-s), and f82 to f84, the same fault against the other three hand-over jobs, fail at steps 7, 8 and 7 (`run.py --ids f82,f83,f84`, 244 CPU-s), all on the rate check. The order proof's faults with its bounded check of depth 24 (`run.py --ids f71,f80,f81`): the baseline passed in 2,054 s, f71 failed at step 9, f80 (read parity stuck after the second line) at step 14 and f81 (a slot's final flag kept when read) at step 7 | `make formal-faults` (`run.py --ids ...`) |
+| Faults planted in copies of the RTL for the blooming and packer proofs (f52 to f84) | each proof fails with a trace | f52 to f62: all 4 baselines passed and all 11 faults failed with a trace from reset, between steps 3 and 13, in 499 s and 958 CPU-s. f52 to f56 and f63 to f69 against the assertions of the marks induction (run as a bounded check of depth 13): both baselines passed and all 12 faults failed from reset, f68 and f69 (row change) on a lemma. f62, f70 and f71 (the packer read the active BL_MODE) with the packer's proofs: both baselines passed and all 3 failed from reset, and f70 and f71 passed the earlier harness that held BL_MODE. Those runs were made under the numbers f63 and f64 for f70 and f71, before they were renumbered. f72 to f76 on the one-zone hand-over (`run.py --ids f72,...,f76`, 204 CPU-s): both baselines passed, f72 to f75 (a hand-over held a cycle while another valid echo is in the last compare step, or while a lane delivers an invalid echo) failed from reset at steps 7 and 8 on the bound from the turn, and f76 (no hand-over in the cycle after a hand-over, so pixels leave every other cycle) escaped the one-zone proof before the hand-over rate was asserted. With the rate, f76 fails at step 4 (`run.py --ids f76`, 27 CPU-s), and f82 to f84, the same fault against the other three hand-over jobs, fail at steps 7, 8 and 7 (`run.py --ids f82,f83,f84`, 244 CPU-s), all on the rate check. Run again with the rate check (`run.py --ids f72,f73,f74,f75`, 69 CPU-s), f72 to f75 fail from reset on it, at steps 9, 3, 6 and 4. The order proof's faults with its bounded check of depth 24 (`run.py --ids f71,f80,f81`): the baseline passed in 2,054 s, f71 failed at step 9, f80 (read parity stuck after the second line) at step 14 and f81 (a slot's final flag kept when read) at step 7 | `make formal-faults` (`run.py --ids ...`) |
 | Array reads that can pass the end, synthesis lint | none | none in any of the eleven builds | `make elab` |
 | Planted faults | 30, at most two waived | met: 114 rows (30 drawn, 5 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw, 5 by the draw over its word-wide lines, 19 by the blooming draw, 1 added by hand for a row whose line is gone, 9 chosen on the blooming registers and the top's wiring of the blooming unit, 7 by the draw over the shared register functions, 1 by the draw over the blooming unit's registered idle flag), 104 killed, 8 proved equivalent, 2 waived (`m11` and `m25`, known issues), 0 open. `m102` and `m114` left with their lines when the blooming clamps moved to the shared range limit, and `m01` and `m45` when the coarse banks got one RAM per row region. The rows that moved into the shared register package (`m101`, `m110`, `m115`), the rows whose lines moved in the register files and in the blooming unit, and the new rows `m119` to `m125` and `m129` were run on their own; `m119` and `m121` (a bound test of the shared limit made inclusive) are proved equivalent with Yosys's equivalence passes on the whole register block (`run.py --prove ... --strategy equiv --top clm_regs`). Of the rest, the first 98 are from the last whole-table run, and `m04`, `m07`, `m09` and `m44`, whose lines moved with the region RAMs, were run again on their own and killed; `m109` to `m118` (5 control, 5 data, `m112` and `m118` in ch1) were run on their own (`run.py m109 ... m118`): 8 killed at once, and `m112` (the unit's idle tied high) and `m113` (the lanes' valid bits crossed) after `top_bloom_lanes`, `top_bloom_apply_idle` and `top_bloom_apply_disable` were made to drive a lone lane and a bright last channel; both are killed by assertions only, the records still equal to the model. `m85` (the hit word of an idle cycle set to ones) is proved equivalent in the default build by k-induction of the spatial stage beside its mutant, under the front end's assertion that every gate opens with a first beat (14 s). Of the blooming draw's 20 rows 19 were killed by their unit tests and `m108` (the line term of BUSY) was proved equivalent the same way, under the rule that a line's last credits come back only after it ends, which `a_credit_rule` (`dv/sva/clm_seq_sva.sv`) asserts in the top-level and sequencer tests. It fired on a copy of the packer that returns one credit too many | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.4 % of lines (2913 of 2931), 99.1 % of branches (1508 of 1522), no exclusion, at commit 7eef451, with blooming suppression | `make ci` (its Verilator runs of the default build) |
@@ -529,8 +529,6 @@ belongs to or under Known issues: history.
   blooming unit's queue and compare registers, and its concurrent form
   `a_final_rate` runs in the top-level tests only, because the unit
   testbench does not bind `clm_bloom_sva`.
-- Faults f72 to f75 were not run again after the hand-over rate check was
-  added to their proofs.
 - The write merge, range limit and staging of the three register files are
   one package, so a fault planted there (`m101`, `m110`, `m115`, `m119` to
   `m122`) changes every staged register at once, and a kill there says less
