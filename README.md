@@ -36,8 +36,10 @@ planted faults, cover points, synthesis, layout, equivalence, netlist tests
 and the full regression, run build by build on that RTL (Measured results),
 are in. The hand-over bound that the regression found broken in the
 one-zone build was the assertion's, stated too strongly for one zone, and
-is now stated from each pixel's turn. Two-core CI remains a miss (Known
-issues). Each figure
+is now stated from each pixel's turn. Since then CI has been cut to fit
+a machine of two cores (Measured results), and the coarse banks have one
+RAM port per row region, the first step towards last-strong selection,
+which is not yet built. Each figure
 under Measured results names the make target that measured it and says
 which RTL it was taken on.
 
@@ -303,6 +305,17 @@ steps of the zone finder split and the statistics clear decoded a cycle
 early. The layout, equivalence and netlist rows of ch4 were not run again
 on it. The latency figures are the largest over the
 tests that measure them, at one seed per test.
+
+Since release 1.3 the RTL has changed in three ways that keep every port
+bit and cycle as it was: the register files share one package of write
+merge, range limit and staging functions (proved equal to the old register
+block in all eleven builds), the blooming unit's idle flag is a register,
+and each row region of a coarse bank is a RAM with its own port. On the
+RTL of commit 715af06 the logs of 14 latency, readout-error, statistics
+and apply tests in default and ch1, both simulators, are line for line
+those of release 1.3, and CI passed. Figures of other builds were not all
+measured again on it, and the layout, equivalence and netlist rows
+were not.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
