@@ -407,8 +407,34 @@ On two cores that is 43 minutes if both are kept busy, and the end of the
 run should hold only short runs and the coverage report, because the
 longest jobs start first. A list schedule of the profile's jobs on two
 cores, in the order of the runner and of the proof list, also ended at
-43 minutes. Two-core CI was not run with this selection. At the CPU rate of the release run, twice this
-machine's, it would be 86 minutes. ``make ci`` prints the wall and CPU
+43 minutes. At the CPU rate of the release run, twice this machine's, it
+would be 86 minutes.
+
+Measured with this selection and the shorter CI forms, at commit d50826c
+(the RTL of commit 715af06), ``.ci/run`` on a clean clone with an empty
+HOME pinned to two cores (``taskset -c 0,1``, so ``make -j2 ci``) passed
+in 38.1 minutes (2,283 s) and 4,449 CPU-s, with the machine's other six
+cores idle but for a 35-second proof run at the start.
+
+=========== ======= ======== ======= ========
+Stage       Two cores        Eight cores
+----------- ---------------- ----------------
+\            Wall s  CPU s    Wall s  CPU s
+=========== ======= ======== ======= ========
+tests       2,282   3,142    654     3,519
+proofs      785     786      255     981
+mutants     474     387      355     443
+lint        130     125      149     142
+elab        8       5        6       6
+model-test  4       3        4       5
+whole run   2,283   4,449    656     5,099
+=========== ======= ======== ======= ========
+
+The eight-core run was made right after, at commit 6b3a032 with the same
+code, on an idle machine. Both passed 315 of 315 test runs, 28 proofs and
+86 model checks, killed 104 planted faults with 8 proved equivalent and 2
+waived, and gave 99.6 % of lines, 99.3 % of branches and 143 of 143 cover
+points. The whole run took 13 % less CPU on two cores than on eight. ``make ci`` prints the wall and CPU
 seconds of each stage and of the whole run before the test summary, and
 ``.ci/run`` prints the CPU time of its install steps.
 
