@@ -20,6 +20,8 @@ module clm_top_sva
 
 endmodule
 
+// The synthesized netlist keeps no sequencer to reach into
+`ifndef CLM_TB_PORTS_ONLY
 bind clm_top clm_top_sva u_top_sva (
     .i_clk         (i_clk),
     .i_rst_n       (rst_n),
@@ -27,3 +29,4 @@ bind clm_top clm_top_sva u_top_sva (
     .i_lines_open  (u_seq.open_lines_r != '0),
     .i_credits_back(u_seq.credits_back)
 );
+`endif
