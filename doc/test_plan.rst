@@ -493,7 +493,7 @@ would need a testbench that resets fully between tests, and each test would
 lose the seed of its own start, so every test still runs in a start of its
 own.
 
-Two-core CI has been a miss by estimate since blooming suppression was
+Two-core CI was a miss by estimate from the time blooming suppression was
 added, and two attempts were made to bring it within the aim of 100
 minutes. The first found no growth per run against the commit before
 blooming suppression on the present machine. Old and new runs of the same
@@ -512,8 +512,9 @@ DPI library is now compiled once per build), moved 28 runs out of CI and
 gave the longest tests a CI form, about 1,600 CPU-s by estimate. The CI run
 after it, at commit dff6223, took 14,585 CPU-s on eight idle cores (tests
 11,685, against 12,628 in the run before on a loaded machine). By its CPU
-that is about 122 minutes on two cores, the best figure so far, and
-two-core CI itself was not run. Each simulator run still spends about
+that is about 122 minutes on two cores, the best figure then, and
+two-core CI itself was not run. The third attempt, with the profile and the
+selection above, ran it: 38.1 minutes. Each simulator run still spends about
 2.5 CPU-s starting, about 900 CPU-s of CI. Profiles of single Verilator
 runs of the coverage build put about a quarter of each run in the spatial
 stage, whose flag path works out a window OR of every SPAD at every
@@ -2753,11 +2754,13 @@ and two rows left the table because the blooming clamps were rewritten to
 call the shared limit. A draw over the package and the rewritten lines added
 seven rows (``m119`` to ``m125``). Five were killed by ``regs_apb``, and
 the two that make a bound test of ``limit`` inclusive were proved
-equivalent. The table now holds 115 rows, 59 in control and 56 in data
-logic, of which 105 are killed, 8 proved equivalent and 2 waived, counting
-the last whole-table run for the first 100 rows and the runs of the later
-rows on their own. The table and the fate of every survivor are kept with
-the mutation scripts.
+equivalent. With the draw over the blooming unit's registered idle flag
+(``m129``, killed by ``bloom_directed``) and ``m01`` and ``m45`` gone with
+the row-region RAMs, the table holds 114 rows, 58 in control and 56 in data
+logic. The CI runs of the whole table on the RTL of commit 715af06 (two
+cores and eight) killed 104, proved 8 equivalent and left 2 waived and none
+open. The table and the fate of every survivor are kept with the mutation
+scripts.
 
 
 Rows m14 and m30 of ``clm_regs`` left the table because the register block
