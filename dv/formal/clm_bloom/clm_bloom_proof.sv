@@ -60,6 +60,17 @@ module clm_bloom_proof
         (c - other <= int'(radius));
   endfunction
 
+  // Every echo of the pixel's window in, by one bank's seen bits
+  function automatic logic window_in(int c, logic [NUM_CH-1:0][ZONES-1:0] seen,
+                                     logic [BL_RADIUS_W-1:0] radius);
+    for (int other = 0; other < NUM_CH; other++) begin
+      if (in_window(c, other, radius) && seen[other] != '1) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   function automatic logic is_source(echo_t echo, logic [INTENSITY_W-1:0] src_min);
     return echo.valid && (echo.saturated || echo.intensity >= src_min);
   endfunction
@@ -392,14 +403,7 @@ module clm_bloom_proof
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      window_seen[c] = 1'b1;
-      for (int other = 0; other < NUM_CH; other++) begin
-        if (in_window(
-                c, other, i_cfg.bl_radius
-            ) && (hand_bank_r ? seen_q[1][other] : seen_q[0][other]) != '1) begin
-          window_seen[c] = 1'b0;
-        end
-      end
+      window_seen[c] = window_in(c, hand_bank_r ? seen_q[1] : seen_q[0], i_cfg.bl_radius);
       pending[c] = hand_open_r &&
           ((32'(c) > 32'(next_pix_r)) || (32'(c) == 32'(next_pix_r) && !final_valid));
     end
@@ -521,14 +525,7 @@ module clm_bloom_proof
   always_comb begin
     rate_due = 1'b0;
     for (int c = 0; c < NUM_CH; c++) begin
-      window_final[c] = 1'b1;
-      for (int other = 0; other < NUM_CH; other++) begin
-        if (in_window(
-                c, other, i_cfg.bl_radius
-            ) && (rate_bank ? seen_r[1][other] : seen_r[0][other]) != '1) begin
-          window_final[c] = 1'b0;
-        end
-      end
+      window_final[c] = window_in(c, rate_bank ? seen_r[1] : seen_r[0], i_cfg.bl_radius);
       for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
         if (32'(queue_cnt) > entry && in_window(c, int'(queue[entry].chan), i_cfg.bl_radius)) begin
           window_final[c] = 1'b0;

@@ -100,16 +100,19 @@ module clm_chist_probe
     track_row_r <= track_row_r;
   end
 
+  int unsigned tracked[2];
+
   for (genvar b = 0; b < 2; b++) begin : g_bank
     assign track_row[b] = ROW_W'(32'(track_row_r[b]) % ROWS);
-    assign o_ram_en[b] = region_en[b*ROWS+32'(track_row[b])];
-    assign o_ram_we[b] = region_we[b*ROWS+32'(track_row[b])];
+    assign tracked[b] = b * ROWS + 32'(track_row[b]);
+    assign o_ram_en[b] = region_en[tracked[b]];
+    assign o_ram_we[b] = region_we[tracked[b]];
     assign o_ram_addr[b] = BANK_ADDR_W'((32'(track_row[b]) << CH_ADDR_W)
-        + 32'(region_addr[b*ROWS+32'(track_row[b])]));
-    assign o_ram_wdata[b] = region_wdata[b*ROWS+32'(track_row[b])];
+        + 32'(region_addr[tracked[b]]));
+    assign o_ram_wdata[b] = region_wdata[tracked[b]];
     assign o_track_addr[b] = BANK_ADDR_W'((32'(track_row[b]) << CH_ADDR_W)
-        + 32'(region_track_addr[b*ROWS+32'(track_row[b])]));
-    assign o_track_data[b] = region_track_data[b*ROWS+32'(track_row[b])];
+        + 32'(region_track_addr[tracked[b]]));
+    assign o_track_data[b] = region_track_data[tracked[b]];
   end
 
 endmodule
