@@ -86,6 +86,7 @@ module clm_seq
   logic                  enable_r;
   logic                  apply_r;
   logic                  run_rise;
+  logic                  restart;
   logic                  count_left;
   logic                  start_ok;
   logic                  shot_wanted;
@@ -97,7 +98,10 @@ module clm_seq
   phase_t                shot_phase;
   logic                  run_final;
 
+  // An EN rise starts a new count, so the line in progress, or a shot of it
+  // still waiting to fire, is no longer the last of the run
   assign run_rise = i_enable && !enable_r;
+  assign restart = run_rise && !line_start;
   assign count_left = (i_cfg.line_count == '0) || (run_lines_r < i_cfg.line_count) || run_rise;
   assign run_final    = (i_cfg.line_count != '0)
       && ((run_rise ? 16'd1 : run_lines_r + 1'b1) == i_cfg.line_count);
@@ -140,7 +144,8 @@ module clm_seq
       apply_r  <= o_apply;
 
       if (run_rise) begin
-        run_lines_r <= '0;
+        run_lines_r  <= '0;
+        final_line_r <= 1'b0;
       end
       if (line_start) begin
         run_lines_r  <= run_rise ? 16'd1 : run_lines_r + 1'b1;
@@ -239,6 +244,9 @@ module clm_seq
       fire_final = wait_final_r;
       fire_end   = wait_end_r;
     end
+    if (restart) begin
+      fire_final = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -261,6 +269,9 @@ module clm_seq
     end else begin
       delay_r <= delay_r - 1'b1;
     end
+    if (restart) begin
+      wait_final_r <= 1'b0;
+    end
   end
 
   // Shot and laser outputs, registered in the fire cycle
@@ -281,7 +292,7 @@ module clm_seq
       shot_r.fire  <= fire_nxt;
       shot_r.sub   <= fire_nxt ? fire_sub : '0;
       shot_r.phase <= fire_nxt ? fire_phase : '0;
-      enable_clr_r <= shot_r.fire && fire_end_r && fire_final_r;
+      enable_clr_r <= shot_r.fire && fire_end_r && fire_final_r && !run_rise;
       fired_r      <= shot_r.fire;
     end
   end
