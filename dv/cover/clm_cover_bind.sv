@@ -65,6 +65,10 @@ bind clm_seq clm_cover_seq u_cover (
         && (credit_r < line_credits)),
     .i_mode_wait(i_upd_pending && i_mode_change && !in_line_r && !credits_back),
     .i_settle_hold(timer_done && shot_wanted && (row_nxt == row_idx_r) && !row_ok),
+    .i_rise(run_rise),
+    .i_final_line(in_line_r && final_line_r),
+    .i_final_wait(wait_r && wait_final_r && wait_end_r),
+    .i_final_fire(shot_r.fire && fire_end_r && fire_final_r),
     .i_shot(o_shot)
 );
 

@@ -10,6 +10,10 @@ module clm_cover_seq
     input logic  i_credit_hold,
     input logic  i_mode_wait,
     input logic  i_settle_hold,
+    input logic  i_rise,
+    input logic  i_final_line,
+    input logic  i_final_wait,
+    input logic  i_final_fire,
     input shot_t i_shot
 );
 
@@ -45,5 +49,15 @@ module clm_cover_seq
 
   c_settle_hold_line :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_settle_hold && !i_flash);
+
+  // EN rises in the last line of a counted run
+  c_restart_last_line :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rise && i_final_line);
+
+  c_restart_waiting :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rise && i_final_wait);
+
+  c_restart_fire :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rise && i_final_fire);
 
 endmodule
