@@ -2,7 +2,7 @@
 module tb_clm_seq;
   import clm_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 1200000;
+  localparam int unsigned WATCHDOG_CYCLES = 2400000;
   localparam int FIRST_SLOT = 961;
   localparam int WRITE_DELAY = 40;
   localparam int CREDIT_DELAY = 60;
@@ -137,6 +137,15 @@ module tb_clm_seq;
   int clears_seen = 0;
   int dones_seen = 0;
   int clear_due = -1;
+
+  // Slot and fire of the last shot of the line that ends the run, and where
+  // the latest EN rise fell
+  int final_slot = -1;
+  int final_fire = -1;
+  int rise_cycle = -1;
+  bit rise_in_line = 0;
+  bit rise_in_final = 0;
+  bit rise_at_start = 0;
   int write_due[$];
   int credit_due[$];
 
@@ -195,7 +204,19 @@ module tb_clm_seq;
     if (released && c >= 0) begin
       bit in_flight;
       int target;
-      if (enable && !enable_last) run_lines = 0;
+
+      // An EN rise starts a new count. The line in progress, or its last
+      // shot still waiting to fire, is no longer the last of the run, and
+      // the self-clear is dropped if the rise comes no later than that fire.
+      if (enable && !enable_last) begin
+        rise_cycle = c;
+        rise_in_line = in_line;
+        rise_in_final = final_line;
+        rise_at_start = 0;
+        run_lines = 0;
+        final_line = 0;
+        if (c < clear_due) clear_due = -1;
+      end
       while (busy_windows.size() > 0 && busy_windows[0].last < c) void'(busy_windows.pop_front());
 
       // Row pin, then the row for the next cycle: it moves to the row of the
@@ -239,6 +260,7 @@ module tb_clm_seq;
             window_t w;
             int d;
             if (start_ok) begin
+              if (c == rise_cycle) rise_at_start = 1;
               run_lines++;
               final_line = (cfg.line_count != 0) && (run_lines == cfg.line_count);
               line_flash = flash_mode();
@@ -251,7 +273,11 @@ module tb_clm_seq;
             f = line_shot(shot_index, line_flash);
             f.cycle = c + 1 + d / 8;
             f.sub = d % 8;
-            if (f.final_shot && final_line) clear_due = f.cycle + 1;
+            if (f.final_shot && final_line) begin
+              clear_due  = f.cycle + 1;
+              final_slot = c;
+              final_fire = f.cycle;
+            end
             expected_fires.push_back(f);
             last_fire = f.cycle;
             w.first = f.cycle + 1;
@@ -378,6 +404,161 @@ module tb_clm_seq;
     @(posedge clk);
     pending <= 1'b1;
     wait (applies_seen == applies_then + 1);
+  endtask
+
+  // Counted runs with EN written 0 and then 1 at a chosen point
+  typedef enum int {
+    NO_TOGGLE,
+    EARLIER_LINE,
+    LINE_START,
+    MID_LAST_LINE,
+    WAIT_EARLY,
+    WAIT_LATE,
+    AT_FIRE,
+    AFTER_FIRE
+  } restart_t;
+
+  function automatic logic [15:0] lfsr_step(logic [15:0] value);
+    return (value >> 1) ^ (value[0] ? LFSR_TAPS : 16'h0);
+  endfunction
+
+  // A seed whose shot number 'shot' after the reload waits at least four
+  // cycles, so that the rise can be placed inside the wait and in the fire
+  // cycle with time to spare
+  function automatic logic [15:0] seed_for(int shot, int start);
+    for (int n = 0; n < 65536; n++) begin
+      logic [15:0] seed;
+      logic [15:0] value;
+      seed = 16'(start + n);
+      if (seed == '0) continue;
+      value = seed;
+      repeat (shot) value = lfsr_step(value);
+      if (value[7:3] >= 5'd4) return seed;
+    end
+    $fatal(1, "no seed delays shot %0d", shot);
+  endfunction
+
+  task automatic rise_at(int target, string name);
+    if (cyc > target - 1) fail($sformatf("%s: rise for cycle %0d set too late", name, target));
+    while (cyc < target - 1) @(posedge clk);
+    enable <= 1'b1;
+  endtask
+
+  task automatic restart_case(int count, restart_t kind, bit flash);
+    string name;
+    int shots;
+    int lines_before;
+    int clears_before;
+    int lines_expected;
+    int clears_expected;
+    int old_slot;
+    int old_fire;
+    name = $sformatf("%s, LINE_COUNT %0d", kind.name(), count);
+    if (flash) name = {name, ", flash"};
+    shots = (flash ? int'(ROWS) : 1) * 5;
+
+    enable <= 1'b0;
+    wait_idle();
+    next_cfg            = cfg;
+    next_cfg.flash      = flash;
+    next_cfg.kc         = 8'd2;
+    next_cfg.kf         = 8'd3;
+    next_cfg.period     = RST_PERIOD;
+    next_cfg.line_count = 16'(count);
+    next_cfg.dither_en  = 1'b1;
+    next_cfg.row_settle = 8'd0;
+    next_cfg.seed       = seed_for(count * shots - 1, 16'h1000 + 64 * count + 8 * int'(kind));
+    request_update();
+    wait_idle();
+    final_slot = -1;
+    final_fire = -1;
+    old_slot = -1;
+    old_fire = -1;
+    rise_cycle = -1;
+    lines_before = lines_seen;
+    clears_before = clears_seen;
+    @(posedge clk);
+    enable <= 1'b1;
+
+    // EN falls two shots into the line, and rises where the case puts it
+    lines_expected  = count;
+    clears_expected = 1;
+    case (kind)
+      EARLIER_LINE, LINE_START: wait (in_line && run_lines == 1 && shot_index == 2);
+      NO_TOGGLE: ;
+      default: wait (in_line && final_line && shot_index == 2);
+    endcase
+    if (kind != NO_TOGGLE) begin
+      @(posedge clk);
+      enable <= 1'b0;
+    end
+    case (kind)
+      EARLIER_LINE, MID_LAST_LINE: begin
+        wait_cycles(4);
+        enable <= 1'b1;
+        lines_expected = (kind == EARLIER_LINE) ? 1 + count : 2 * count;
+      end
+      LINE_START: begin
+        wait (!in_line);
+        rise_at(next_slot - 1, name);
+        lines_expected = 1 + count;
+        if (count == 1) clears_expected = 2;
+      end
+      WAIT_EARLY, WAIT_LATE, AT_FIRE, AFTER_FIRE: begin
+        wait (final_fire >= 0);
+        old_slot = final_slot;
+        old_fire = final_fire;
+        case (kind)
+          WAIT_EARLY: rise_at(old_slot + 2, name);
+          WAIT_LATE:  rise_at(old_fire - 1, name);
+          AT_FIRE:    rise_at(old_fire, name);
+          default:    rise_at(old_fire + 1, name);
+        endcase
+        lines_expected = (kind == AFTER_FIRE) ? count : 2 * count;
+      end
+      default: ;
+    endcase
+
+    // The run ends with EN cleared and no line after it
+    wait (clears_seen == clears_before + clears_expected);
+    wait_idle();
+    wait_cycles(3 * int'(RST_PERIOD));
+
+    // Where the rise fell
+    case (kind)
+      EARLIER_LINE:
+      if (!rise_in_line || rise_in_final) fail($sformatf("%s: rise not in an earlier line", name));
+      LINE_START: if (!rise_at_start) fail($sformatf("%s: rise not at a line start", name));
+      MID_LAST_LINE:
+      if (!rise_in_line || !rise_in_final) fail($sformatf("%s: rise not in the last line", name));
+      WAIT_EARLY, WAIT_LATE:
+      if (!(rise_cycle > old_slot && rise_cycle < old_fire))
+        fail($sformatf(
+             "%s: rise in cycle %0d, outside the wait from %0d to %0d",
+             name,
+             rise_cycle,
+             old_slot,
+             old_fire
+             ));
+      AT_FIRE:
+      if (rise_cycle != old_fire)
+        fail($sformatf("%s: rise in cycle %0d, fire in %0d", name, rise_cycle, old_fire));
+      AFTER_FIRE:
+      if (rise_cycle != old_fire + 1)
+        fail($sformatf("%s: rise in cycle %0d, fire in %0d", name, rise_cycle, old_fire));
+      default: ;
+    endcase
+
+    if (lines_seen - lines_before != lines_expected)
+      fail($sformatf("%s: %0d lines, expected %0d", name, lines_seen - lines_before, lines_expected
+           ));
+    if (clears_seen - clears_before != clears_expected)
+      fail($sformatf(
+           "%s: %0d self-clears, expected %0d", name, clears_seen - clears_before, clears_expected
+           ));
+    if (enable !== 1'b0) fail($sformatf("%s: EN still set after the run", name));
+    $display("%s: %0d lines, %0d self-clears, rise in cycle %0d", name, lines_seen - lines_before,
+             clears_seen - clears_before, rise_cycle);
   endtask
 
   task automatic draw_t0();
@@ -601,6 +782,29 @@ module tb_clm_seq;
       wait_idle();
       enable <= 1'b1;
     end
+
+    // EN written 0 and then 1 in counted runs, the front ends idle soon
+    // after each shot, so that no line start waits for its row
+    foreach (t0_of_row[r]) t0_of_row[r] = 0;
+    for (int count = 1; count <= 3; count++) begin
+      for (int kind = NO_TOGGLE; kind <= AFTER_FIRE; kind++) begin
+        // A run of one line has no earlier line
+        if (kind == EARLIER_LINE && count == 1) continue;
+        restart_case(count, restart_t'(kind), 1'b0);
+      end
+    end
+    if (ROWS > 1) begin
+      for (int kind = NO_TOGGLE; kind <= AFTER_FIRE; kind++) begin
+        restart_case(2, restart_t'(kind), 1'b1);
+      end
+    end
+    enable <= 1'b0;
+    wait_idle();
+    next_cfg = cfg;
+    next_cfg.flash = 1'b0;
+    next_cfg.line_count = '0;
+    request_update();
+    enable <= 1'b1;
 
     $display("%0d lines, %0d in flash mode, %0d row changes, %0d held slots (%0d line starts)",
              lines_seen, flash_lines_seen, row_changes, held_slots, held_starts);
