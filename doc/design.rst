@@ -308,7 +308,11 @@ its cycle. The empty buffer is what lets clm_out take the line length from
 the active mode. For a counted run, the line that reaches the count is
 marked at its start. The sequencer pulses ``o_enable_clr`` in the cycle
 after that line's last fine shot fires, and clm_regs clears ``CTRL.EN`` at
-the end of that cycle. ``BUSY`` is high while a line runs or any credit is
+the end of that cycle. An EN rise starts a new count and clears the mark
+wherever it is held, in the line state, with the last shot while it waits
+out its dither delay, or in the cycle that shot fires, so the next slot
+starts a new run. A rise in the same cycle as a line start makes that line
+the first of the new run. ``BUSY`` is high while a line runs or any credit is
 out, and ``DONE`` marks its falling edge.
 
 Blooming suppression adds one more term to the drain. clm_bloom holds the

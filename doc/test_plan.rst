@@ -561,7 +561,7 @@ clm_peak_random           clm_peak             Random histograms against the mod
 fhist_counting            clm_fhist            Overlapping and clipped zones, guard sums, clear, read and release
 fhist_release_collide     clm_fhist            A buffer released in the cycle in which the next flash row completes, which must then take the queue head
 rng_lane_ranging          clm_rng              2,000 synthetic line-mode pixels and four flash lines of new pixels with a calibration each, whose accuracy is printed apart and held to 99 % once 200 flash pixels count, saturation, clipped zones, empty and invalid zones, zone rate
-seq_schedule              clm_seq              Slot timing after reset, dither sequence, line count, credit hold, apply timing, apply, BUSY and DONE held while blooming suppression is busy after the last write of a run
+seq_schedule              clm_seq              Slot timing after reset, dither sequence, line count, credit hold, apply timing, apply, BUSY and DONE held while blooming suppression is busy after the last write of a run, counted runs of one to three lines restarted at each point of their last line
 out_stream                clm_out              Lane results in scrambled order, beat order, TLAST, stability, credits, TUSER 0 with BL_MODE 0
 out_final                 clm_out              As out_stream with final pixels handed over in pixel order at random delays, random marks and clear bits and BL_MODE changed between lines with beats queued
 bloom_directed            clm_bloom            The chain of the specification's example in BL_MODE 1, 2 and 0 with both lanes in step and a pixel apart, range and intensity boundaries, the source threshold, signed ranges, the edge channels at radius 1 and 2, echo slots, an invalid echo, flash rows, and nothing marked with one channel
@@ -610,6 +610,23 @@ counted run of two lines, after whose line writes it stays 0 for 700
 cycles. The model then expects the apply of an update requested meanwhile
 only once it is 1 again, ``BUSY`` high in every cycle after one with
 ``i_bloom_idle`` at 0, and ``DONE`` only after that.
+
+``seq_schedule`` also runs counted runs of one, two and three lines in line
+mode, and of two lines in flash mode where the build has rows, with EN
+written 0 and then 1 at a chosen cycle. The rise falls in an earlier line,
+in the cycle of a line start, in the middle of the last line, in the first
+and in the last cycle of the last shot's dither wait, in the cycle that shot
+fires, and in the cycle after it, and one run has no rise at all. Each run
+takes a seed that gives its last shot a delay of at least four cycles. The
+model drops the self-clear for a rise up to the fire and keeps it for a rise
+after it, and each case checks where its rise fell, its lines and its
+self-clears. The assertions ``a_run_clear`` and ``a_run_count`` of
+``clm_seq_sva``, bound into the sequencer in the unit and top-level tests,
+keep a count of the lines started since the last EN rise, a start in the
+rise cycle being the new run's first. ``o_enable_clr`` must pulse exactly in
+the cycle after the last fine shot of a line fires with that count at
+``LINE_COUNT`` and no rise in the fire cycle, and no line may start once the
+count has reached ``LINE_COUNT`` unless EN rises in that cycle.
 
 The blooming suppression testbench drives the unit's two lane inputs as
 the ranging lanes do, lane 0 with the even channels and lane 1 with the odd
@@ -2577,6 +2594,10 @@ the cycle in which a hit is counted. It checks that each counter holds
 exactly the counts of the gate cycles after one cycle, the same cycle for
 every channel, and that this cycle lies inside every channel's gate. With
 these four tests ``make coverage`` hits all 76 bins of the points below.
+The sequencer's three restart points (``c_restart_last_line``,
+``c_restart_waiting`` and ``c_restart_fire``) are left to
+``top_line_count_restart``, which writes EN 0 and then 1 at those points of
+a counted run.
 
 The flash-mode points are counted in two places. The sequencer's own points
 are bound into ``clm_seq``, like those of the other units: the last coarse and
@@ -2628,6 +2649,11 @@ clm_cover_seq.c_mode_change_queued       An update that changes the mode, pendin
 clm_cover_seq.c_settle_hold_flash        A flash slot held until ``o_row`` has shown the shot's   clm_seq
                                          row for ``ROW_SETTLE`` cycles
 clm_cover_seq.c_settle_hold_line         A line-mode slot held the same way, after a flash run    clm_seq
+clm_cover_seq.c_restart_last_line        An EN rise while the last line of a counted run is in    clm_seq
+                                         progress
+clm_cover_seq.c_restart_waiting          An EN rise while that line's last shot waits out its     clm_seq
+                                         dither delay
+clm_cover_seq.c_restart_fire             An EN rise in the cycle that last shot fires             clm_seq
 cg_seq.cp_last_coarse                    Each row's last coarse shot of a flash line, as it       clm_seq
                                          leaves the sequencer
 cg_seq.cp_last_fine                      Each row's last fine shot of a flash line, as it leaves  clm_seq
