@@ -282,7 +282,8 @@ saturates at 255, which is also its reset value. A slot carries a shot only
 if in the slot cycle ``o_row`` shows the shot's row and the counter has
 reached ``ROW_SETTLE``. Otherwise the shot is held and the slot waits, while
 a slot that carries no shot is never held. The row flop takes the port
-reset, like the laser, so ``o_row`` is 0 from the first reset cycle.
+reset, like the laser, so ``o_row`` is 0 from the cycle after the first
+rising edge that samples ``i_rst_n`` low.
 
 In a run that stays in line mode the row never leaves 0, the counter stays
 saturated and no shot is held. In flash mode every shot moves the row, so each shot waits for

@@ -166,6 +166,10 @@ following hold, and otherwise the slot passes without a shot:
   start (``NUM_CH`` records in line mode and ``PIXELS`` in flash mode). A
   record's room is returned when its last beat is accepted on the stream.
 
+The conditions are taken in the cycle before the slot, so an EN or UPDATE
+written in that cycle acts from the next slot, and such an UPDATE is applied
+after the line that starts.
+
 The next line can start at the slot after the previous line's last shot, so
 with a ready sink the laser fires at every slot. A slot that falls within two
 cycles after an apply of staged settings passes without a shot, because the
@@ -216,9 +220,11 @@ Row select
 ``o_row`` is 0 in reset and after it. Its target is the row of the next shot
 while a line has shots left to fire, and 0 otherwise. ``o_row`` moves to its
 target only in a cycle in which no channel holds a shot, that is no front end
-has a shot waiting for its gate or a gate still being taken in. So ``o_row``
-never changes while a gate is open, and it shows the row of a shot from
-before the shot's slot until every gate of the shot has ended.
+has a shot waiting for its gate or a gate still being taken in. It moves
+there no later than the fourth cycle after the end of the last gate of the
+shot before. So ``o_row`` never changes while a gate is open, and it shows
+the row of a shot from before the shot's slot until every gate of the shot
+has ended.
 
 A shot is held until ``o_row`` has shown its row for ``ROW_SETTLE`` cycles.
 With *X* the first cycle in which ``o_row`` shows the new row, the shot's
@@ -726,9 +732,11 @@ the default build). The per-line counts behind them are widened by
 
 When the line that completes a period is written, every channel's period
 counts, with that line included, are copied to its snapshot registers
-(``ST_*``) in one cycle, the period counters restart from zero, ``PERIODS``
-in ``STAT_STATUS`` counts up by one and the ``STAT`` interrupt status bit
-reads 1 from the next cycle. A snapshot stays until the next period end.
+(``ST_*``) together, the period counters restart from zero and ``PERIODS``
+in ``STAT_STATUS`` counts up by one. The snapshots and ``PERIODS`` read the
+new values from the third cycle after the line is written, and the ``STAT``
+interrupt status bit reads 1 from the fourth. A snapshot stays until the
+next period end.
 A 64-bit count is read as two words, and software can read ``PERIODS``
 before and after to check that no period ended in between.
 
@@ -744,8 +752,8 @@ Alarms
 for SAT. A threshold of 0 turns its alarm off. At the end of every line
 that is counted, a channel whose period count of NORET (or SAT) moves from
 below its threshold to at or above it sets its bit in ``ALARM_NORET`` (or
-``ALARM_SAT``), and the ``STAT`` interrupt status bit reads 1 from the next
-cycle. An alarm bit stays set until software writes 1 to it, across period
+``ALARM_SAT``) from the third cycle after the line is written, and the
+``STAT`` interrupt status bit reads 1 from the fourth. An alarm bit stays set until software writes 1 to it, across period
 ends. The ``STAT`` interrupt bit covers both the period end and the alarms,
 and ``STAT_STATUS.PERIODS`` and the alarm registers tell them apart.
 
@@ -862,10 +870,12 @@ Every ranging setting (the registers marked staged) has a staging copy,
 which APB writes and reads, and an active copy, which the units use. A write
 to ``CTRL.UPDATE`` requests an apply. The apply happens at once, in the
 cycle after the write, when the block is not busy. Otherwise the current
-line finishes, no new line starts, and the apply happens when every record
+line finishes, no new line starts, and the apply waits until every record
 of the started lines has been written to the output FIFO and, with
 ``BL_MODE`` above 0, every pixel of those lines is final (Blooming
-suppression). So a line is always ranged and marked with the settings it was
+suppression). It happens in the cycle after the last of these. A line is
+written into the output FIFO at least two cycles before its last beat is
+first shown. So a line is always ranged and marked with the settings it was
 measured with. This holds for every apply, also one requested after the last
 line of a run or after ``CTRL.EN`` was cleared, while records of the last
 line are still being ranged.
@@ -900,8 +910,9 @@ Interrupts
 ~~~~~~~~~~
 
 ``LINE`` reads 1 from the second cycle after the cycle in which the last
-beat of a line is accepted. ``DONE`` reads 1 from the cycle after the first
-cycle in which ``BUSY`` reads 0. ``DMA`` and ``STAT`` are set as the
+beat of a line is accepted. ``BUSY`` reads 0 from the third cycle after the
+last beat of the last started line is accepted, and ``DONE`` reads 1 from
+the cycle after the first cycle in which ``BUSY`` reads 0. ``DMA`` and ``STAT`` are set as the
 histogram readout and statistics sections say. ``o_irq`` is the registered OR of the status bits that are
 enabled, so it rises in the cycle after a bit and its enable are both set.
 
@@ -914,13 +925,13 @@ Case                                              Outcome
 APB write to a staged register in the apply cycle The active copy gets the clamped value from before the write. In staging, the written byte lanes take the written bytes and the others the clamped value.
 UPDATE written in the apply cycle                 The apply happens and UPDATE stays pending for the next one.
 IRQ_STATUS bit cleared as its event recurs        The event wins and the bit stays set.
-CNT_CLR while a counter counts                    The clear wins and that cycle's count is lost.
+CNT_CLR while a counter counts                    The clear wins. The counters read zero from the second cycle after the access phase, and the count that would have first shown in that cycle is lost.
 Register written in mid-gate                      Only staging changes, so the gate is not affected.
 Apply that changes SP_MODE                        Every started line has been written to the output FIFO, so no gate is evaluated partly with each latency.
 EN written 0 in mid-line                          The line completes with all its records.
-EN written 0 and then 1 within one line           The line completes, and the run continues at the next slot.
+EN written 0 and then 1 within one line           The line completes, and a new run of LINE_COUNT lines starts at the next slot, also when the line was the last of the old run. A 1 written in the access phase of the cycle in which the old run's last shot fires, or of the cycle after it, is lost to the self-clear.
 ARM written while DMA_STATUS.BUSY reads 1         Ignored, and the running capture goes on. This includes an ARM in the last cycle of a capture.
-ARM with DMA_MASK of zero                         No transfer. DONE with ERR 0 reads from the second cycle after the access phase, with the DMA interrupt.
+ARM with DMA_MASK of zero                         No transfer. DONE with ERR 0 reads from the second cycle after the access phase, and the DMA interrupt status bit from the third.
 ARM in the cycle a channel's bank completes       The captured line is chosen by its last coarse shot, so the bank completing changes nothing.
 DMA_BASE or DMA_MASK written during a capture     The capture keeps the values taken at its arm.
 DMA_STATUS read in the cycle it changes           The read returns the value before the change.
@@ -935,7 +946,7 @@ Event in the cycle its period count restarts      Counts wait in per-line counts
 Mode change applied with records queued           The apply waits until every credit is back and the FIFO is empty, so every record of the old mode leaves first, in order.
 ARM across a mode change                          The capture copies the captured line in the mode it was measured in, taken with the bank from the line's last coarse shot.
 UPDATE during a flash line                        Only staging changes. The line completes with its own settings, and the apply follows the drain rule, and the empty-FIFO rule as well if MODE changes.
-Reset during a flash line                         As in line mode, everything returns to reset values. ``o_row`` takes the reset pin directly, like the laser pin, so it is 0 from the first cycle of reset (Reset).
+Reset during a flash line                         As in line mode, everything returns to reset values. ``o_row`` is 0 from the cycle after the first rising edge that samples ``i_rst_n`` low, like the laser pin (Reset).
 PIX_ROW written between two channel accesses      Each access uses the PIX_ROW value stored at its access phase.
 Apply with BL_MODE above 0 and lines unfinished   The apply waits until every pixel of every started line is final, so every record leaves once and in order, marked under the settings of its own line.
 BL_MODE changed with beats queued                 Queued beats keep the mark and VALID stored with them. A line ranged with BL_MODE 0 leaves with o_tuser 0, and one ranged with BL_MODE 2 leaves with its marked beats' VALID clear, whatever the mode at the time the beat leaves.

@@ -1142,7 +1142,8 @@ hits. A shot fired on another row than its own fails the test, and the
 array then drives a fresh draw of the row that ``o_row`` selects, as a real
 array would. The row select is checked on every test, in both modes:
 
-* ``o_row`` is 0 from the first cycle of reset, and after it.
+* ``o_row`` is 0 from the cycle after the first rising edge that samples
+  ``i_rst_n`` low, and after reset.
 * It changes only to its target, the row of the line's next shot or 0 after
   a line's last shot, and never while a gate of the last shot is open.
 * It shows its target within 16 cycles of the last gate's end. The
