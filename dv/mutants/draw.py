@@ -199,6 +199,21 @@ LATER_DRAWS = {
             "rtl/clm_bloom.sv": "bloom_directed,bloom_random",
         },
     },
+    # Only lines that the restart of a counted run on an EN rise in its last
+    # line added or rewrote in the sequencer.
+    "restart": {
+        "seed": "restart",
+        "first": 130,
+        "since": "ccefb8c",
+        "revised": True,
+        "check_labels": ("// Checks", "// Assertions"),
+        "counts": {
+            "rtl/clm_seq.sv": (4, 1),
+        },
+        "tests": {
+            "rtl/clm_seq.sv": "seq_schedule",
+        },
+    },
 }
 
 HEADER = """\
