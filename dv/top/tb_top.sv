@@ -484,6 +484,7 @@ module tb_top;
   `include "tb_top_spatial.svh"
   `include "tb_top_bloom.svh"
   `include "tb_top_bloom_flow.svh"
+  `include "tb_top_run.svh"
 
 clm_cover_flash u_cover_flash (
       .i_clk           (clk),
@@ -1876,4 +1877,7 @@ clm_cover_flash u_cover_flash (
   `CLM_TB_TEST("top_bloom_backpressure", test_bloom_backpressure)
   `CLM_TB_TEST_BL("top_bloom_flash_backpressure", test_flash_backpressure, 1, 2)
   `CLM_TB_TEST("top_bloom_mid_line", test_bloom_mid_line)
+
+  // Run control, after every other process for the same reason
+  `CLM_TB_TEST("top_line_count_restart", test_line_count_restart)
 endmodule
