@@ -146,7 +146,7 @@ still reaches what its row below says.
 
 CI measures each target in the builds whose parameters move it, and runs
 each unit testbench in the builds whose parameters change its unit. The
-default build runs every test once, 40 top-level tests in Verilator's
+default build runs every test once, 41 top-level tests in Verilator's
 coverage build and every other test in the simulator (see below). Each
 other build runs these tests in the simulator:
 
@@ -178,7 +178,9 @@ other build runs these tests in the simulator:
 * in ``ch21z3``, the build of 21 channels and three zones, only
   ``top_record_latency``, ``top_record_latency_sp1`` and
   ``top_record_latency_bl``, since that build is there to measure the record
-  bound at the largest ``NUM_CH * ZONES`` with three zones
+  bound at the largest ``NUM_CH * ZONES`` with three zones, and
+  ``top_line_count_restart``, so that a restarted run is also seen with a
+  channel count that is not a power of two
 * the tests of each unit testbench whose unit changes with the build's
   parameters, as in the next table
 
@@ -720,6 +722,8 @@ top_counters            SINGLES and ACCEPTS against the model, and their clear
 top_irq_status          IRQ_STATUS, IRQ_ENABLE, o_irq and STATUS, cycle by cycle
 top_line_count          A counted run stops after its lines and clears EN
 top_disable_mid_line    EN cleared in mid-line finishes the line
+top_line_count_restart  EN written 0 and then 1 in a counted run starts a new run after the line,
+                        and a 1 in the cycle of the last fire or the one after is lost
 top_update_busy         An update written during a run is applied at the drained line boundary
 top_clamp_apply         Out-of-range settings, SPATIAL's among them, are clamped at the apply
 top_random              A whole random configuration, scene and sink per seed, with updates in mid-run
@@ -731,6 +735,23 @@ top_write_in_apply      A staged write in the cycle of an apply at a line bounda
                         byte and the clamped value in the others
 top_cnt_clr_accept      CNT_CLR inside a gate with accepts in every cycle of every channel
 ======================= ===============================================================
+
+``top_line_count_restart`` writes ``CTRL.EN`` 0 and then 1 in counted runs
+of one, two and three lines, with the 1 in an earlier line, in the last line
+or while the run's last shot waits out its dither delay. The line must
+complete and a new run of ``LINE_COUNT`` lines start at the next slot. With
+one line a run, the 1 is also written in the access phase of F - 1, F and
+F + 1, where F is the cycle of the last fire, and only the first may restart
+the run. The test works out each slot and fire from the specification's
+dither generator, with a seed that delays the last shot by 32 fine bins or
+more where the 1 goes into the delay. CTRL is read every second cycle, and
+EN must read 1 until the second cycle after the last fire of the last run
+and 0 from then on, with no shot in the next two periods. The test reads
+the ports alone, and it passed with ``CLM_TB_PORTS_ONLY`` defined on the RTL
+of the default build. In ``make test`` at seed 0 it took 27 CPU-s in the
+simulator in the default build, 40 CPU-s in ch21z3 and 27 CPU-s in
+Verilator's default build, which is not the coverage build that CI runs it
+in.
 
 The latency tests also run with spatial coincidence on, under the names
 below, and ``top_spatial_skew`` checks the neighbour timing that the delay

@@ -187,7 +187,7 @@ that the longest jobs start first.
 
 CI measures every target in every build, and runs each unit testbench in
 the builds whose parameters change its unit. The default build runs every
-test once. The 40 top-level tests whose `ci-builds` entry reads
+test once. The 41 top-level tests whose `ci-builds` entry reads
 `default:verilator` run there in Verilator's coverage build, and together
 they hit every line, branch and cover point that all the top-level tests
 hit. The coverage figures come from their runs, and a missed cover point
@@ -204,7 +204,8 @@ and backpressure tests of both modes and `top_flash_random`, and keep the
 line, zone, dense and random tests that drive those units. Of the spatial tests, ch1 (no neighbour at all)
 runs `top_spatial_line`, `top_spatial_edge` and `top_spatial_random`, rows1
 runs `top_spatial_flash` and `top_spatial_random`, and ch21z3 runs only
-`top_record_latency`, `top_record_latency_sp1` and `top_record_latency_bl`.
+`top_record_latency`, `top_record_latency_sp1`, `top_record_latency_bl` and
+`top_line_count_restart`.
 Of the blooming tests, `top_bloom_dense` runs in default, ch1, ch4, ch32,
 zones1, zones3 and rows1, and not in spads4, spads12 and win8, whose
 blooming unit and record packer are those of the default build, and
