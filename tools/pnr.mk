@@ -12,9 +12,10 @@ PNR_EQ_TIMEOUT ?= 3600
 PNR_SEED ?= 1
 # The spatial tests run the spatial stage with SP_MODE 1 and 2, which the
 # other two leave in bypass. The blooming tests mark ghosts in line mode at
-# BL_MODE 2 and in flash mode at BL_MODE 1 and 2.
+# BL_MODE 2 and in flash mode at BL_MODE 1 and 2. The restart test toggles
+# EN around the last shot of counted runs.
 PNR_NETLIST_TESTS ?= top_line top_flash_line top_spatial_line top_spatial_flash \
-  top_bloom_retro_r1 top_bloom_flash
+  top_bloom_retro_r1 top_bloom_flash top_line_count_restart
 PNR_EXE ?= $(shell command -v laypnr)
 
 PNR_DIR = $(abspath $(or $(OUT),build))/pnr
