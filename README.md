@@ -39,7 +39,9 @@ one-zone build was the assertion's, stated too strongly for one zone, and
 is now stated from each pixel's turn. Since then CI has been cut to fit
 a machine of two cores (Measured results), and the coarse banks have one
 RAM port per row region, the first step towards last-strong selection,
-which is not yet built. Each figure
+which is not yet built. A counted run that `CTRL.EN` restarts in its last
+line now goes on with a new run, as the specification asks, where before
+EN cleared itself after that line. Each figure
 under Measured results names the make target that measured it and says
 which RTL it was taken on.
 
@@ -257,12 +259,12 @@ burst buffer of the readout, the one FIFO over 4,096 bits at four channels,
 is two `fakeregfile_128x64` macros side by side. Setup and hold are timed
 at the slow (WC) and the fast (BC) corner. The figures below are those
 of the current RTL, whose banks have one region per row (32 RAM macros at
-four channels). Its layout took 12 minutes on four cores, 1.5 of them
+four channels). Its layout took 8 minutes on four cores, under one of them
 synthesis, on a machine shared with other work. The hold repair keeps a
 margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`), because an earlier
 layout met hold at the fast corner by 3.7 ps only. The repair works on
 estimated wires and the flow repairs no hold after detailed routing, so the
-routed slack comes out below the margin (+13.5 ps) but above zero.
+routed slack comes out below the margin (+14.7 ps) but above zero.
 
 The script `syn/check_layout.py` then reads the flow's reports and passes
 the layout only if every net is routed, the router reports no DRC
@@ -317,6 +319,18 @@ and apply tests in default and ch1, both simulators, are line for line
 those of release 1.3, and CI passed. Figures of other builds were not all
 measured again on it. The ch4 layout, its equivalence and the netlist
 tests were run again on it.
+
+The sequencer has changed since (commit c849cfe, the current RTL). EN
+written 0 and then 1 in the last line of a counted run, or while that
+line's last shot waits out its dither delay, now starts a new run after the
+line, where before EN cleared itself after it. In every other case the
+block is what it was: the logs of 16 tests of counted runs, applies,
+latency, readout errors and statistics (`top_line_count`, `top_update_busy`,
+`top_record_latency`, `top_dma_err_overrun`, `top_stat_periods` and others)
+in default and ch1, both simulators, equal those of the RTL of commit
+ccefb8c line for line, times and paths apart (64 pairs). The synthesis of
+ch4 and the default build, the ch4 layout, its equivalence and the netlist
+tests and reset were run again on this RTL.
 
 | Figure | Target | Measured | Make target |
 |--------|--------|----------|-------------|
@@ -375,18 +389,18 @@ tests were run again on it.
 | Full regression of release 1.1: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (test plan, Run time). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | At commit 6b3a032 (the RTL of commit 715af06), on a machine with no other work: 10.9 minutes (656 s) and 5,099 CPU-s (tests 654 s and 3,519 CPU-s, proofs 255 s and 981, planted faults 355 s and 443, lint 149 s and 142, elab 6, model checks 5), 315 of 315 test runs passed, 28 proofs, 104 planted faults killed, 8 proved equivalent and 2 waived, 86 model checks, 99.6 % of lines, 99.3 % of branches, 143 of 143 cover points. With the selection before (every default-build test in both simulators, 431 runs), at commit e087fc9 beside other work on the same machine: 34.4 minutes and 7,314 CPU-s. Earlier, on the machine of the release 1.3 run, At commit dff6223, on a machine with no other work: 31.3 minutes (1,877 s) and 14,585 CPU-s (tests 11,685, planted faults 900, proofs 1,753, lint 228, elab 11, model checks 8), 431 of 431 test runs passed, 28 proofs, 102 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Earlier, at commit 642fbe2, on a machine shared with the regression at a lower priority: 74.7 minutes and 15,951 CPU-s (tests 12,628, planted faults 749, proofs 2,308, lint 246), 458 of 459 test runs passed and `top_flash_random` in zones1 failed on `a_final_bound` (since listed as a known failure), 26 proofs, 92 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Earlier, 31.6 minutes (1,897 s) and 14,653 CPU-s at commit 0822f23, with blooming suppression, on a machine with no other work. Wall and CPU seconds by stage: tests 1,897 and 12,317, planted faults 565 and 704, proofs 392 and 1,400, lint 162 and 215, elab 7 and 10, model checks 5 and 7. 461 of 462 test runs passed and `top_bloom_retro_r1` in ch4 ended as its listed known failure, 24 proofs, 92 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Release 1.2 at commit ae1fa0e: 13.2 minutes and 5,971 CPU-s | `.ci/run` (`make -j8 ci`) |
 | CI on two cores (`nproc` 2), clean clone, empty HOME | 90 minutes | met: 38.1 minutes (2,283 s) and 4,449 CPU-s at commit d50826c (the RTL of commit 715af06), `HOME= CI=true taskset -c 0,1 bash .ci/run` on a machine whose other six cores were idle but for a 35-second proof run at the start. Tests 2,282 s of wall time and 3,142 CPU-s, proofs 785 s and 786, planted faults 474 s and 387, lint 130 s and 125, elab 8 s and 5, model checks 4 s and 3. 315 of 315 test runs passed, 28 proofs, 104 killed, 8 equivalent and 2 waived planted faults, 86 model checks, 99.6 % of lines, 99.3 % of branches, 143 of 143 cover points. The same code took twice the CPU on the machine of the release 1.3 run (known issues). Release 1.2: 44.2 minutes (2,651 s) and 5,132 CPU-s at commit ae1fa0e on cores 0 and 1 (`taskset -c 0,1`) while the regression ran on the other six | `.ci/run` (`make -j2 ci`) |
-| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +39 ps estimated with wires, +236.2 ps ideal clock (TNS 0) from the statistics snapshot into a singles count (35 cells), 1,141k cells, 232.8k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros, on the RTL of commit 715af06 (shared register functions, registered blooming idle flag, one RAM per row region of the coarse banks). With the row-region RAMs alone (commit 6270ff0): +21 ps estimated, +286.2 ps ideal clock, the worst estimated path from the settings into the fine-histogram read. Before that, +39 ps estimated with wires, +276.3 ps ideal clock (TNS 0) on the APB read (19 cells), 1,140k cells, 232.8k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros, 4.5 minutes and 3.1 GB, with blooming suppression, on the RTL of commit f369d3c. Without blooming suppression, after the ambient steps were split and the statistics clear decoded early (commit de16c65): +2 ps estimated, +213.8 ps ideal clock, 1,122k cells, 230.0k registers. Release 1.2: +42 ps estimated, +4.3 ps ideal clock in the statistics unit (50 cells), 1,124k cells, 229.6k registers | `make synth-full` |
-| Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,385 ps on the RTL of commit 715af06 and -2,761 ps on that of f369d3c (ideal clock, no wires, before the layout's hold repair), every endpoint short of hold a data or enable pin of the register files of the output FIFO and the readout buffer. Before blooming suppression -15.7 ps, TNS -2,707 ps, and in release 1.2 -15.7 ps, TNS -2,354 ps | `make synth-full` |
+| Setup at the slow corner, 384 MHz, default build | no negative slack | met, +17 ps estimated with wires (from the active settings into a threshold root of the zone finder), +184.3 ps ideal clock (TNS 0) on the APB read (12 cells), 1,140k cells, 232.8k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros, 2 minutes and 3.8 GB, on the RTL of commit c849cfe. On that of commit 715af06: +39 ps estimated with wires, +236.2 ps ideal clock (TNS 0) from the statistics snapshot into a singles count (35 cells), 1,141k cells, 232.8k registers (shared register functions, registered blooming idle flag, one RAM per row region of the coarse banks). With the row-region RAMs alone (commit 6270ff0): +21 ps estimated, +286.2 ps ideal clock, the worst estimated path from the settings into the fine-histogram read. Before that, +39 ps estimated with wires, +276.3 ps ideal clock (TNS 0) on the APB read (19 cells), 1,140k cells, 232.8k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros, 4.5 minutes and 3.1 GB, with blooming suppression, on the RTL of commit f369d3c. Without blooming suppression, after the ambient steps were split and the statistics clear decoded early (commit de16c65): +2 ps estimated, +213.8 ps ideal clock, 1,122k cells, 230.0k registers. Release 1.2: +42 ps estimated, +4.3 ps ideal clock in the statistics unit (50 cells), 1,124k cells, 229.6k registers | `make synth-full` |
+| Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,660 ps on the RTL of commit c849cfe, -2,385 ps on that of 715af06 and -2,761 ps on that of f369d3c (ideal clock, no wires, before the layout's hold repair), every endpoint short of hold a data or enable pin of the register files of the output FIFO and the readout buffer. Before blooming suppression -15.7 ps, TNS -2,707 ps, and in release 1.2 -15.7 ps, TNS -2,354 ps | `make synth-full` |
 | Setup at the slow corner, 384 MHz, rows1, RTL of commit 389a34e | no negative slack | met, +55 ps estimated, +38.7 ps ideal clock, 897k cells, 174k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +17 ps, 752k cells, 138k registers) | `make synth-full SYNTH_FULL_BUILD=rows1` |
 | Hold at the fast corner after synthesis, rows1, RTL of commit 389a34e | reported | -14.0 ps, TNS -1,515 ps (ideal clock, no wires, before the layout's hold repair) | `make synth-full SYNTH_FULL_BUILD=rows1` |
-| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +53 ps estimated with wires, +147.0 ps ideal clock (TNS 0) on the APB read (15 cells), 341.2k cells, 71.2k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros, on the RTL of commit 715af06. With the row-region RAMs alone (commit 6270ff0): +57 ps estimated, +227.8 ps ideal clock, 342.7k cells. Before that, +53 ps estimated with wires, +206.0 ps ideal clock (TNS 0) on the APB read (15 cells), 341k cells, 71.2k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros, with blooming suppression, on the RTL of commit f369d3c. Before blooming suppression (commit de16c65, `make synth`): +30 ps estimated, +176.3 ps ideal clock, 335k cells. Release 1.2: missed with an ideal clock, -170.3 ps (TNS -769 ps) on the ambient divider of a peak finder (39 cells), +48 ps estimated | `make pnr` (its synthesis step) |
-| Hold at the fast corner after synthesis, ch4 | reported | -12.2 ps, TNS -1,570 ps (ideal clock, no wires, before the layout's hold repair; release 1.2 -12.2 ps, TNS -1,563 ps) | `make pnr` (its synthesis step) |
+| Setup at the slow corner, 384 MHz, ch4 | no negative slack | met, +117 ps estimated with wires, +313.8 ps ideal clock (TNS 0) on the APB read (12 cells), 340.9k cells, 71.2k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros, on the RTL of commit c849cfe. On that of commit 715af06: +53 ps estimated with wires, +147.0 ps ideal clock (TNS 0) on the APB read (15 cells), 341.2k cells, 71.2k registers. With the row-region RAMs alone (commit 6270ff0): +57 ps estimated, +227.8 ps ideal clock, 342.7k cells. Before that, +53 ps estimated with wires, +206.0 ps ideal clock (TNS 0) on the APB read (15 cells), 341k cells, 71.2k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros, with blooming suppression, on the RTL of commit f369d3c. Before blooming suppression (commit de16c65, `make synth`): +30 ps estimated, +176.3 ps ideal clock, 335k cells. Release 1.2: missed with an ideal clock, -170.3 ps (TNS -769 ps) on the ambient divider of a peak finder (39 cells), +48 ps estimated | `make pnr` (its synthesis step) |
+| Hold at the fast corner after synthesis, ch4 | reported | -12.2 ps, TNS -1,570 ps on the RTL of commit c849cfe, as on that of 715af06 (ideal clock, no wires, before the layout's hold repair), every reported endpoint at the readout's burst buffer; release 1.2 -12.2 ps, TNS -1,563 ps | `make pnr` (its synthesis step) |
 | Setup at the slow corner, 384 MHz, statistics unit alone, 32 channels | no negative slack | met, +28 ps estimated, +413.2 ps ideal clock, 58.3k cells (before the early clear: +59 ps, +261.7 ps, 57.7k cells) | `make synth-run-clm_stat-ch32` |
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
-| Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed on the RTL of commit 715af06 (one RAM per row region): 399,756 nets routed, no router DRC violation, setup +261.4 ps (WC) and +901.1 ps (BC), hold +45.3 ps (WC) and +15.4 ps (BC) against zero, 881 ports with a minimum and a maximum delay, 5.3 minutes for synthesis and flow on eight otherwise idle cores. Before, with blooming suppression, on the RTL of commit f369d3c: 398,915 nets routed, no router DRC violation, setup +360.7 ps (WC) and +944.3 ps (BC), hold +52.2 ps (WC) and +16.0 ps (BC) against zero, with the hold repair given a margin of 20 ps, each of the 881 ports (`o_tuser` among them) with a minimum and a maximum delay, 43 % utilization, 19.0 minutes for synthesis and flow on four cores of a machine loaded to about 15 jobs. Release 1.2: 389,025 nets, setup +325.1 ps (WC), hold +13.5 ps (BC) | `make pnr` |
-| Routed netlist against the RTL, ch4 | proof | proved equivalent in 110 s on the layout of the RTL of commit 715af06, and before in 694 s (9.8 GB) on that of f369d3c, with the 34 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
+| Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed on the RTL of commit c849cfe: 401,363 nets routed, no router DRC violation, setup +349.1 ps (WC) and +946.4 ps (BC), hold +55.5 ps (WC) and +14.7 ps (BC) against zero, 881 ports with a minimum and a maximum delay, 43 % utilization, 8.2 minutes and 5.5 GB for synthesis and flow on four cores beside other work. On the RTL of commit 715af06 (one RAM per row region): 399,756 nets routed, no router DRC violation, setup +261.4 ps (WC) and +901.1 ps (BC), hold +45.3 ps (WC) and +15.4 ps (BC) against zero, 881 ports with a minimum and a maximum delay, 5.3 minutes for synthesis and flow on eight otherwise idle cores. Before, with blooming suppression, on the RTL of commit f369d3c: 398,915 nets routed, no router DRC violation, setup +360.7 ps (WC) and +944.3 ps (BC), hold +52.2 ps (WC) and +16.0 ps (BC) against zero, with the hold repair given a margin of 20 ps, each of the 881 ports (`o_tuser` among them) with a minimum and a maximum delay, 43 % utilization, 19.0 minutes for synthesis and flow on four cores of a machine loaded to about 15 jobs. Release 1.2: 389,025 nets, setup +325.1 ps (WC), hold +13.5 ps (BC) | `make pnr` |
+| Routed netlist against the RTL, ch4 | proof | proved equivalent in 239 s (10.3 GB, 2,968 compare points) on the layout of the RTL of commit c849cfe, in 110 s on that of 715af06, and before in 694 s (9.8 GB) on that of f369d3c, with the 34 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
 | Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2), `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2), `top_bloom_retro_r1` (retroreflectors with BL_MODE 2 and BL_RADIUS 1, with the fixed ghost hits: 16 beats, 4 marked, 4 with VALID cleared) and `top_bloom_flash` (four-row flash lines with BL_MODE 1 and 2, BL_RADIUS 2 with the source at the edge channel, marks kept to the source's row: 64 beats, 4 marked, 2 with VALID cleared), checked at the ports, `o_tuser` included, against the model from an unknown state, on the RTL of commit 715af06 (4.4 minutes and 387 CPU-s with the synthesis, on an otherwise idle machine), and before on that of f369d3c | `make netlist-test` |
-| Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output, `o_tuser` included, known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3, on the RTL of commit 715af06 and before on that of f369d3c | `make netlist-reset` |
+| Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output, `o_tuser` included, known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3, on the RTL of commit c849cfe, and before on those of 715af06 and f369d3c | `make netlist-reset` |
 
 `make ci` makes 315 test runs, every one of the 116 tests once in the
 default build (76 in the simulator and 40 in Verilator's coverage build)
@@ -579,27 +593,29 @@ belongs to or under Known issues: history.
 ### Synthesis and layout
 
 - Setup after synthesis is met in every build synthesized on the current
-  RTL, but the estimates with wires leave small margins (+39 ps in the
-  default build, `make synth-full`, +53 ps in ch4, `make pnr`), which move
-  between runs of nearly the same RTL because synthesis spends spare time
-  on area.
-- The worst path of ch4 with an ideal clock is the APB read from
-  `i_paddr` to `o_prdata` (+147.0 ps on the RTL of commit 715af06 against
-  +206.0 ps before the register files shared their functions, for a reason
-  not traced), which has no register, so its margin rests on the
+  RTL, but the estimate with wires of the default build leaves a small
+  margin (+17 ps, `make synth-full`, against +117 ps in ch4, `make pnr`).
+  The estimates move between runs of nearly the same RTL (+39 and +53 ps on
+  that of commit 715af06, whose sequencer alone differs), because synthesis
+  spends spare time on area.
+- The worst path of ch4 and of the default build with an ideal clock is
+  the APB read from `i_paddr` to `o_prdata` (in ch4 +313.8 ps on the
+  current RTL, +147.0 ps on that of commit 715af06 and +206.0 ps before
+  the register files shared their functions, for a reason not traced),
+  which has no register, so its margin rests on the
   port delays in `syn/clm_top.sdc` (a fifth of the period on each side,
   50 ps minimum at the inputs, -20 ps at the outputs), our own assumption
   of the integration.
 - rows1 was not synthesized again after the ambient steps were split and
   blooming suppression was added.
-- Hold at the fast corner after the ch4 layout is met by 15.4 ps
+- Hold at the fast corner after the ch4 layout is met by 14.7 ps
   (`make pnr`), below the 20 ps margin of the hold repair, because the
   repair works on estimated wires and the flow repairs no hold after
   detailed routing.
 - The fast-corner library has no A to Y timing of the XOR2 and XNOR2 cells
   of size 1 and 2, so the timer skips that arc of their instances there.
 - The layout is made at four channels only. The default build's hold after
-  synthesis is short by 15.7 ps (TNS -2,385 ps, ideal clocks,
+  synthesis is short by 15.7 ps (TNS -2,660 ps, ideal clocks,
   `make synth-full`) at the register files of the output FIFO and the
   readout buffer, which the layout's hold repair would have to pad.
 - The covered abstract of the register file is our own repair of the
@@ -610,7 +626,7 @@ belongs to or under Known issues: history.
   it reads as hints, and the targets do not guard against this.
 - The netlist tests check the ports alone (records, register reads and the
   laser), because the netlist keeps none of the verification access points,
-  so no bound assertion or cover point runs there. Six tests run there, at
+  so no bound assertion or cover point runs there. Seven tests run there, at
   one seed, and `top_bloom_lanes` cannot, because it reads the lane results.
 - The equivalence check treats an x of the RTL as a free value
   (`tools/README.rst` gives the setting).
