@@ -1145,9 +1145,10 @@ array would. The row select is checked on every test, in both modes:
 * ``o_row`` is 0 from the first cycle of reset, and after it.
 * It changes only to its target, the row of the line's next shot or 0 after
   a line's last shot, and never while a gate of the last shot is open.
-* It shows its target within 16 cycles of the last gate's end. The
-  specification gives no such bound, and the testbench takes these cycles
-  for the front end's last beats and the register of ``o_row``.
+* It shows its target no later than the fourth cycle after the cycle in
+  which the shot's last gate ends, as the interface specification bounds it
+  (Row select). That cycle is ``(G + 6143) >> 3`` of Range gate, the latest
+  over the channels of the shot's row.
 * The laser monitor holds a shot's slot until ``o_row`` has shown the
   shot's row for ``ROW_SETTLE`` cycles, and then expects the slot in the
   first cycle after the hold with the timer reloaded there. A fire that

@@ -249,10 +249,12 @@ module tb_top;
 
   // Row select. o_row may change only to its target, which is the row of
   // the next shot or 0 once a line has no shot left, and never while a gate
-  // of the last shot is open. It must show the target once that shot's
-  // gates have closed, within ROW_SLACK cycles, which covers the front
-  // end's beats after the gate end and the register of o_row. The settle
-  // time before a slot is checked by the laser monitor.
+  // of the last shot is open. It must show the target by the fourth cycle
+  // after the cycle in which the shot's last gate ends (row_hold_until).
+  // The settle time before a slot is checked by the laser monitor.
+  // ROW_SLACK is the longer wait that some tests allow before they look at
+  // o_row after a run.
+  localparam int ROW_BOUND = 4;
   localparam int ROW_SLACK = 16;
   logic [ROW_W-1:0] row_before = '0;
   int row_target = 0;
@@ -294,7 +296,7 @@ module tb_top;
                   ));
       end
       row_before = row;
-      if (!row_late_seen && cycle > row_hold_until + ROW_SLACK && row !== ROW_W'(row_target)) begin
+      if (!row_late_seen && cycle >= row_hold_until + ROW_BOUND && row !== ROW_W'(row_target)) begin
         sb.fail($sformatf(
                 "cycle %0d: o_row %0d, %0d cycles after the last gate closed, target %0d",
                 cycle,
