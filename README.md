@@ -399,7 +399,7 @@ tests and reset were run again on this RTL.
 | Hold at the fast corner after synthesis, statistics unit alone, 32 channels | reported | met, +11.26 ps (ideal clock, no wires) | `make synth-run-clm_stat-ch32` |
 | Layout of `clm_top` at ch4 with four rows, whole, 384 MHz | every net routed, no DRC violation, no negative slack at either corner | passed on the RTL of commit c849cfe: 401,363 nets routed, no router DRC violation, setup +349.1 ps (WC) and +946.4 ps (BC), hold +55.5 ps (WC) and +14.7 ps (BC) against zero, 881 ports with a minimum and a maximum delay, 43 % utilization, 8.2 minutes and 5.5 GB for synthesis and flow on four cores beside other work. On the RTL of commit 715af06 (one RAM per row region): 399,756 nets routed, no router DRC violation, setup +261.4 ps (WC) and +901.1 ps (BC), hold +45.3 ps (WC) and +15.4 ps (BC) against zero, 881 ports with a minimum and a maximum delay, 5.3 minutes for synthesis and flow on eight otherwise idle cores. Before, with blooming suppression, on the RTL of commit f369d3c: 398,915 nets routed, no router DRC violation, setup +360.7 ps (WC) and +944.3 ps (BC), hold +52.2 ps (WC) and +16.0 ps (BC) against zero, with the hold repair given a margin of 20 ps, each of the 881 ports (`o_tuser` among them) with a minimum and a maximum delay, 43 % utilization, 19.0 minutes for synthesis and flow on four cores of a machine loaded to about 15 jobs. Release 1.2: 389,025 nets, setup +325.1 ps (WC), hold +13.5 ps (BC) | `make pnr` |
 | Routed netlist against the RTL, ch4 | proof | proved equivalent in 239 s (10.3 GB, 2,968 compare points) on the layout of the RTL of commit c849cfe, in 110 s on that of 715af06, and before in 694 s (9.8 GB) on that of f369d3c, with the 34 macros compared at their pins and an x of the RTL taken as any value | `make equiv` |
-| Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2), `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2), `top_bloom_retro_r1` (retroreflectors with BL_MODE 2 and BL_RADIUS 1, with the fixed ghost hits: 16 beats, 4 marked, 4 with VALID cleared) and `top_bloom_flash` (four-row flash lines with BL_MODE 1 and 2, BL_RADIUS 2 with the source at the edge channel, marks kept to the source's row: 64 beats, 4 marked, 2 with VALID cleared), checked at the ports, `o_tuser` included, against the model from an unknown state, on the RTL of commit 715af06 (4.4 minutes and 387 CPU-s with the synthesis, on an otherwise idle machine), and before on that of f369d3c | `make netlist-test` |
+| Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2), `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2), `top_bloom_retro_r1` (retroreflectors with BL_MODE 2 and BL_RADIUS 1, with the fixed ghost hits: 16 beats, 4 marked, 4 with VALID cleared) and `top_bloom_flash` (four-row flash lines with BL_MODE 1 and 2, BL_RADIUS 2 with the source at the edge channel, marks kept to the source's row: 64 beats, 4 marked, 2 with VALID cleared), checked at the ports, `o_tuser` included, against the model from an unknown state, on the RTL of commit c849cfe (4.5 minutes and 349 CPU-s with the synthesis, beside other work), and before on those of 715af06 and f369d3c. `top_line_count_restart` (counted runs restarted by EN around their last shot, 24 lines and 192 beats in 61,480 cycles) passed there too, on the same RTL and netlist, in a run of its own (2.3 minutes with the synthesis) | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output, `o_tuser` included, known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3, on the RTL of commit c849cfe, and before on those of 715af06 and f369d3c | `make netlist-reset` |
 
 `make ci` makes 315 test runs, every one of the 116 tests once in the
@@ -674,8 +674,13 @@ belongs to or under Known issues: history.
 - That flash mode left line mode unchanged was checked on the channel slice
   and by the line-mode tests, with no side-by-side run of the whole block,
   and the top-level line-mode tests now draw different stimulus.
-- The `o_row` monitor expects `o_row` at its target within 16 cycles of the
-  last gate's end, a bound of the testbench, not of the specification.
+- The laser monitor fails a test whose laser fires in the first cycle with
+  `i_rst_n` low, which the specification allows (the pin closes from the
+  cycle after the edge that samples reset low). No test resets in a fire
+  cycle, so none is affected.
+- The deferred apply with `BL_MODE` above 0 follows its last pixel to be
+  final, which no port shows, so its cycle was measured only as between 2
+  and 8 cycles after the line write, inside the rule.
 - The laser monitor cannot tell at a line start whether a slot held for the
   row select will fire. If no shot comes, it counts the slot as passed with
   the timer running on from its original cycle.
