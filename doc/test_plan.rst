@@ -2805,9 +2805,17 @@ seven rows (``m119`` to ``m125``). Five were killed by ``regs_apb``, and
 the two that make a bound test of ``limit`` inclusive were proved
 equivalent. With the draw over the blooming unit's registered idle flag
 (``m129``, killed by ``bloom_directed``) and ``m01`` and ``m45`` gone with
-the row-region RAMs, the table holds 114 rows, 58 in control and 56 in data
+the row-region RAMs, the table held 114 rows, 58 in control and 56 in data
 logic. The CI runs of the whole table on the RTL of commit 715af06 (two
 cores and eight) killed 104, proved 8 equivalent and left 2 waived and none
+open.
+
+The restart of a counted run moved the lines of the sequencer's eight rows,
+which were run again and ended as before, and a draw over the lines that the
+restart added gave five rows (``m130`` to ``m134``, four control and one
+data), each killed by ``seq_schedule``. The table holds 119 rows, 62 in
+control and 57 in data logic. The CI run of the whole table on the RTL of
+commit c849cfe killed 109, proved 8 equivalent and left 2 waived and none
 open. The table and the fate of every survivor are kept with the mutation
 scripts.
 

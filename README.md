@@ -381,7 +381,7 @@ tests and reset were run again on this RTL.
 | Blooming suppression: the mark of every echo equals the rule over every echo of its window, settings free | proof | proved by k-induction (depth 3) at 4 channels (76 CPU-s) and at 2 channels (14 CPU-s), 2 zones, 2 rows, with lemmas on the unit's queue, table, compare steps and hand-over pointer, each one asserted and proved. The bounded checks of depth 13 at 4 channels and 15 at 2 channels also still run | `make formal` (`clm_bloom_marks_induct`, `clm_bloom_marks_induct_ch2`, `clm_bloom_marks`, `clm_bloom_marks_ch2`) |
 | Faults planted in copies of the RTL for the blooming and packer proofs (f52 to f84) | each proof fails with a trace | f52 to f62: all 4 baselines passed and all 11 faults failed with a trace from reset, between steps 3 and 13, in 499 s and 958 CPU-s. f52 to f56 and f63 to f69 against the assertions of the marks induction (run as a bounded check of depth 13): both baselines passed and all 12 faults failed from reset, f68 and f69 (row change) on a lemma. f62, f70 and f71 (the packer read the active BL_MODE) with the packer's proofs: both baselines passed and all 3 failed from reset, and f70 and f71 passed the earlier harness that held BL_MODE. Those runs were made under the numbers f63 and f64 for f70 and f71, before they were renumbered. f72 to f76 on the one-zone hand-over (`run.py --ids f72,...,f76`, 204 CPU-s): both baselines passed, f72 to f75 (a hand-over held a cycle while another valid echo is in the last compare step, or while a lane delivers an invalid echo) failed from reset at steps 7 and 8 on the bound from the turn, and f76 (no hand-over in the cycle after a hand-over, so pixels leave every other cycle) escaped the one-zone proof before the hand-over rate was asserted. With the rate, f76 fails at step 4 (`run.py --ids f76`, 27 CPU-s), and f82 to f84, the same fault against the other three hand-over jobs, fail at steps 7, 8 and 7 (`run.py --ids f82,f83,f84`, 244 CPU-s), all on the rate check. Run again with the rate check (`run.py --ids f72,f73,f74,f75`, 69 CPU-s), f72 to f75 fail from reset on it, at steps 9, 3, 6 and 4. The order proof's faults with its bounded check of depth 24 (`run.py --ids f71,f80,f81`): the baseline passed in 2,054 s, f71 failed at step 9, f80 (read parity stuck after the second line) at step 14 and f81 (a slot's final flag kept when read) at step 7 | `make formal-faults` (`run.py --ids ...`) |
 | Array reads that can pass the end, synthesis lint | none | none in any of the eleven builds | `make elab` |
-| Planted faults | 30, at most two waived | met: 114 rows (30 drawn, 5 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw, 5 by the draw over its word-wide lines, 19 by the blooming draw, 1 added by hand for a row whose line is gone, 9 chosen on the blooming registers and the top's wiring of the blooming unit, 7 by the draw over the shared register functions, 1 by the draw over the blooming unit's registered idle flag), 104 killed, 8 proved equivalent, 2 waived (`m11` and `m25`, known issues), 0 open. `m102` and `m114` left with their lines when the blooming clamps moved to the shared range limit, and `m01` and `m45` when the coarse banks got one RAM per row region. The rows that moved into the shared register package (`m101`, `m110`, `m115`), the rows whose lines moved in the register files and in the blooming unit, and the new rows `m119` to `m125` and `m129` were run on their own; `m119` and `m121` (a bound test of the shared limit made inclusive) are proved equivalent with Yosys's equivalence passes on the whole register block (`run.py --prove ... --strategy equiv --top clm_regs`). Of the rest, the first 98 are from the last whole-table run, and `m04`, `m07`, `m09` and `m44`, whose lines moved with the region RAMs, were run again on their own and killed; `m109` to `m118` (5 control, 5 data, `m112` and `m118` in ch1) were run on their own (`run.py m109 ... m118`): 8 killed at once, and `m112` (the unit's idle tied high) and `m113` (the lanes' valid bits crossed) after `top_bloom_lanes`, `top_bloom_apply_idle` and `top_bloom_apply_disable` were made to drive a lone lane and a bright last channel; both are killed by assertions only, the records still equal to the model. `m85` (the hit word of an idle cycle set to ones) is proved equivalent in the default build by k-induction of the spatial stage beside its mutant, under the front end's assertion that every gate opens with a first beat (14 s). Of the blooming draw's 20 rows 19 were killed by their unit tests and `m108` (the line term of BUSY) was proved equivalent the same way, under the rule that a line's last credits come back only after it ends, which `a_credit_rule` (`dv/sva/clm_seq_sva.sv`) asserts in the top-level and sequencer tests. It fired on a copy of the packer that returns one credit too many | `make mutants` |
+| Planted faults | 30, at most two waived | met: 119 rows (30 drawn, 5 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw, 5 by the draw over its word-wide lines, 19 by the blooming draw, 1 added by hand for a row whose line is gone, 9 chosen on the blooming registers and the top's wiring of the blooming unit, 7 by the draw over the shared register functions, 1 by the draw over the blooming unit's registered idle flag, 5 by the draw over the sequencer's lines of the counted-run restart), 109 killed in the whole-table run of `make ci` on commit 9bbc2f4, 8 proved equivalent, 2 waived (`m11` and `m25`, known issues), 0 open. `m102` and `m114` left with their lines when the blooming clamps moved to the shared range limit, and `m01` and `m45` when the coarse banks got one RAM per row region. Of the equivalent rows, `m119` and `m121` (a bound test of the shared limit made inclusive) are proved with Yosys's equivalence passes on the whole register block, and `m85` (the hit word of an idle cycle set to ones) and `m108` (the line term of BUSY) by k-induction of their unit beside its mutant, `m85` under the front end's assertion that every gate opens with a first beat and `m108` under the rule that a line's last credits come back only after it ends, which `a_credit_rule` (`dv/sva/clm_seq_sva.sv`) asserts in the top-level and sequencer tests. `m112` (the blooming unit's idle tied high) and `m113` (the lanes' valid bits crossed) are killed by assertions only, the records still equal to the model. The five rows of the restart draw, `m130` to `m134`, are killed by `seq_schedule` | `make mutants` |
 | Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.4 % of lines (2913 of 2931), 99.1 % of branches (1508 of 1522), no exclusion, at commit 7eef451, with blooming suppression | `make ci` (its Verilator runs of the default build) |
 | Cover points of the test plan, top-level tests, default build | every point listed | 143 of 143 bins hit, those of blooming suppression among them (each BL_MODE and BL_RADIUS, a marked edge channel, a pair at the tolerance and at the intensity ratio, a chain, both lanes in one cycle, a slot waiting on final with the sink ready), at commit 7eef451 | `make ci` (its Verilator runs of the default build) |
 | Full regression with blooming suppression (release 1.3), build by build on the RTL of commit f369d3c | every run passes, known failures listed | met, 2,806 runs, each build on the same RTL. With the tests of commit 812fb0b, on five cores (`taskset -c 3-7`) beside other work: zones1 274 of 274 (20.2 minutes), win8 274 of 274 (25.5), spads12 274 of 274 (27.9), default 276 of 276 (31.8), rows1 272 of 272 (18.9), ch4 270 of 270 (11.0) and ch1 257 of 258 (6.0), whose failure was the testbench's quiet time for CNT_CLR in `top_stat_random` (test plan, Statistics), mended and then passed at that seed. With the tests of commit a6c3618 (earlier): zones3 274 of 274, ch32 272 of 274, spads4 272 of 274 and ch21z3 85 of 86, whose failures were the retroreflector scene check, since mended: the failing runs of ch32 passed with the mended scene before commit 812fb0b, and the retroreflector tests of spads4 and ch21z3 passed in both simulators with the tests of 812fb0b (8 of 8). The tests changed after 812fb0b (the random tests' halos, the CI forms, the statistics quiet time and three blooming scene tests) ran in CI and in the runs their rows give, not in the whole regression | `make regress BUILDS=zones1`, and the same for each build |
@@ -402,17 +402,17 @@ tests and reset were run again on this RTL.
 | Synthesized netlist, ch4 | `top_line` passes | passed `top_line`, `top_flash_line`, `top_spatial_line` (seven lines at SP_MODE 0, 1 and 2), `top_spatial_flash` (four-row flash lines at SP_MODE 1 and 2), `top_bloom_retro_r1` (retroreflectors with BL_MODE 2 and BL_RADIUS 1, with the fixed ghost hits: 16 beats, 4 marked, 4 with VALID cleared) and `top_bloom_flash` (four-row flash lines with BL_MODE 1 and 2, BL_RADIUS 2 with the source at the edge channel, marks kept to the source's row: 64 beats, 4 marked, 2 with VALID cleared), checked at the ports, `o_tuser` included, against the model from an unknown state, on the RTL of commit c849cfe (4.5 minutes and 349 CPU-s with the synthesis, beside other work), and before on those of 715af06 and f369d3c. `top_line_count_restart` (counted runs restarted by EN around their last shot, 24 lines and 192 beats in 61,480 cycles) passed there too, on the same RTL and netlist, in a run of its own (2.3 minutes with the synthesis) | `make netlist-test` |
 | Synthesized netlist from an unknown state, ch4 | every control output known after reset | passed its checks of every cycle: every control output, `o_tuser` included, known from the first reset edge on, ports closed and `o_row` 0 until cycle R+2, `o_pready` high in R+3, on the RTL of commit c849cfe, and before on those of 715af06 and f369d3c | `make netlist-reset` |
 
-`make ci` makes 315 test runs, every one of the 116 tests once in the
-default build (76 in the simulator and 40 in Verilator's coverage build)
-and 199 runs of the other ten builds in the simulator, each in its CI form: the flash tests whose KC and
+`make ci` makes 317 test runs, every one of the 117 tests once in the
+default build (76 in the simulator and 41 in Verilator's coverage build)
+and 200 runs of the other ten builds in the simulator, each in its CI form: the flash tests whose KC and
 KF are drawn run KC 1 and KF 1, and `top_flash_random`,
 `top_spatial_random` and `top_stat_random` run fewer runs, with the same
 checks (test plan, Run time). `make test CI_FORM=1` replays a CI run. It
-also runs the reference models' own checks, 28 proofs and 114 planted
+also runs the reference models' own checks, 28 proofs and 119 planted
 faults. Its coverage figures come from its Verilator
-runs of the 40 coverage tests in the default build. `make test` makes 2,358
-test runs (116 tests, most of them in every build, in both simulators), and
-`make regress` makes 2,806, because the eleven random tests also run at
+runs of the 41 coverage tests in the default build. `make test` makes 2,380
+test runs (117 tests, most of them in every build, in both simulators), and
+`make regress` makes 2,828, because the eleven random tests also run at
 seeds 1 and 2. `make test` and `make regress` run the full forms. The
 full regressions of releases 1.2 and 1.3 passed build by build (their rows
 above).
