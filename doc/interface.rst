@@ -753,9 +753,10 @@ for SAT. A threshold of 0 turns its alarm off. At the end of every line
 that is counted, a channel whose period count of NORET (or SAT) moves from
 below its threshold to at or above it sets its bit in ``ALARM_NORET`` (or
 ``ALARM_SAT``) from the third cycle after the line is written, and the
-``STAT`` interrupt status bit reads 1 from the fourth. An alarm bit stays set until software writes 1 to it, across period
-ends. The ``STAT`` interrupt bit covers both the period end and the alarms,
-and ``STAT_STATUS.PERIODS`` and the alarm registers tell them apart.
+``STAT`` interrupt status bit reads 1 from the fourth. An alarm bit stays
+set until software writes 1 to it, across period ends. The ``STAT``
+interrupt bit covers both the period end and the alarms, and
+``STAT_STATUS.PERIODS`` and the alarm registers tell them apart.
 
 Registers
 ---------
@@ -912,9 +913,10 @@ Interrupts
 ``LINE`` reads 1 from the second cycle after the cycle in which the last
 beat of a line is accepted. ``BUSY`` reads 0 from the third cycle after the
 last beat of the last started line is accepted, and ``DONE`` reads 1 from
-the cycle after the first cycle in which ``BUSY`` reads 0. ``DMA`` and ``STAT`` are set as the
-histogram readout and statistics sections say. ``o_irq`` is the registered OR of the status bits that are
-enabled, so it rises in the cycle after a bit and its enable are both set.
+the cycle after the first cycle in which ``BUSY`` reads 0. ``DMA`` and
+``STAT`` are set as the histogram readout and statistics sections say.
+``o_irq`` is the registered OR of the status bits that are enabled, so it
+rises in the cycle after a bit and its enable are both set.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
