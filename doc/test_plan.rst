@@ -440,6 +440,15 @@ points. The whole run took 13 % less CPU on two cores than on eight. ``make ci``
 seconds of each stage and of the whole run before the test summary, and
 ``.ci/run`` prints the CPU time of its install steps.
 
+With the counted-run restart (its top-level test in Verilator's coverage
+build and in ch21z3, its unit cases and five more planted faults), the same
+two-core run at commit 84603f9 passed in 39.0 minutes (2,341 s) and 4,573
+CPU-s, with the other six cores idle: tests 2,340 s and 3,153 CPU-s, proofs
+886 s and 887, planted faults 505 s and 402, lint 126 s and 123. It passed
+317 of 317 test runs, 28 proofs and 86 model checks, killed 109 planted
+faults with 8 proved equivalent and 2 waived, and gave 99.6 % of lines,
+99.3 % of branches and 146 of 146 cover points.
+
 Verilator's own library is compiled by the first build alone, because the
 compiler cache serves the later ones. The largest unit builds are
 ``clm_regs``, ``clm_bloom`` and ``clm_fe`` (67, 46 and 41 CPU-s in the

@@ -382,13 +382,13 @@ tests and reset were run again on this RTL.
 | Faults planted in copies of the RTL for the blooming and packer proofs (f52 to f84) | each proof fails with a trace | f52 to f62: all 4 baselines passed and all 11 faults failed with a trace from reset, between steps 3 and 13, in 499 s and 958 CPU-s. f52 to f56 and f63 to f69 against the assertions of the marks induction (run as a bounded check of depth 13): both baselines passed and all 12 faults failed from reset, f68 and f69 (row change) on a lemma. f62, f70 and f71 (the packer read the active BL_MODE) with the packer's proofs: both baselines passed and all 3 failed from reset, and f70 and f71 passed the earlier harness that held BL_MODE. Those runs were made under the numbers f63 and f64 for f70 and f71, before they were renumbered. f72 to f76 on the one-zone hand-over (`run.py --ids f72,...,f76`, 204 CPU-s): both baselines passed, f72 to f75 (a hand-over held a cycle while another valid echo is in the last compare step, or while a lane delivers an invalid echo) failed from reset at steps 7 and 8 on the bound from the turn, and f76 (no hand-over in the cycle after a hand-over, so pixels leave every other cycle) escaped the one-zone proof before the hand-over rate was asserted. With the rate, f76 fails at step 4 (`run.py --ids f76`, 27 CPU-s), and f82 to f84, the same fault against the other three hand-over jobs, fail at steps 7, 8 and 7 (`run.py --ids f82,f83,f84`, 244 CPU-s), all on the rate check. Run again with the rate check (`run.py --ids f72,f73,f74,f75`, 69 CPU-s), f72 to f75 fail from reset on it, at steps 9, 3, 6 and 4. The order proof's faults with its bounded check of depth 24 (`run.py --ids f71,f80,f81`): the baseline passed in 2,054 s, f71 failed at step 9, f80 (read parity stuck after the second line) at step 14 and f81 (a slot's final flag kept when read) at step 7 | `make formal-faults` (`run.py --ids ...`) |
 | Array reads that can pass the end, synthesis lint | none | none in any of the eleven builds | `make elab` |
 | Planted faults | 30, at most two waived | met: 119 rows (30 drawn, 5 left with their lines, 12 added by a later draw, 20 by the flash-mode draw, 15 by the spatial draw, 5 by the draw over its word-wide lines, 19 by the blooming draw, 1 added by hand for a row whose line is gone, 9 chosen on the blooming registers and the top's wiring of the blooming unit, 7 by the draw over the shared register functions, 1 by the draw over the blooming unit's registered idle flag, 5 by the draw over the sequencer's lines of the counted-run restart), 109 killed in the whole-table run of `make ci` on commit 9bbc2f4, 8 proved equivalent, 2 waived (`m11` and `m25`, known issues), 0 open. `m102` and `m114` left with their lines when the blooming clamps moved to the shared range limit, and `m01` and `m45` when the coarse banks got one RAM per row region. Of the equivalent rows, `m119` and `m121` (a bound test of the shared limit made inclusive) are proved with Yosys's equivalence passes on the whole register block, and `m85` (the hit word of an idle cycle set to ones) and `m108` (the line term of BUSY) by k-induction of their unit beside its mutant, `m85` under the front end's assertion that every gate opens with a first beat and `m108` under the rule that a line's last credits come back only after it ends, which `a_credit_rule` (`dv/sva/clm_seq_sva.sv`) asserts in the top-level and sequencer tests. `m112` (the blooming unit's idle tied high) and `m113` (the lanes' valid bits crossed) are killed by assertions only, the records still equal to the model. The five rows of the restart draw, `m130` to `m134`, are killed by `seq_schedule` | `make mutants` |
-| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.4 % of lines (2913 of 2931), 99.1 % of branches (1508 of 1522), no exclusion, at commit 7eef451, with blooming suppression | `make ci` (its Verilator runs of the default build) |
-| Cover points of the test plan, top-level tests, default build | every point listed | 143 of 143 bins hit, those of blooming suppression among them (each BL_MODE and BL_RADIUS, a marked edge channel, a pair at the tolerance and at the intensity ratio, a chain, both lanes in one cycle, a slot waiting on final with the sink ready), at commit 7eef451 | `make ci` (its Verilator runs of the default build) |
+| Line and branch coverage of the RTL, top-level tests, default build | 90 % | 99.6 % of lines (2882 of 2894), 99.3 % of branches (1487 of 1498), no exclusion, at commit 84603f9 (the RTL of commit c849cfe). Earlier 99.4 % of lines (2913 of 2931) and 99.1 % of branches (1508 of 1522) at commit 7eef451, with blooming suppression | `make ci` (its Verilator runs of the default build) |
+| Cover points of the test plan, top-level tests, default build | every point listed | 146 of 146 bins hit at commit 84603f9, the three of a counted run restarted in its last line among them (an EN rise while that line runs, while its last shot waits out its dither delay and in the cycle that shot fires, all three from `top_line_count_restart`). Earlier 143 of 143 bins, those of blooming suppression among them (each BL_MODE and BL_RADIUS, a marked edge channel, a pair at the tolerance and at the intensity ratio, a chain, both lanes in one cycle, a slot waiting on final with the sink ready), at commit 7eef451 | `make ci` (its Verilator runs of the default build) |
 | Full regression with blooming suppression (release 1.3), build by build on the RTL of commit f369d3c | every run passes, known failures listed | met, 2,806 runs, each build on the same RTL. With the tests of commit 812fb0b, on five cores (`taskset -c 3-7`) beside other work: zones1 274 of 274 (20.2 minutes), win8 274 of 274 (25.5), spads12 274 of 274 (27.9), default 276 of 276 (31.8), rows1 272 of 272 (18.9), ch4 270 of 270 (11.0) and ch1 257 of 258 (6.0), whose failure was the testbench's quiet time for CNT_CLR in `top_stat_random` (test plan, Statistics), mended and then passed at that seed. With the tests of commit a6c3618 (earlier): zones3 274 of 274, ch32 272 of 274, spads4 272 of 274 and ch21z3 85 of 86, whose failures were the retroreflector scene check, since mended: the failing runs of ch32 passed with the mended scene before commit 812fb0b, and the retroreflector tests of spads4 and ch21z3 passed in both simulators with the tests of 812fb0b (8 of 8). The tests changed after 812fb0b (the random tests' halos, the CI forms, the statistics quiet time and three blooming scene tests) ran in CI and in the runs their rows give, not in the whole regression | `make regress BUILDS=zones1`, and the same for each build |
 | Full regression with spatial coincidence, commit a84075f, the RTL and test list of commit ae1fa0e | every run passes, known failures listed | met: 2,278 of 2,278 passed, run build by build. On cores shared with other work: default 226 of 226 (28.4 minutes), ch1 218 of 218 (6.1 minutes), ch4 220 of 220 (10.7 minutes), rows1 222 of 222 (17.0 minutes), zones1 224 of 224 (16.8 minutes). On six cores (`taskset -c 2-7`) while the two-core CI ran on the other two, at commit ae1fa0e: spads4 224 of 224 (8.5 minutes), zones3 224 of 224 (10.7 minutes), ch32 224 of 224 (15.8 minutes), spads12 224 of 224 (8.4 minutes), win8 224 of 224 (8.0 minutes), ch24z3 48 of 48 (4.6 minutes) | `make regress BUILDS=default`, and the same for each build |
 | Full regression of release 1.1: every test in every build of its list in both simulators at seed 0, the random tests also at seeds 1 and 2 | every run passes, known failures listed | passed on the release's RTL in two parts. Whole run at commit 79b80af: 1,718 of 1,720 passed in 184.6 minutes (11,074 s, 37,998 CPU-s) on six to eight cores shared with other work. Its two failures were builds, not runs: the compiler of the statistics unit testbench in ch32 in Verilator was killed when the machine ran out of memory (test plan, Run time). Those two runs again at commit 0860e8c, with the restructured testbench: 2 of 2 passed in 5.0 minutes | `make regress`, then `make regress BUILDS=ch32 TESTS='stat_unit stat_limits' SIMS=verilator` |
 | CI on eight cores, clean clone, empty HOME | about 30 minutes | At commit 6b3a032 (the RTL of commit 715af06), on a machine with no other work: 10.9 minutes (656 s) and 5,099 CPU-s (tests 654 s and 3,519 CPU-s, proofs 255 s and 981, planted faults 355 s and 443, lint 149 s and 142, elab 6, model checks 5), 315 of 315 test runs passed, 28 proofs, 104 planted faults killed, 8 proved equivalent and 2 waived, 86 model checks, 99.6 % of lines, 99.3 % of branches, 143 of 143 cover points. With the selection before (every default-build test in both simulators, 431 runs), at commit e087fc9 beside other work on the same machine: 34.4 minutes and 7,314 CPU-s. Earlier, on the machine of the release 1.3 run, At commit dff6223, on a machine with no other work: 31.3 minutes (1,877 s) and 14,585 CPU-s (tests 11,685, planted faults 900, proofs 1,753, lint 228, elab 11, model checks 8), 431 of 431 test runs passed, 28 proofs, 102 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Earlier, at commit 642fbe2, on a machine shared with the regression at a lower priority: 74.7 minutes and 15,951 CPU-s (tests 12,628, planted faults 749, proofs 2,308, lint 246), 458 of 459 test runs passed and `top_flash_random` in zones1 failed on `a_final_bound` (since listed as a known failure), 26 proofs, 92 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Earlier, 31.6 minutes (1,897 s) and 14,653 CPU-s at commit 0822f23, with blooming suppression, on a machine with no other work. Wall and CPU seconds by stage: tests 1,897 and 12,317, planted faults 565 and 704, proofs 392 and 1,400, lint 162 and 215, elab 7 and 10, model checks 5 and 7. 461 of 462 test runs passed and `top_bloom_retro_r1` in ch4 ended as its listed known failure, 24 proofs, 92 planted faults killed, 6 proved equivalent and 2 waived, 86 model checks, 99.4 % of lines, 99.1 % of branches, 143 of 143 cover bins. Release 1.2 at commit ae1fa0e: 13.2 minutes and 5,971 CPU-s | `.ci/run` (`make -j8 ci`) |
-| CI on two cores (`nproc` 2), clean clone, empty HOME | 90 minutes | met: 38.1 minutes (2,283 s) and 4,449 CPU-s at commit d50826c (the RTL of commit 715af06), `HOME= CI=true taskset -c 0,1 bash .ci/run` on a machine whose other six cores were idle but for a 35-second proof run at the start. Tests 2,282 s of wall time and 3,142 CPU-s, proofs 785 s and 786, planted faults 474 s and 387, lint 130 s and 125, elab 8 s and 5, model checks 4 s and 3. 315 of 315 test runs passed, 28 proofs, 104 killed, 8 equivalent and 2 waived planted faults, 86 model checks, 99.6 % of lines, 99.3 % of branches, 143 of 143 cover points. The same code took twice the CPU on the machine of the release 1.3 run (known issues). Release 1.2: 44.2 minutes (2,651 s) and 5,132 CPU-s at commit ae1fa0e on cores 0 and 1 (`taskset -c 0,1`) while the regression ran on the other six | `.ci/run` (`make -j2 ci`) |
+| CI on two cores (`nproc` 2), clean clone, empty HOME | 90 minutes | met: 39.0 minutes (2,341 s) and 4,573 CPU-s at commit 84603f9 (the RTL of commit c849cfe), `HOME= CI=true taskset -c 0,1 bash .ci/run` with the machine's other six cores idle. Tests 2,340 s of wall time and 3,153 CPU-s, proofs 886 s and 887, planted faults 505 s and 402, lint 126 s and 123, elab 5 s and 4, model checks 4 s and 3. 317 of 317 test runs passed, 28 proofs, 109 killed, 8 equivalent and 2 waived planted faults, 86 model checks, 99.6 % of lines, 99.3 % of branches, 146 of 146 cover points. Before, 38.1 minutes (2,283 s) and 4,449 CPU-s at commit d50826c (the RTL of commit 715af06), `HOME= CI=true taskset -c 0,1 bash .ci/run` on a machine whose other six cores were idle but for a 35-second proof run at the start. Tests 2,282 s of wall time and 3,142 CPU-s, proofs 785 s and 786, planted faults 474 s and 387, lint 130 s and 125, elab 8 s and 5, model checks 4 s and 3. 315 of 315 test runs passed, 28 proofs, 104 killed, 8 equivalent and 2 waived planted faults, 86 model checks, 99.6 % of lines, 99.3 % of branches, 143 of 143 cover points. The same code took twice the CPU on the machine of the release 1.3 run (known issues). Release 1.2: 44.2 minutes (2,651 s) and 5,132 CPU-s at commit ae1fa0e on cores 0 and 1 (`taskset -c 0,1`) while the regression ran on the other six | `.ci/run` (`make -j2 ci`) |
 | Setup at the slow corner, 384 MHz, default build | no negative slack | met, +17 ps estimated with wires (from the active settings into a threshold root of the zone finder), +184.3 ps ideal clock (TNS 0) on the APB read (12 cells), 1,140k cells, 232.8k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros, 2 minutes and 3.8 GB, on the RTL of commit c849cfe. On that of commit 715af06: +39 ps estimated with wires, +236.2 ps ideal clock (TNS 0) from the statistics snapshot into a singles count (35 cells), 1,141k cells, 232.8k registers (shared register functions, registered blooming idle flag, one RAM per row region of the coarse banks). With the row-region RAMs alone (commit 6270ff0): +21 ps estimated, +286.2 ps ideal clock, the worst estimated path from the settings into the fine-histogram read. Before that, +39 ps estimated with wires, +276.3 ps ideal clock (TNS 0) on the APB read (19 cells), 1,140k cells, 232.8k registers, 128 `fakeram7_128x64` and 4 `fakeregfile_128x64` macros, 4.5 minutes and 3.1 GB, with blooming suppression, on the RTL of commit f369d3c. Without blooming suppression, after the ambient steps were split and the statistics clear decoded early (commit de16c65): +2 ps estimated, +213.8 ps ideal clock, 1,122k cells, 230.0k registers. Release 1.2: +42 ps estimated, +4.3 ps ideal clock in the statistics unit (50 cells), 1,124k cells, 229.6k registers | `make synth-full` |
 | Hold at the fast corner after synthesis, default build | reported | -15.7 ps, TNS -2,660 ps on the RTL of commit c849cfe, -2,385 ps on that of 715af06 and -2,761 ps on that of f369d3c (ideal clock, no wires, before the layout's hold repair), every endpoint short of hold a data or enable pin of the register files of the output FIFO and the readout buffer. Before blooming suppression -15.7 ps, TNS -2,707 ps, and in release 1.2 -15.7 ps, TNS -2,354 ps | `make synth-full` |
 | Setup at the slow corner, 384 MHz, rows1, RTL of commit 389a34e | no negative slack | met, +55 ps estimated, +38.7 ps ideal clock, 897k cells, 174k registers, 32 `fakeram7_128x64` and 2 `fakeregfile_128x64` macros (before spatial coincidence: +17 ps, 752k cells, 138k registers) | `make synth-full SYNTH_FULL_BUILD=rows1` |
