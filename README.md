@@ -446,13 +446,16 @@ belongs to or under Known issues: history.
 
 ### CI and regressions
 
-- CI's two-core figure (38.1 minutes, `.ci/run` on `taskset -c 0,1`) comes
+- CI's two-core figure (39.0 minutes, `.ci/run` on `taskset -c 0,1`) comes
   from one machine. The release 1.3 run of the same tests took twice the
   CPU on another (14,585 against 7,314 CPU-s), for a reason not found, and
   at that rate two cores would take about 76 minutes.
-- The 40 coverage tests were chosen on the tests of commit e087fc9, so a
+- The 40 coverage tests were chosen on the tests of commit e087fc9, and
+  `top_line_count_restart` joined them for its own cover points, so a
   changed test can lose a cover point in CI, which then fails until the
   list is extended.
+- The whole regression (`make regress`) was not run on the current RTL
+  (commit c849cfe). Its last full run was that of release 1.3.
 - The CI form of `top_flash_latency_sp1` leaves out the line that gave its
   largest record latency in one full run (66 against 54 cycles, bound 640),
   so CI's flash record figure can be a few cycles low.
