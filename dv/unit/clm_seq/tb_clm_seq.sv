@@ -284,7 +284,7 @@ module tb_clm_seq;
             w.last = f.cycle + ((f.sub + t0_of_row[f.phase.row]) >> 3) + GATE_TAIL +
                 $urandom_range(idle_noise);
             busy_windows.push_back(w);
-            lfsr = (lfsr >> 1) ^ (lfsr[0] ? LFSR_TAPS : 16'h0);
+            lfsr = lfsr_step(lfsr);
             shot_index++;
             if (f.final_shot) begin
               in_line = 0;
